@@ -1,0 +1,428 @@
+Shamisen-SCD specification
+==========================
+
+Design
+------
+
+Shamisen-SCD is a single pipeline in one clock domain. In every cycle at most
+one item enters it. An item is a header from the parser, an initialization
+write, a scan op or a software table op. Every item passes the same stages,
+reads the blacklist and the sketch at fixed stages and writes them at one
+later stage (S9), so the block behaves as a sequential machine that processes
+items one at a time in the order they entered. Forwarding inside the pipeline
+gives each item the writes of every older item, whether or not they have
+reached the RAMs.
+
+Headers always take the head of the pipeline. Maintenance items take only
+cycles in which no header is accepted, so traffic is never stalled for them.
+The descriptor input is closed only during initialization after reset and
+after the verdict stream has been backpressured (see the interface document,
+Descriptor flow control).
+
+The ports, the bit layouts of descriptors, verdicts and records, and the
+register map are given in the interface document. Sizes below are those of
+the full configuration. The formal configuration has 4 sketch sets, 1
+blacklist set and 16-bit bitmaps, and the layout configuration has 2,048
+sketch sets and 256 blacklist sets.
+
+Pipeline
+--------
+
+An item accepted or injected in cycle t is in stage Sk in cycle t + k.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S0
+     - Accept a header or inject a maintenance item. The item takes its
+       context: millisecond time, epoch, configuration bank, window salt
+       select, blacklist salt generation, sketch sweep position and pass age
+       flags, and for headers a sequence number.
+   * - S1
+     - Key and counted field (shm_key). A software op takes its key from
+       ``OP_KEY``.
+   * - S2
+     - Hashes (shm_hash). Scan and initialization items take their sets from
+       their own pointers instead.
+   * - S3
+     - Blacklist read issue
+   * - S4
+     - Blacklist row with forwarding, early lookup that decides whether the
+       sketch is read
+   * - S5
+     - Sketch live-copy lookup
+   * - S6
+     - Sketch macro read
+   * - S7
+     - Sketch row with forwarding from items two to four ahead, ones-count of
+       each way
+   * - S8
+     - Last-hop forwarding of both tables from the item one ahead, exact
+       blacklist state, sketch match and update, every table decision, records
+   * - S9
+     - Table writes, records into the event FIFO, software op result
+   * - S10
+     - Verdict encode
+   * - S11
+     - Verdict to the port or into the verdict FIFO
+
+The verdict latency is 11 cycles for every header. Data registers of a stage
+load only when the stage holds a valid item.
+
+Tables
+------
+
+The sketch has 8,192 sets of two ways. A way (slot) holds a valid bit, a
+reported flag, an 8-bit epoch stamp, a 32-bit fingerprint and a 128-bit
+bitmap. The blacklist has 1,024 sets of four ways, each holding a valid bit, a
+64-bit key and a 32-bit expiry in milliseconds. Row layouts are the packed
+structs ``sk_row_t`` and ``bl_row_t`` of ``shm_pkg``. Rows are read and
+written whole.
+
+Both tables sit behind ``shm_ram_1r1w``, which builds a one-read one-write
+memory from two single-port copies and a live-copy table. A read in cycle c
+of the blacklist returns data in cycle c + 1 and reflects every write issued
+up to cycle c - 1. A read in cycle c of the sketch returns data in cycle
+c + 2, reflects every write issued up to cycle c - 1, may reflect the write
+issued in cycle c, and never reflects a later one. The forwarding of both
+tables is built against these two statements. RAM contents are undefined
+after power-up and after reset.
+
+Keys and hashes
+---------------
+
+The canonical key is 64 bits and is chosen per header by its IPv4 flag, so
+both families are tracked at once. The counted field is the destination
+address, the destination port, or both. The key modes, the fold of IPv6
+addresses, the four salted remainders and their constants are given in the
+Hashes document. In port and pair modes a header whose protocol is not TCP
+(6), UDP (17), SCTP (132) or UDP-Lite (136) is not counted. It still gets the
+blacklist check.
+
+The window salt of an item is the one of its own epoch (see Time base and
+windows). The blacklist salt is the one in force in cycle t + 2 for an item
+accepted in cycle t.
+
+Sketch
+------
+
+A slot is fresh when it is valid, its stamp equals the low 8 bits of the
+item's epoch and its set is not overdue (see Scanning). A slot that is not
+fresh reads as empty, with a ones-count of zero. A header hits when a fresh
+slot holds its fingerprint. At most one way can hit.
+
+A counted header that is not blacklisted at S8 is handled as follows.
+
+* Hit, reported flag clear. The header's bit is set. The new ones-count is
+  the old count plus one if the bit was clear. The header crosses when the
+  new count is at least the threshold of its bank. A header whose bit was
+  already set and that does not cross writes nothing.
+* Hit, reported flag set. The bitmap is left alone. The header gets the block
+  action and retries the blacklist insert (see Blacklist). If the insert
+  succeeds the slot is freed. Otherwise nothing is written.
+* Miss with a way that is not fresh. The header takes the lowest such way
+  and writes a slot with its stamp, fingerprint and a bitmap holding only its
+  bit, with the reported flag clear. The new count is 1 and the header
+  crosses if the threshold is 1.
+* Miss with both ways fresh. If the admission bits of the header's bit hash
+  are zero, the header replaces the way with the lower ones-count (way 0 on a
+  tie) as above. Otherwise it writes nothing and is untracked. One miss in
+  eight is admitted, so sources that share a set do not take turns in the
+  weaker way on every header.
+
+A crossing header makes exactly one blacklist insert. If the insert succeeds
+it frees its slot (valid cleared), because the source skips the sketch while
+it is listed. If the insert is refused it writes its updated slot with the
+reported flag set, so the source does not retry on every header and flood the
+event stream. Later headers that hit the reported slot get the block action
+and retry quietly (no overflow record). The flag is cleared when the slot is
+written again by an allocation.
+
+Forwarding gives every item the row written by each older item. At S7 the row
+from the RAM is replaced by the youngest matching written row of the items
+two, three and four ahead, and the ones-count of each way is computed from
+the result. At S8 the row of the item one ahead replaces it when the sets
+match, and its counts come with it, so S8 holds only the increment and the
+threshold compare. The freshness check applies to forwarded rows as to RAM
+rows.
+
+Blacklist
+---------
+
+An entry is live for an item when it is valid and the signed 32-bit
+difference of its expiry and the item's millisecond time is positive. A
+header is blacklisted when its set holds a live entry with its key. A
+blacklisted header gets the block action and neither reads nor writes the
+sketch. An expired entry that has not been released yet blocks nothing.
+
+Every blacklist change is decided at S8 and written at S9. Each item carries
+its blacklist row from S4 to S8, and each decision at S8 updates the carried
+row of every younger item with the same set, so every item sees the exact
+sequential state at S8. Its verdict, its sketch write and any insert it makes
+use that state. A header behind a crossing header of the same source is
+therefore blocked, although its own read ran before the insert existed.
+
+The early lookup at S4 only decides whether the sketch is read. A header
+found blacklisted there skips the sketch read, except while a software
+blacklist delete is anywhere between S0 and S9, because the delete could
+unlist the source before the header reaches S8. A header that the early lookup
+misses costs one unneeded sketch read.
+
+An insert by a header or by software uses the exact row at S8, in this order
+of precedence.
+
+#. An item whose blacklist salt generation is older than the current one is
+   refused with an overflow record (cause 1).
+#. A live entry of the same key already exists. Nothing is written (software
+   result "exists").
+#. An expired entry of the same key exists. It is refreshed in place with a
+   release record (cause 1) followed by an insert record.
+#. A way is not valid. The lowest such way takes the entry.
+#. A way holds an expired entry. The lowest such way takes the entry, with a
+   release record (cause 2) for the old entry first.
+#. Otherwise the insert is refused with an overflow record (cause 0).
+
+The new expiry is the item's millisecond time plus the block duration of its
+bank (or ``OP_ARG`` for a software insert when it is not zero). A header that
+crosses always gets the block action, whatever the insert's outcome. A
+retried insert from a reported slot that is refused produces no record. No
+key is ever stored twice in a set, and ``BL_OCCUPANCY`` counts valid entries.
+
+Time base and windows
+---------------------
+
+The millisecond clock ``MS_NOW`` starts at 0 after reset. It is derived from
+``i_time_ns`` without a divider. The block keeps the next millisecond
+boundary and the bus value of the previous cycle. In every cycle, with T the
+bus value:
+
+* In the first cycle after reset the boundary is set to T + 1,000,000.
+* Otherwise, if T minus the previous value (as a signed 64-bit difference) is
+  negative or above 1,000,000, the bus has stepped. The boundary is set to
+  T + 1,000,000, ``CNT_TIME_STEP`` counts the step, and the clock does not
+  tick.
+* Otherwise, if T minus the boundary (signed 64-bit) is zero or positive, the
+  clock ticks. It advances by one at the end of the cycle and the boundary
+  advances by 1,000,000.
+
+The clock therefore advances by at most one per cycle and never decreases,
+and a stepped bus neither stops windows nor expires entries early. The 64-bit
+bus may wrap.
+
+A window lasts ``WINDOW_MS`` ticks of the active bank. A window counter counts
+ticks. In a cycle with a tick, the window ends when the counter plus one
+reaches the window length or when a commit that changes the key mode or the
+counted field applies in that cycle. At a window end the epoch advances by
+one and the counter restarts at zero. Otherwise the counter advances. The
+epoch advances only on a tick, so at most once per millisecond. Every item
+carries the epoch of its acceptance cycle.
+
+The block holds two window salts and a select. ``CTRL[1]`` stages the value
+of ``WSALT_HI`` and ``WSALT_LO``. At the first window end after the staging
+cycle, the staged salt is written into the unselected salt register and the
+select flips at the end of that cycle. An item hashes with the salt its own
+select names, because items accepted just before the window end reach the
+hash stage after it.
+
+Maintenance and slot arbitration
+--------------------------------
+
+Maintenance items are placed by shm_age at S0. In a cycle without an
+accepted header the first of these that applies is injected:
+
+#. Before initialization is done, the next initialization write.
+#. A pending software op, if the event room rule allows 2 records.
+#. A due scan op, at least 4 cycles after the previous scan op. It visits a
+   blacklist set and a sketch set if the event room rule allows 4 records,
+   and a sketch set alone otherwise.
+
+The event room rule admits a maintenance item with a worst case of w records
+in cycle c when the event FIFO count at the start of cycle c, plus the worst
+cases of all items accepted or injected in cycles c - 9 to c - 1, plus w, is
+at most 32. The worst cases are 2 for a header or a software op, 4 for a scan
+op with a blacklist part, and 0 otherwise. Maintenance therefore never fills
+more than half of the event FIFO, and records from later headers keep room.
+A scan op that visits only a sketch set produces no record, so the sketch
+sweep goes on while the collector stalls.
+
+Scan ops fall due once per ``SCAN_INTERVAL`` cycles of the active bank. A
+timer starts at zero in the cycle initialization completes. In each cycle in
+which the timer plus one reaches the interval, one scan op falls due and the
+timer restarts, and otherwise the timer advances. Due scan ops wait in a
+counter that saturates at 15. ``CNT_SCAN_WAIT`` counts the cycles in which
+the counter is not zero and no scan op is injected.
+
+A software op becomes pending in the cycle after its ``OP_CMD`` write. It is
+injected once, runs through the pipeline like any item, and its result is
+visible in ``OP_STATUS`` from cycle t + 10 when it was injected in cycle t.
+
+Initialization
+--------------
+
+After reset the block writes every sketch row and every blacklist row empty.
+Initialization item i is injected in cycle i after reset (cycle 0 is the
+first cycle with ``i_rst_n`` high). It writes sketch row i and, for i below
+the number of blacklist sets, blacklist row i. Initialization is done from
+cycle N + 11, where N is the number of sketch sets, when the last
+initialization item has left the pipeline, and ``o_s_axis_desc_tready`` can
+rise from then on. The live-copy
+tables become defined by these writes. Nothing depends on RAM contents before
+initialization is done.
+
+Scanning
+--------
+
+A scan op visits the sketch set at the sweep pointer and, when it has a
+blacklist part, the blacklist set at the blacklist pointer, and advances the
+pointers it used. A blacklist pass takes 1,024 such ops and a sketch pass
+8,192.
+
+At its blacklist set a scan op releases every valid entry that is not live at
+its own millisecond time, each with a release record (cause 0), in way order.
+At its sketch set it clears both ways if the set is overdue. Otherwise it
+clears every valid way whose age, the item's epoch minus the stamp modulo
+256, is at least 128. A scan op writes a row only when it changes it.
+
+The block keeps two pass ages, the number of window ends since the current
+sketch pass began and since the previous pass began, each saturating at 255.
+Both start at zero when initialization is done. A pass ends with the scan op
+that visits the last sketch set. At the end of that cycle the previous age
+takes the current age (counting a window end in the same cycle) and the
+current age restarts at zero. Every item samples the sweep pointer and the two
+flags "current age at least 128" and "previous age at least 128". A set below
+the sampled pointer is overdue when the first flag is set, and any other set
+when the second flag is set. The scan op's own set equals its sampled pointer.
+Every slot that survives a visit is younger than 128 windows, so a set that is
+not overdue cannot hold an aliased slot, and stamp aliasing is impossible
+rather than unlikely. ``STICKY[1]`` is set in every cycle in which the second
+flag is set, or the first flag is set with the pointer above zero.
+
+Maintenance uses free cycles only. At a sustained one header per clock, scan
+ops and software ops wait and are never lost. Release within the scan period
+after expiry holds when a free cycle comes at least once per scan interval.
+This residual is accepted and listed among the known issues.
+
+Configuration and commit
+------------------------
+
+Software writes the shadow registers and then ``CTRL[0]``. The commit copies
+the shadow registers at its write and is pending from the next cycle. It
+applies at the end of the first cycle in which no item of the inactive bank
+is in S1 to S11 and, when it changes the key mode or the counted field, in
+which the millisecond clock ticks. The staged settings are then written into
+the inactive bank and the active bank flips, so items accepted from the next
+cycle carry the new bank. A commit that changes the key mode or the counted
+field starts a new window at that tick. Items in flight keep their own bank,
+so every header sees all old or all new settings.
+
+The window length and the scan interval of the active bank are used by the
+time base and the scanner from the cycle after the flip. The key mode and
+counted field are used at S1, the threshold and block duration at S8 and the
+action at S10, each from the item's own bank.
+
+The blacklist salt can be written only while the blacklist holds no valid
+entry. Each accepted write advances a 4-bit generation. Every item carries
+the generation of its acceptance cycle, and an insert by an item of an older
+generation is refused, because the entry would sit in a set where the new
+salt never looks.
+
+Software table access
+---------------------
+
+Software writes ``OP_KEY``, ``OP_ARG`` and ``OP_BITMAP`` as needed and then
+the op code into ``OP_CMD``. One op is outstanding at a time. The key is the
+canonical 64-bit key (as reported in event records). Ops are hashed like
+headers with the salts of their own acceptance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Effect
+   * - Blacklist insert
+     - As an insert under Blacklist, with the software insert cause. Result
+       done, exists, full or stale.
+   * - Blacklist delete
+     - A valid entry of the key is removed with a release record (cause 3),
+       expired or not. Result done or not found.
+   * - Blacklist read
+     - Returns the way and expiry of a valid entry of the key, expired or
+       not. Result done or not found.
+   * - Sketch insert
+     - A hit overwrites the bitmap with ``OP_BITMAP`` and clears the
+       reported flag. A miss takes the lowest way that is not fresh, or else
+       the way with the lower ones-count (way 0 on a tie), without the
+       admission rule, and writes a slot with the item's stamp. Result done.
+   * - Sketch delete
+     - A hit is cleared. Result done or not found.
+   * - Sketch read
+     - A hit returns its way, ones-count, reported flag, stamp and bitmap.
+       Result done or not found.
+
+Every op reports its set (blacklist set for blacklist ops, sketch set for
+sketch ops). Fields that an op does not produce read as zero.
+
+Events
+------
+
+An item produces at most four records at S8, which enter the event FIFO at
+S9 as the interface document describes. A header produces at most two (a
+release and an insert, or one overflow), a software op at most two and a scan
+op at most four. While the collector keeps up, every insert is followed by
+exactly one release record for the same entry, whether by expiry, refresh,
+replacement or delete. ``CNT_INSERT``, ``CNT_RELEASE`` and ``CNT_OVERFLOW``
+count records as they are produced, before any loss.
+
+Verdicts
+--------
+
+The verdict is formed at S10 from the outcome at S8. A blacklisted header
+gets reason 3. A header that is not counted gets reason 2. Otherwise the
+sketch outcome decides, as listed in the reason table of the interface
+document. ``CNT_PASS`` to ``CNT_MIRROR`` count verdicts as they are formed.
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``i_rst_n`` is low every
+ready and valid output is low. At the first cycle with ``i_rst_n`` high all
+control state, counters and registers hold their reset values, both FIFOs are
+empty, items in flight are gone (their verdicts and records are never sent),
+the millisecond clock and epoch are zero, the active bank is 0 with reset
+settings in both banks, and initialization starts again. AXI4-Lite is usable
+in that first cycle. Descriptors are taken once initialization is done.
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Register write out of range, to a read-only or unmapped address, or
+       with a partial ``wstrb``
+     - SLVERR, nothing changes
+   * - Read of an unmapped address
+     - SLVERR with zero data
+   * - ``OP_CMD`` while busy, or with code 0 or 7
+     - SLVERR
+   * - ``CTRL[0]`` while a commit is pending
+     - SLVERR
+   * - Blacklist salt write with a valid entry in the table
+     - SLVERR
+   * - Insert into a set with four live entries
+     - Overflow record (cause 0), the header still gets the block action
+   * - Insert by an item of an older blacklist salt generation
+     - Overflow record (cause 1), the header still gets the block action
+   * - Event FIFO full
+     - Records dropped, counted, ``STICKY[0]`` set
+   * - Time base stepped backwards or more than 1 ms forwards
+     - Re-anchored, counted, ``STICKY[2]`` set
+   * - Scan ops starved for 128 windows
+     - Overdue sets read as empty and are cleared at their next visit,
+       ``STICKY[1]`` set
+   * - Verdict stream backpressured
+     - Input closed until the verdict FIFO has drained

@@ -1,0 +1,35 @@
+module fakeram7_2048x39 #(
+  localparam int DEPTH = 2048,
+  localparam int WIDTH = 39,
+  localparam int AW = 11
+) (
+  input  logic             clk,
+  input  logic             ce_in,
+  input  logic             we_in,
+  input  logic [AW-1:0]    addr_in,
+  input  logic [WIDTH-1:0] wd_in,
+  output logic [WIDTH-1:0] rd_out
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // the macro has no write-through, so rd_out is unknown after a write
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_ce_known :
+  assert property (@(posedge clk) !$isunknown(ce_in));
+  a_access_known :
+  assert property (@(posedge clk) ce_in |-> !$isunknown({we_in, addr_in}));
+`endif
+
+endmodule

@@ -1,0 +1,58 @@
+module shm_cfg
+  import shm_pkg::*;
+(
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  // register port
+  input  logic                   i_s_axi_cfg_awvalid,
+  output logic                   o_s_axi_cfg_awready,
+  input  logic [11:0]            i_s_axi_cfg_awaddr,
+  input  logic [2:0]             i_s_axi_cfg_awprot,
+  input  logic                   i_s_axi_cfg_wvalid,
+  output logic                   o_s_axi_cfg_wready,
+  input  logic [31:0]            i_s_axi_cfg_wdata,
+  input  logic [3:0]             i_s_axi_cfg_wstrb,
+  output logic                   o_s_axi_cfg_bvalid,
+  input  logic                   i_s_axi_cfg_bready,
+  output logic [1:0]             o_s_axi_cfg_bresp,
+  input  logic                   i_s_axi_cfg_arvalid,
+  output logic                   o_s_axi_cfg_arready,
+  input  logic [11:0]            i_s_axi_cfg_araddr,
+  input  logic [2:0]             i_s_axi_cfg_arprot,
+  output logic                   o_s_axi_cfg_rvalid,
+  input  logic                   i_s_axi_cfg_rready,
+  output logic [31:0]            o_s_axi_cfg_rdata,
+  output logic [1:0]             o_s_axi_cfg_rresp,
+  // banks and salts
+  output cfg_bank_t [1:0]        o_bank_cfg,
+  output logic                   o_bank,
+  input  logic [1:0]             i_bank_inflight,
+  input  logic                   i_ms_tick,
+  output logic                   o_mode_flip,
+  input  logic                   i_window_end,
+  output logic [1:0][SALT_W-1:0] o_wsalt,
+  output logic                   o_wsalt_sel,
+  output logic [SALT_W-1:0]      o_bsalt,
+  output logic [BSALT_GEN_W-1:0] o_bsalt_gen,
+  // software table access
+  output logic                   o_sw_pending,
+  output sw_cmd_t                o_sw_cmd,
+  input  logic                   i_sw_take,
+  input  logic                   i_sw_done,
+  input  sw_resp_t               i_sw_resp,
+  // counters and status
+  input  logic                   i_init_done,
+  input  logic                   i_hdr_accept,
+  input  logic                   i_verdict_valid,
+  input  action_e                i_verdict_action,
+  input  record_t [RECS_PER_ITEM-1:0] i_rec,
+  input  logic [RECS_PER_ITEM-1:0] i_rec_valid,
+  input  logic [2:0]             i_evt_lost,
+  input  logic                   i_scan_wait,
+  input  logic                   i_time_step,
+  input  logic                   i_overdue,
+  input  logic [12:0]            i_bl_occupancy,
+  input  logic [MS_BITS-1:0]     i_ms,
+  input  logic [15:0]            i_epoch
+);
+endmodule

@@ -1,0 +1,15 @@
+module shm_rf_1r1w #(
+  parameter int DEPTH = 128,
+  parameter int WIDTH = 64,
+  localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic             i_clk,
+  input  logic             i_rd_en,
+  input  logic [AW-1:0]    i_rd_addr,
+  output logic [WIDTH-1:0] o_rd_data,
+  input  logic             i_wr_en,
+  input  logic [AW-1:0]    i_wr_addr,
+  input  logic [WIDTH-1:0] i_wr_data,
+  input  logic [WIDTH-1:0] i_wr_mask
+);
+endmodule
