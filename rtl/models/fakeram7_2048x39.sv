@@ -1,19 +1,19 @@
 module fakeram7_2048x39 #(
-  localparam int DEPTH = 2048,
-  localparam int WIDTH = 39,
-  localparam int AW = 11
+    localparam int DEPTH = 2048,
+    localparam int WIDTH = 39,
+    localparam int AW = 11
 ) (
-  input  logic             clk,
-  input  logic             ce_in,
-  input  logic             we_in,
-  input  logic [AW-1:0]    addr_in,
-  input  logic [WIDTH-1:0] wd_in,
-  output logic [WIDTH-1:0] rd_out
+    input  logic             clk,
+    input  logic             ce_in,
+    input  logic             we_in,
+    input  logic [   AW-1:0] addr_in,
+    input  logic [WIDTH-1:0] wd_in,
+    output logic [WIDTH-1:0] rd_out
 );
 
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // the macro has no write-through, so rd_out is unknown after a write
+  // rd_out goes unknown on a write so that no user can rely on its value
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin

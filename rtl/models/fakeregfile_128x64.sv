@@ -1,17 +1,17 @@
 module fakeregfile_128x64 #(
-  localparam int DEPTH = 128,
-  localparam int WIDTH = 64,
-  localparam int AW = 7
+    localparam int DEPTH = 128,
+    localparam int WIDTH = 64,
+    localparam int AW = 7
 ) (
-  input  logic             rclk,
-  input  logic             wclk,
-  input  logic             ren_in,
-  input  logic [AW-1:0]    raddr_in,
-  output logic [WIDTH-1:0] rdata_out,
-  input  logic             wen_in,
-  input  logic [AW-1:0]    waddr_in,
-  input  logic [WIDTH-1:0] wdata_in,
-  input  logic [WIDTH-1:0] wmask_in
+    input  logic             rclk,
+    input  logic             wclk,
+    input  logic             ren_in,
+    input  logic [   AW-1:0] raddr_in,
+    output logic [WIDTH-1:0] rdata_out,
+    input  logic             wen_in,
+    input  logic [   AW-1:0] waddr_in,
+    input  logic [WIDTH-1:0] wdata_in,
+    input  logic [WIDTH-1:0] wmask_in
 );
 
   logic [WIDTH-1:0] mem[DEPTH];
