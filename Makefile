@@ -1,0 +1,44 @@
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD    ?= build
+RTL      := $(shell cat rtl/shm.f)
+MODELS   := $(shell cat rtl/shm_models.f)
+PROFILES := FULL LAYOUT FORMAL
+VLT_LINT := verilator --lint-only -Wall --top-module shm_top
+
+define_FULL   :=
+define_LAYOUT := +define+SHM_SIZE_LAYOUT
+define_FORMAL := +define+SHM_SIZE_FORMAL
+slang_FULL    :=
+slang_LAYOUT  := -D SHM_SIZE_LAYOUT
+slang_FORMAL  := -D SHM_SIZE_FORMAL
+
+.PHONY: all lint test elab unit model-check clean
+
+all: lint test elab
+
+lint:
+	@set -e; for p in $(PROFILES); do \
+	  echo "lint verilator $$p"; \
+	  case $$p in FULL) d="";; LAYOUT) d="+define+SHM_SIZE_LAYOUT";; FORMAL) d="+define+SHM_SIZE_FORMAL";; esac; \
+	  $(VLT_LINT) $$d $(MODELS) $(RTL); \
+	  echo "lint slang $$p"; \
+	  case $$p in FULL) d="";; LAYOUT) d="-D SHM_SIZE_LAYOUT";; FORMAL) d="-D SHM_SIZE_FORMAL";; esac; \
+	  slang --top shm_top -Weverything $$d $(MODELS) $(RTL) > $(TMPDIR)/shm_slang_$$p.log 2>&1 || { cat $(TMPDIR)/shm_slang_$$p.log; exit 1; }; \
+	  grep -q "0 errors, 0 warnings" $(TMPDIR)/shm_slang_$$p.log || { cat $(TMPDIR)/shm_slang_$$p.log; exit 1; }; \
+	done
+
+elab:
+	@mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+
+include dv/tb/tb.mk
+include dv/unit/unit.mk
+
+test: unit tb
+	python3 dv/model/selfcheck.py
+	python3 dv/run_tests.py --unit-results $(BUILD)/unit/results.txt
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,14 @@
+rtl/shm_pkg.sv
+rtl/shm_hash_pkg.sv
+rtl/shm_fifo.sv
+rtl/shm_ram_1rw.sv
+rtl/shm_rf_1r1w.sv
+rtl/shm_ram_1r1w.sv
+rtl/shm_key.sv
+rtl/shm_hash.sv
+rtl/shm_bl.sv
+rtl/shm_sketch.sv
+rtl/shm_age.sv
+rtl/shm_cfg.sv
+rtl/shm_evt.sv
+rtl/shm_top.sv
