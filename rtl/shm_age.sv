@@ -1,26 +1,364 @@
 module shm_age
   import shm_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic [63:0]            i_time_ns,
-  input  logic                   i_hdr_accept,
-  input  logic [15:0]            i_window_ms,
-  input  logic [11:0]            i_scan_interval,
-  input  logic                   i_mode_flip,
-  input  logic                   i_sw_pending,
-  input  sw_op_e                 i_sw_op,
-  input  logic [6:0]             i_evt_count,
-  output logic                   o_init_done,
-  output logic                   o_inject,
-  output item_ctx_t              o_ctx,
-  output logic                   o_sw_take,
-  output logic                   o_ms_tick,
-  output logic                   o_window_end,
-  output logic [MS_BITS-1:0]     o_ms,
-  output logic [15:0]            o_epoch,
-  output logic                   o_scan_wait,
-  output logic                   o_time_step,
-  output logic                   o_overdue
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic      [       63:0] i_time_ns,
+    input  logic                    i_hdr_accept,
+    input  logic      [       15:0] i_window_ms,
+    input  logic      [       11:0] i_scan_interval,
+    input  logic                    i_mode_flip,
+    input  logic                    i_sw_pending,
+    input  sw_op_e                  i_sw_op,
+    input  logic      [        6:0] i_evt_count,
+    output logic                    o_init_done,
+    output logic                    o_inject,
+    output item_ctx_t               o_ctx,
+    output logic                    o_sw_take,
+    output logic                    o_ms_tick,
+    output logic                    o_window_end,
+    output logic      [MS_BITS-1:0] o_ms,
+    output logic      [       15:0] o_epoch,
+    output logic                    o_scan_wait,
+    output logic                    o_time_step,
+    output logic                    o_overdue
 );
+
+  // initialization
+  localparam int INIT_COUNT_W = $clog2(SK_SETS + PIPE_LAST + 1);
+  localparam logic [INIT_COUNT_W-1:0] INIT_ITEMS = INIT_COUNT_W'(SK_SETS);
+  localparam logic [INIT_COUNT_W-1:0] INIT_BL_ITEMS = INIT_COUNT_W'(BL_SETS);
+  localparam logic [INIT_COUNT_W-1:0] INIT_LAST_BUSY = INIT_COUNT_W'(SK_SETS + PIPE_LAST - 1);
+
+  // windows and scan schedule
+  localparam int WINDOW_W = $bits(i_window_ms);
+  localparam int EPOCH_W = $bits(o_epoch);
+  localparam int TIMER_W = $bits(i_scan_interval);
+  localparam int SCAN_DUE_W = $clog2(SCAN_PENDING_MAX + 1);
+  localparam logic [SCAN_DUE_W-1:0] SCAN_DUE_MAX = SCAN_DUE_W'(SCAN_PENDING_MAX);
+  localparam int SCAN_HISTORY = SCAN_GAP - 1;
+
+  // event room
+  localparam int EVT_STAGE = 9;
+  localparam int WORST_W = $clog2(RECS_PER_ITEM + 1);
+  localparam logic [WORST_W-1:0] WORST_HDR = WORST_W'(2);
+  localparam logic [WORST_W-1:0] WORST_SW = WORST_W'(2);
+  localparam logic [WORST_W-1:0] WORST_SCAN_BL = WORST_W'(RECS_PER_ITEM);
+  localparam int ROOM_W = $clog2(2 ** $bits(i_evt_count) + (EVT_STAGE + 1) * RECS_PER_ITEM);
+  localparam logic [ROOM_W-1:0] ROOM_LIMIT = ROOM_W'(EFIFO_MAINT_LIMIT);
+
+  // sweep
+  localparam logic [SK_SET_W-1:0] SK_LAST = SK_SET_W'(SK_SETS - 1);
+  localparam logic [BL_SET_W-1:0] BL_LAST = BL_SET_W'(BL_SETS - 1);
+  localparam int AGE_W = STAMP_BITS;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  localparam logic [AGE_W-1:0] AGE_OLD = AGE_W'(STAMP_AGE_LIMIT);
+
+  logic [INIT_COUNT_W-1:0] init_count_r;
+  logic [INIT_COUNT_W-1:0] init_count_nxt;
+  logic init_done_r;
+  logic init_done_nxt;
+  logic init_inject;
+  logic init_bl;
+
+  logic anchored_r;
+  logic [63:0] prev_time_r;
+  logic [63:0] boundary_r;
+  logic [63:0] boundary_nxt;
+  logic [63:0] time_delta;
+  logic [63:0] boundary_delta;
+  logic time_step;
+  logic ms_tick;
+  logic [MS_BITS-1:0] ms_r;
+  logic [MS_BITS-1:0] ms_nxt;
+
+  logic [WINDOW_W-1:0] window_count_r;
+  logic [WINDOW_W-1:0] window_count_nxt;
+  logic window_full;
+  logic window_end;
+  logic [EPOCH_W-1:0] epoch_r;
+  logic [EPOCH_W-1:0] epoch_nxt;
+
+  logic [TIMER_W-1:0] scan_timer_r;
+  logic [TIMER_W-1:0] scan_timer_nxt;
+  logic scan_fall_due;
+  logic [SCAN_DUE_W-1:0] scan_due_r;
+  logic [SCAN_DUE_W-1:0] scan_due_nxt;
+  logic [SCAN_DUE_W:0] scan_due_sum;
+  logic [SCAN_HISTORY-1:0] scan_recent_r;
+  logic [SCAN_HISTORY-1:0] scan_recent_nxt;
+
+  logic [EVT_STAGE-1:0][WORST_W-1:0] worst_r;
+  logic [EVT_STAGE-1:0][WORST_W-1:0] worst_nxt;
+  logic [WORST_W-1:0] worst_now;
+  logic [ROOM_W-1:0] room_used;
+  logic room_sw;
+  logic room_scan_bl;
+
+  logic free_slot;
+  logic sw_inject;
+  logic scan_ready;
+  logic scan_inject;
+  logic scan_bl;
+
+  logic [SK_SET_W-1:0] sk_ptr_r;
+  logic [SK_SET_W-1:0] sk_ptr_nxt;
+  logic [BL_SET_W-1:0] bl_ptr_r;
+  logic [BL_SET_W-1:0] bl_ptr_nxt;
+  logic pass_end;
+  logic [AGE_W-1:0] cur_age_r;
+  logic [AGE_W-1:0] cur_age_nxt;
+  logic [AGE_W-1:0] cur_age_counted;
+  logic [AGE_W-1:0] prev_age_r;
+  logic [AGE_W-1:0] prev_age_nxt;
+  logic [AGE_W-1:0] prev_age_counted;
+  logic cur_pass_old;
+  logic prev_pass_old;
+
+  // the worst case is two records for every software op code
+  logic sw_op_unused;
+  assign sw_op_unused = ^i_sw_op;
+
+  // initialization sequence
+  always_comb begin
+    init_inject = i_rst_n && (init_count_r < INIT_ITEMS);
+    init_bl = init_count_r < INIT_BL_ITEMS;
+    init_count_nxt = init_done_r ? init_count_r : init_count_r + INIT_COUNT_W'(1);
+    init_done_nxt = init_done_r || (init_count_r == INIT_LAST_BUSY);
+  end
+
+  // millisecond clock
+  // a backward step is a huge unsigned difference, so one compare catches both directions
+  always_comb begin
+    time_delta = i_time_ns - prev_time_r;
+    boundary_delta = i_time_ns - boundary_r;
+    time_step = anchored_r && (time_delta > STEP_LIMIT_NS);
+    ms_tick = anchored_r && !time_step && ($signed(boundary_delta) >= 0);
+
+    boundary_nxt = boundary_r;
+    ms_nxt = ms_r;
+    if (!anchored_r || time_step) begin
+      boundary_nxt = i_time_ns + NS_PER_MS;
+    end else if (ms_tick) begin
+      boundary_nxt = boundary_r + NS_PER_MS;
+      ms_nxt = ms_r + MS_BITS'(1);
+    end
+  end
+
+  // window counter and epoch
+  always_comb begin
+    window_full = ({1'b0, window_count_r} + (WINDOW_W + 1)'(1)) >= {1'b0, i_window_ms};
+    window_end = ms_tick && (window_full || i_mode_flip);
+
+    window_count_nxt = window_count_r;
+    epoch_nxt = epoch_r;
+    if (window_end) begin
+      window_count_nxt = '0;
+      epoch_nxt = epoch_r + EPOCH_W'(1);
+    end else if (ms_tick) begin
+      window_count_nxt = window_count_r + WINDOW_W'(1);
+    end
+  end
+
+  // scan timer
+  always_comb begin
+    scan_fall_due = init_done_r &&
+      (({1'b0, scan_timer_r} + (TIMER_W + 1)'(1)) >= {1'b0, i_scan_interval});
+
+    if (!init_done_r || scan_fall_due) begin
+      scan_timer_nxt = '0;
+    end else begin
+      scan_timer_nxt = scan_timer_r + TIMER_W'(1);
+    end
+  end
+
+  // event room
+  always_comb begin
+    room_used = ROOM_W'(i_evt_count);
+    for (int k = 0; k < EVT_STAGE; k++) begin
+      room_used = room_used + ROOM_W'(worst_r[k]);
+    end
+
+    room_sw = (room_used + ROOM_W'(WORST_SW)) <= ROOM_LIMIT;
+    room_scan_bl = (room_used + ROOM_W'(WORST_SCAN_BL)) <= ROOM_LIMIT;
+  end
+
+  // slot arbitration
+  // nothing is injected in a reset cycle, because the pipeline drops it
+  always_comb begin
+    free_slot = i_rst_n && init_done_r && !i_hdr_accept;
+    scan_ready = (scan_due_r != '0) && (scan_recent_r == '0);
+    sw_inject = free_slot && i_sw_pending && room_sw;
+    scan_inject = free_slot && !sw_inject && scan_ready;
+    scan_bl = scan_inject && room_scan_bl;
+
+    worst_now = '0;
+    if (i_hdr_accept) begin
+      worst_now = WORST_HDR;
+    end else if (sw_inject) begin
+      worst_now = WORST_SW;
+    end else if (scan_bl) begin
+      worst_now = WORST_SCAN_BL;
+    end
+    worst_nxt = {worst_r[EVT_STAGE-2:0], worst_now};
+
+    scan_recent_nxt = {scan_recent_r[SCAN_HISTORY-2:0], scan_inject};
+  end
+
+  // due scan ops
+  always_comb begin
+    scan_due_sum = {1'b0, scan_due_r} + (SCAN_DUE_W + 1)'(scan_fall_due) -
+      (SCAN_DUE_W + 1)'(scan_inject);
+
+    if (scan_due_sum > {1'b0, SCAN_DUE_MAX}) begin
+      scan_due_nxt = SCAN_DUE_MAX;
+    end else begin
+      scan_due_nxt = scan_due_sum[SCAN_DUE_W-1:0];
+    end
+  end
+
+  // sweep pointers and pass ages
+  always_comb begin
+    pass_end   = scan_inject && (sk_ptr_r == SK_LAST);
+
+    sk_ptr_nxt = sk_ptr_r;
+    if (scan_inject) begin
+      sk_ptr_nxt = (sk_ptr_r == SK_LAST) ? '0 : sk_ptr_r + SK_SET_W'(1);
+    end
+
+    bl_ptr_nxt = bl_ptr_r;
+    if (scan_bl) begin
+      bl_ptr_nxt = (bl_ptr_r == BL_LAST) ? '0 : bl_ptr_r + BL_SET_W'(1);
+    end
+
+    cur_age_counted = cur_age_r;
+    if (window_end && (cur_age_r != AGE_MAX)) begin
+      cur_age_counted = cur_age_r + AGE_W'(1);
+    end
+
+    prev_age_counted = prev_age_r;
+    if (window_end && (prev_age_r != AGE_MAX)) begin
+      prev_age_counted = prev_age_r + AGE_W'(1);
+    end
+
+    cur_age_nxt  = cur_age_counted;
+    prev_age_nxt = prev_age_counted;
+    if (!init_done_r) begin
+      cur_age_nxt  = '0;
+      prev_age_nxt = '0;
+    end else if (pass_end) begin
+      cur_age_nxt  = '0;
+      prev_age_nxt = cur_age_counted;
+    end
+
+    cur_pass_old  = cur_age_r >= AGE_OLD;
+    prev_pass_old = prev_age_r >= AGE_OLD;
+  end
+
+  // item context
+  always_comb begin
+    o_ctx = '0;
+    o_ctx.kind = ITEM_HDR;
+    o_ctx.ms = ms_r;
+    o_ctx.epoch = epoch_r[STAMP_BITS-1:0];
+    o_ctx.sweep_pos = sk_ptr_r;
+    o_ctx.cur_pass_old = cur_pass_old;
+    o_ctx.prev_pass_old = prev_pass_old;
+
+    if (init_inject) begin
+      o_ctx.kind = ITEM_INIT;
+      o_ctx.scan_sk = 1'b1;
+      o_ctx.scan_bl = init_bl;
+      o_ctx.maint_sk_set = init_count_r[SK_SET_W-1:0];
+      o_ctx.maint_bl_set = init_count_r[BL_SET_W-1:0];
+    end else if (sw_inject) begin
+      o_ctx.kind = ITEM_SW;
+    end else if (scan_inject) begin
+      o_ctx.kind = ITEM_SCAN;
+      o_ctx.scan_sk = 1'b1;
+      o_ctx.scan_bl = scan_bl;
+      o_ctx.maint_sk_set = sk_ptr_r;
+      o_ctx.maint_bl_set = bl_ptr_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_count_r <= '0;
+      init_done_r <= 1'b0;
+      anchored_r <= 1'b0;
+      prev_time_r <= '0;
+      boundary_r <= '0;
+      ms_r <= '0;
+      window_count_r <= '0;
+      epoch_r <= '0;
+      scan_timer_r <= '0;
+      scan_due_r <= '0;
+      scan_recent_r <= '0;
+      worst_r <= '0;
+      sk_ptr_r <= '0;
+      bl_ptr_r <= '0;
+      cur_age_r <= '0;
+      prev_age_r <= '0;
+    end else begin
+      init_count_r <= init_count_nxt;
+      init_done_r <= init_done_nxt;
+      anchored_r <= 1'b1;
+      prev_time_r <= i_time_ns;
+      boundary_r <= boundary_nxt;
+      ms_r <= ms_nxt;
+      window_count_r <= window_count_nxt;
+      epoch_r <= epoch_nxt;
+      scan_timer_r <= scan_timer_nxt;
+      scan_due_r <= scan_due_nxt;
+      scan_recent_r <= scan_recent_nxt;
+      worst_r <= worst_nxt;
+      sk_ptr_r <= sk_ptr_nxt;
+      bl_ptr_r <= bl_ptr_nxt;
+      cur_age_r <= cur_age_nxt;
+      prev_age_r <= prev_age_nxt;
+    end
+  end
+
+  assign o_init_done = init_done_r;
+  assign o_inject = init_inject || sw_inject || scan_inject;
+  assign o_sw_take = sw_inject;
+  assign o_ms_tick = ms_tick;
+  assign o_window_end = window_end;
+  assign o_ms = ms_r;
+  assign o_epoch = epoch_r;
+  assign o_scan_wait = (scan_due_r != '0) && !scan_inject;
+  assign o_time_step = time_step;
+  assign o_overdue = prev_pass_old || (cur_pass_old && (sk_ptr_r != '0));
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // control inputs known
+  a_controls_known :
+  assert property (!$isunknown({i_hdr_accept, i_sw_pending, i_mode_flip, i_time_ns}));
+  a_no_inject_on_header :
+  assert property (!(o_inject && i_hdr_accept));
+  a_no_header_before_init :
+  assert property (!(i_hdr_accept && !init_done_r));
+  a_mode_flip_on_tick :
+  assert property (i_mode_flip |-> ms_tick);
+  a_sw_take_pending :
+  assert property (o_sw_take |-> i_sw_pending);
+  a_scan_gap :
+  assert property (scan_inject |=> !scan_inject ##1 !scan_inject ##1 !scan_inject);
+  a_scan_bl_room :
+  assert property (scan_bl |-> (room_used + ROOM_W'(WORST_SCAN_BL)) <= ROOM_LIMIT);
+  a_ms_steps_by_one :
+  assert property ((ms_nxt == ms_r) || (ms_nxt == ms_r + MS_BITS'(1)));
+  a_epoch_on_tick :
+  assert property ((epoch_nxt != epoch_r) |-> ms_tick && (epoch_nxt == epoch_r + EPOCH_W'(1)));
+  a_window_in_tick :
+  assert property (window_end |-> ms_tick);
+  a_tick_not_step :
+  assert property (!(ms_tick && time_step));
+`endif
+
 endmodule

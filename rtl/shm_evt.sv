@@ -1,14 +1,135 @@
 module shm_evt
   import shm_pkg::*;
 (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  input  record_t [RECS_PER_ITEM-1:0] i_rec,
-  input  logic [RECS_PER_ITEM-1:0]    i_rec_valid,
-  output logic                        o_m_axis_event_tvalid,
-  input  logic                        i_m_axis_event_tready,
-  output logic [EVENT_W-1:0]          o_m_axis_event_tdata,
-  output logic [6:0]                  o_count,
-  output logic [2:0]                  o_lost
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  record_t [RECS_PER_ITEM-1:0] i_rec,
+    input  logic    [RECS_PER_ITEM-1:0] i_rec_valid,
+    output logic                        o_m_axis_event_tvalid,
+    input  logic                        i_m_axis_event_tready,
+    output logic    [      EVENT_W-1:0] o_m_axis_event_tdata,
+    output logic    [              6:0] o_count,
+    output logic    [              2:0] o_lost
 );
+
+  localparam int BANKS = RECS_PER_ITEM;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int ROWS = EFIFO_DEPTH / BANKS;
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int PTR_W = $clog2(EFIFO_DEPTH);
+  localparam int COUNT_W = $clog2(EFIFO_DEPTH + 1);
+  localparam int TAKE_W = $clog2(RECS_PER_ITEM + 1);
+  localparam logic [COUNT_W-1:0] DEPTH_COUNT = COUNT_W'(EFIFO_DEPTH);
+
+  // geometry checks
+  if (EFIFO_DEPTH != 2 ** PTR_W) begin : g_depth_check
+    $error("shm_evt: EFIFO_DEPTH must be a power of two");
+  end
+  if (BANKS != 2 ** BANK_W) begin : g_banks_check
+    $error("shm_evt: RECS_PER_ITEM must be a power of two");
+  end
+  if ($bits(record_t) != EVENT_W) begin : g_record_check
+    $error("shm_evt: record_t must fill the event stream");
+  end
+
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] wr_ptr_nxt;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_nxt;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic [COUNT_W-1:0] free_count;
+  logic [TAKE_W-1:0] offered;
+  logic [TAKE_W-1:0] taken;
+  logic pop;
+  record_t [BANKS-1:0] bank_head;
+  record_t head;
+
+  // records that fit
+  always_comb begin
+    offered = '0;
+    for (int k = 0; k < RECS_PER_ITEM; k++) begin
+      offered = offered + TAKE_W'(i_rec_valid[k]);
+    end
+
+    free_count = DEPTH_COUNT - count_r;
+    if (COUNT_W'(offered) <= free_count) begin
+      taken = offered;
+    end else begin
+      taken = TAKE_W'(free_count);
+    end
+  end
+
+  // pointers and fill
+  always_comb begin
+    pop = o_m_axis_event_tvalid && i_m_axis_event_tready;
+    wr_ptr_nxt = wr_ptr_r + PTR_W'(taken);
+    rd_ptr_nxt = rd_ptr_r + PTR_W'(pop);
+    count_nxt = count_r + COUNT_W'(taken) - COUNT_W'(pop);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      wr_ptr_r <= wr_ptr_nxt;
+      rd_ptr_r <= rd_ptr_nxt;
+      count_r  <= count_nxt;
+    end
+  end
+
+  // interleaved banks
+  // entry n sits in bank n[1:0], so the records of one cycle land in different banks
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    record_t mem[ROWS];
+    logic [BANK_W-1:0] lane;
+    logic row_carry;
+    logic [ROW_W-1:0] row;
+    logic write;
+
+    assign lane = BANK_W'(b) - wr_ptr_r[BANK_W-1:0];
+    assign row_carry = lane > ~wr_ptr_r[BANK_W-1:0];
+    assign row = wr_ptr_r[PTR_W-1:BANK_W] + ROW_W'(row_carry);
+    assign write = TAKE_W'(lane) < taken;
+
+    always_ff @(posedge i_clk) begin
+      if (write) begin
+        mem[row] <= i_rec[lane];
+      end
+    end
+
+    assign bank_head[b] = mem[rd_ptr_r[PTR_W-1:BANK_W]];
+  end
+
+  // valid drops in the first reset cycle, before the count clears
+  assign o_m_axis_event_tvalid = i_rst_n && (count_r != '0);
+  assign head = bank_head[rd_ptr_r[BANK_W-1:0]];
+  assign o_m_axis_event_tdata = head;
+  assign o_count = count_r;
+  assign o_lost = offered - taken;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // control inputs known
+  a_controls_known :
+  assert property (!$isunknown({i_rec_valid, i_m_axis_event_tready}));
+  a_valid_packed :
+  assert property ((i_rec_valid & (i_rec_valid + RECS_PER_ITEM'(1))) == '0);
+  a_count_range :
+  assert property (count_r <= DEPTH_COUNT);
+  a_pointers_match_count :
+  assert property ((wr_ptr_r - rd_ptr_r) == count_r[PTR_W-1:0]);
+  a_loss_only_when_full :
+  assert property ((o_lost != '0) |-> (COUNT_W'(taken) == free_count));
+  a_tvalid_held :
+  assert property (o_m_axis_event_tvalid && !i_m_axis_event_tready |=> o_m_axis_event_tvalid);
+  a_tdata_stable :
+  assert property (o_m_axis_event_tvalid && !i_m_axis_event_tready |=> $stable(head));
+`endif
+
 endmodule
