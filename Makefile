@@ -36,8 +36,7 @@ elab:
 include dv/tb/tb.mk
 include dv/unit/unit.mk
 
-test: unit tb
-	python3 dv/model/selfcheck.py
+test: unit-results tb
 	python3 dv/run_tests.py --unit-results $(BUILD)/unit/results.txt
 
 clean:

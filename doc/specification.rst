@@ -41,8 +41,8 @@ An item accepted or injected in cycle t is in stage Sk in cycle t + k.
        select, blacklist salt generation, sketch sweep position and pass age
        flags, and for headers a sequence number.
    * - S1
-     - Key and counted field (shm_key). A software op takes its key from
-       ``OP_KEY``.
+     - Key and counted field (shm_key). A software op takes the key captured
+       at its ``OP_CMD`` write.
    * - S2
      - Hashes (shm_hash). Scan and initialization items take their sets from
        their own pointers instead.
@@ -332,9 +332,11 @@ Software table access
 ---------------------
 
 Software writes ``OP_KEY``, ``OP_ARG`` and ``OP_BITMAP`` as needed and then
-the op code into ``OP_CMD``. One op is outstanding at a time. The key is the
-canonical 64-bit key (as reported in event records). Ops are hashed like
-headers with the salts of their own acceptance.
+the op code into ``OP_CMD``. The ``OP_CMD`` write captures the operands, so
+software may rewrite the operand registers while the op is pending without
+changing it. One op is outstanding at a time. The key is the canonical 64-bit
+key (as reported in event records). Ops are hashed like headers with the
+salts of their own acceptance.
 
 .. list-table::
    :header-rows: 1
@@ -361,8 +363,14 @@ headers with the salts of their own acceptance.
      - A hit returns its way, ones-count, reported flag, stamp and bitmap.
        Result done or not found.
 
-Every op reports its set (blacklist set for blacklist ops, sketch set for
-sketch ops). Fields that an op does not produce read as zero.
+When an op completes, all result registers are replaced. Every op reports
+its set (blacklist set for blacklist ops, sketch set for sketch ops). A
+blacklist insert reports the way and expiry of the entry it stored (done) or
+found (exists). A blacklist delete or read reports the way and expiry of the
+entry it found. A sketch insert or delete reports the way it wrote or
+cleared. A sketch read reports the way, ones-count, reported flag, stamp and
+bitmap of the slot it found. Every other field reads as zero, and so do all
+of them before the first op completes.
 
 Events
 ------

@@ -182,14 +182,11 @@ module shm_top
   end
 
   // s1 key
-  cfg_bank_t s1_cfg;
-  assign s1_cfg = bank_cfg[stage[1].ctx.bank];
-
   shm_key u_key (
     .i_desc       (desc_r),
-    .i_v4_prefix24(s1_cfg.v4_prefix24),
-    .i_v6_fold128 (s1_cfg.v6_fold128),
-    .i_field      (s1_cfg.field),
+    .i_v4_prefix24(bank_cfg[stage[1].ctx.bank].v4_prefix24),
+    .i_v6_fold128 (bank_cfg[stage[1].ctx.bank].v6_fold128),
+    .i_field      (bank_cfg[stage[1].ctx.bank].field),
     .o_key        (key_out),
     .o_field      (field_out),
     .o_counted    (counted_out)
@@ -285,8 +282,11 @@ module shm_top
   end
 
   // tables
-  cfg_bank_t s8_cfg;
-  assign s8_cfg = bank_cfg[stage[8].ctx.bank];
+  logic [31:0]      s8_block_ms;
+  logic [CNT_W-1:0] s8_threshold;
+
+  assign s8_block_ms  = bank_cfg[stage[8].ctx.bank].block_ms;
+  assign s8_threshold = bank_cfg[stage[8].ctx.bank].threshold[CNT_W-1:0];
 
   shm_bl u_bl (
     .i_clk           (i_clk),
@@ -297,7 +297,7 @@ module shm_top
     .i_s6            (stage[6]),
     .i_s7            (stage[7]),
     .i_s8            (stage[8]),
-    .i_s8_block_ms   (s8_cfg.block_ms),
+    .i_s8_block_ms   (s8_block_ms),
     .i_sw_cmd        (sw_cmd),
     .i_bsalt_gen     (bsalt_gen),
     .o_s4_listed     (s4_listed),
@@ -320,7 +320,7 @@ module shm_top
     .i_s6           (stage[6]),
     .i_s7           (stage[7]),
     .i_s8           (stage[8]),
-    .i_s8_threshold (s8_cfg.threshold[CNT_W-1:0]),
+    .i_s8_threshold (s8_threshold),
     .i_sw_cmd       (sw_cmd),
     .i_s8_listed    (s8_listed),
     .i_s8_can_insert(s8_can_insert),
@@ -431,16 +431,14 @@ module shm_top
   assign o_m_axis_event_tvalid = i_rst_n && event_tvalid;
 
   // time base and slot arbitration
-  cfg_bank_t active_cfg;
-  assign active_cfg = bank_cfg[active_bank];
 
   shm_age u_age (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_time_ns      (i_time_ns),
     .i_hdr_accept   (hdr_accept),
-    .i_window_ms    (active_cfg.window_ms),
-    .i_scan_interval(active_cfg.scan_interval),
+    .i_window_ms    (bank_cfg[active_bank].window_ms),
+    .i_scan_interval(bank_cfg[active_bank].scan_interval),
     .i_mode_flip    (mode_flip),
     .i_sw_pending   (sw_pending),
     .i_sw_op        (sw_cmd.op),
@@ -519,14 +517,14 @@ module shm_top
 
 `ifndef SYNTHESIS
   // verdict order and latency bookkeeping
-  verdict_t         out_verdict;
+  logic [SEQ_W-1:0] out_seq;
   logic [SEQ_W-1:0] expected_seq_r;
   logic [31:0]      cycle_r;
   logic [31:0]      stall_count_r;
   logic [31:0]      accept_cycle  [2**SEQ_W];
   logic [31:0]      accept_stalls [2**SEQ_W];
 
-  assign out_verdict = verdict_t'(o_m_axis_verdict_tdata);
+  assign out_seq = o_m_axis_verdict_tdata[VERDICT_W-1-:SEQ_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -550,14 +548,14 @@ module shm_top
 
   verdict_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_axis_verdict_tvalid |-> out_verdict.seq == expected_seq_r);
+    o_m_axis_verdict_tvalid |-> out_seq == expected_seq_r);
 
   // without a stall since its acceptance a verdict leaves exactly VERDICT_LATENCY cycles later
   fixed_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axis_verdict_tvalid && i_m_axis_verdict_tready &&
-    (accept_stalls[out_verdict.seq] == stall_count_r)
-    |-> cycle_r - accept_cycle[out_verdict.seq] == VERDICT_LATENCY);
+    (accept_stalls[out_seq] == stall_count_r)
+    |-> cycle_r - accept_cycle[out_seq] == VERDICT_LATENCY);
 
   verdict_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table (deliberate test bugs)."""
+import argparse
+import hashlib
+import pathlib
+import re
+import subprocess
+import sys
+
+UNITS = {
+    "rtl/shm_key.sv": "top:stream",
+    "rtl/shm_hash.sv": "top:stream",
+    "rtl/shm_ram_1r1w.sv": "unit:ram",
+    "rtl/shm_ram_1rw.sv": "unit:ram",
+    "rtl/shm_fifo.sv": "top:verdict_backpressure",
+    "rtl/shm_sketch.sv": "unit:sketch",
+    "rtl/shm_bl.sv": "unit:bl",
+    "rtl/shm_age.sv": "top:random_mixed",
+    "rtl/shm_cfg.sv": "top:registers",
+    "rtl/shm_evt.sv": "top:event_loss",
+    "rtl/shm_top.sv": "top:stream",
+}
+
+# fixed operator list, tried in this order on the drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![+])\+(?![+:=])", "-"),
+    (r"!(?!=)", ""),
+    (r"(?<![&])&(?![&])", "|"),
+]
+
+CONTROL = re.compile(
+    r"valid|ready|_en\b|enable|state|pending|busy|hold|done|take|inject|tick|stall|push|pop|"
+    r"full|empty|req|hit|live|fresh|cross|listed|overdue|due|gap|commit|flip|accept|wr_|rd_")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|logic|typedef|import|module|end|"
+                  r"assert|assume|cover|\.|\)|\(|function|return)")
+
+
+def candidates(path):
+    lines = pathlib.Path(path).read_text().splitlines()
+    stop = next((i for i, l in enumerate(lines) if l.startswith("`ifndef SYNTHESIS")), len(lines))
+    out = []
+    for number, text in enumerate(lines[:stop], start=1):
+        code = text.split("//")[0]
+        if not code.strip() or SKIP.match(code) or "<=" in code and "assign" not in code and \
+                not re.search(r"<=.*(==|!=|&&|\|\||\+|!)", code):
+            continue
+        for pattern, replacement in OPERATORS:
+            if re.search(pattern, code):
+                new = re.sub(pattern, replacement, code, count=1) + text[len(code):]
+                out.append((path, number, text, new, bool(CONTROL.search(code))))
+                break
+    return out
+
+
+def shuf(items, count, seed):
+    source = pathlib.Path("/tmp/shm_mutant_random")
+    source.write_bytes(b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(4096)))
+    text = "\n".join(str(i) for i in range(len(items)))
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input=text, capture_output=True, text=True, check=True)
+    return [items[int(i)] for i in result.stdout.split()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", default="shamisen")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    args = parser.parse_args()
+
+    pool = [c for unit in UNITS for c in candidates(unit)]
+    control = shuf([c for c in pool if c[4]], args.count // 2, args.seed + ":control")
+    data = shuf([c for c in pool if not c[4]], args.count - args.count // 2, args.seed + ":data")
+    table = pathlib.Path(args.table)
+    if table.exists():
+        sys.exit(f"{table} exists: a draw is made once, later draws only add rows")
+    with table.open("w") as handle:
+        handle.write("# deliberate test bugs: each row is applied to a copy of rtl/ and must be caught\n")
+        handle.write("id\tfile\tline\tclass\ttest\told\tnew\n")
+        for index, (path, number, old, new, is_control) in enumerate(control + data, start=1):
+            kind = "control" if is_control else "data"
+            handle.write(f"M{index:02d}\t{path}\t{number}\t{kind}\t{UNITS[path]}\t{old.strip()}\t{new.strip()}\n")
+    print(f"drew {len(control) + len(data)} faults into {table}")
+
+
+if __name__ == "__main__":
+    main()

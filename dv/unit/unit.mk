@@ -1,0 +1,29 @@
+UNIT_VLT := verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+            -O3 -CFLAGS -O2 --timescale 1ns/1ps -j 0
+UNIT_DIR := $(BUILD)/unit
+UNIT_RUNS := ram sketch_full sketch_formal bl_full bl_formal
+
+unit_name = $(word 1,$(subst _, ,$(1)))
+unit_src_ram = $(MODELS) rtl/shm_rf_1r1w.sv rtl/shm_ram_1rw.sv rtl/shm_ram_1r1w.sv dv/unit/ram/tb_ram_1r1w.sv
+unit_src = $(if $(filter ram,$(1)),$(unit_src_ram),$(MODELS) $(RTL) \
+             $(wildcard dv/unit/$(call unit_name,$(1))/*_pkg.sv) dv/unit/$(call unit_name,$(1))/tb_$(call unit_name,$(1)).sv)
+unit_top = $(if $(filter ram,$(1)),tb_ram_1r1w,tb_$(call unit_name,$(1)))
+
+.PHONY: unit $(addprefix unit-,$(UNIT_RUNS))
+
+# each run records PASS or FAIL in results.txt, which the test runner reads
+unit: $(addprefix unit-,$(UNIT_RUNS))
+
+$(addprefix unit-,$(UNIT_RUNS)): unit-%:
+	@mkdir -p $(UNIT_DIR)/$*
+	@rm -f $(UNIT_DIR)/$*/result.txt
+	@if $(UNIT_VLT) --top-module $(call unit_top,$*) --Mdir $(UNIT_DIR)/$* -o tb \
+	     $(if $(filter %_formal,$*),+define+SHM_SIZE_FORMAL) $(call unit_src,$*) > $(UNIT_DIR)/$*/build.log 2>&1; then \
+	   if $(UNIT_DIR)/$*/tb +verilator+rand+reset+2 +verilator+seed+1 > $(UNIT_DIR)/$*/run.log 2>&1; then \
+	     echo "PASS unit_$*" > $(UNIT_DIR)/$*/result.txt; \
+	   else echo "FAIL unit_$* $$(tail -n 1 $(UNIT_DIR)/$*/run.log)" > $(UNIT_DIR)/$*/result.txt; fi; \
+	 else echo "FAIL unit_$* build error" > $(UNIT_DIR)/$*/result.txt; fi
+	@cat $(UNIT_DIR)/$*/result.txt
+
+unit-results: unit
+	@cat $(addsuffix /result.txt,$(addprefix $(UNIT_DIR)/,$(UNIT_RUNS))) > $(UNIT_DIR)/results.txt
