@@ -271,8 +271,11 @@ Register map
 Registers are 32 bits wide at 4-byte aligned byte addresses. A write with
 ``wstrb`` other than ``4'hf``, a write to a read-only or unmapped address, a
 write of a value outside a register's range, and a read of an unmapped address
-return SLVERR and change nothing. A read that returns SLVERR returns zero data.
-``awprot`` and ``arprot`` are ignored.
+return SLVERR and change nothing. An address with either of its two low bits
+set is unmapped. A read that returns SLVERR returns zero data. Ranges are
+checked on the whole 32-bit value. Bits outside the defined fields of
+``MODE``, ``CTRL``, ``STICKY`` and ``OP_CMD`` are ignored on write and read as
+zero. ``awprot`` and ``arprot`` are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -492,7 +495,15 @@ Counters are 32 bits and wrap. Op codes are 1 blacklist insert, 2 blacklist
 delete, 3 blacklist read, 4 sketch insert, 5 sketch delete and 6 sketch read.
 Op results are 0 done, 1 not found, 2 exists, 3 full and 4 stale salt
 generation. ``OP_STATUS.done`` is set when an op completes and cleared by the
-next ``OP_CMD`` write. The C header ``sw/shm_regs.h`` carries the same map.
+next accepted ``OP_CMD`` write, which changes no other result field. The
+result fields keep their values until the next op completes. ``OP_CMD`` reads
+back the last accepted op code. ``OP_BITMAP`` registers hold 32 bits each and
+are cut to the bitmap width when ``OP_CMD`` captures them, and
+``OP_RES_BITMAP`` bits above the bitmap width read as zero. Every accepted
+write of ``BSALT_LO`` or ``BSALT_HI`` advances the generation by one, so a
+full 64-bit salt advances it by two. A ``CTRL`` write refused because a commit
+is pending also drops its window salt bit. The C header ``sw/shm_regs.h``
+carries the same map.
 
 Register timing
 ---------------
