@@ -1,10 +1,118 @@
 module shm_hash
   import shm_pkg::*;
+  import shm_hash_pkg::*;
 (
-  input  logic [KEY_BITS-1:0] i_key,
-  input  logic [FIELD_W-1:0]  i_field,
-  input  logic [SALT_W-1:0]   i_wsalt,
-  input  logic [SALT_W-1:0]   i_bsalt,
-  output hash_t               o_hash
+    input  logic  [KEY_BITS-1:0] i_key,
+    input  logic  [ FIELD_W-1:0] i_field,
+    input  logic  [  SALT_W-1:0] i_wsalt,
+    input  logic  [  SALT_W-1:0] i_bsalt,
+    output hash_t                o_hash
 );
+
+  localparam int REM_W = 32;
+  localparam int ROT_SEL_W = $clog2(ROT_ENTRIES);
+  localparam int KEY_ROT_SEL_LSB = 0;
+  localparam int FIELD_ROT_SEL_LSB = ROT_SEL_W;
+  localparam logic [BL_SET_W-1:0] BL_SET_MASK = BL_SET_W'(BL_SETS - 1);
+
+  typedef logic [REM_W-1:0][FIELD_W-1:0] matrix_t;
+
+  // remainder as a constant xor matrix
+  // Column j is x^(j+32) mod P, stepped like the encoder's shift register, so
+  // row i lists the input bits that feed remainder bit i.
+  function automatic matrix_t remainder_matrix(logic [REM_W-1:0] poly);
+    matrix_t             matrix;
+    logic    [REM_W-1:0] column;
+    matrix = '0;
+    column = poly;
+    for (int j = 0; j < FIELD_W; j++) begin
+      for (int i = 0; i < REM_W; i++) begin
+        matrix[i][j] = column[i];
+      end
+      column = {column[REM_W-2:0], 1'b0} ^ (column[REM_W-1] ? poly : '0);
+    end
+    return matrix;
+  endfunction
+
+  function automatic logic [REM_W-1:0] remainder(matrix_t matrix, logic [FIELD_W-1:0] value);
+    logic [REM_W-1:0] result;
+    for (int i = 0; i < REM_W; i++) begin
+      result[i] = ^(matrix[i] & value);
+    end
+    return result;
+  endfunction
+
+  // a shift by the full width yields zero, so rotation 0 passes the value through
+  function automatic logic [KEY_BITS-1:0] rotate_key(logic [KEY_BITS-1:0] value, int amount);
+    return (value << amount) | (value >> (KEY_BITS - amount));
+  endfunction
+
+  function automatic logic [FIELD_W-1:0] rotate_field(logic [FIELD_W-1:0] value, int amount);
+    return (value << amount) | (value >> (FIELD_W - amount));
+  endfunction
+
+  localparam matrix_t SK_SET_MATRIX = remainder_matrix(POLY_SK_SET);
+  localparam matrix_t FP_MATRIX = remainder_matrix(POLY_FP);
+  localparam matrix_t BM_BIT_MATRIX = remainder_matrix(POLY_BM_BIT);
+  localparam matrix_t BL_SET_MATRIX = remainder_matrix(POLY_BL_SET);
+
+  // rotation tables
+  for (genvar s = 0; s < ROT_ENTRIES; s++) begin : g_rot_check
+    if (KEY_ROT[s] < 0 || KEY_ROT[s] >= KEY_BITS) begin : g_key_range
+      $error("KEY_ROT[%0d] out of range", s);
+    end
+    if (FIELD_ROT[s] < 0 || FIELD_ROT[s] >= FIELD_W) begin : g_field_range
+      $error("FIELD_ROT[%0d] out of range", s);
+    end
+  end
+
+  logic [        ROT_ENTRIES-1:0][KEY_BITS-1:0] key_options;
+  logic [        ROT_ENTRIES-1:0][ FIELD_W-1:0] field_options;
+  logic [          ROT_SEL_W-1:0]               window_key_sel;
+  logic [          ROT_SEL_W-1:0]               blacklist_key_sel;
+  logic [          ROT_SEL_W-1:0]               field_sel;
+  logic [           KEY_BITS-1:0]               salted_key;
+  logic [           KEY_BITS-1:0]               salted_blacklist_key;
+  logic [            FIELD_W-1:0]               salted_field;
+  logic [           SK_SET_W-1:0]               sk_set_rem;
+  logic [              REM_W-1:0]               fp_rem;
+  logic [BM_IDX_W+ADMIT_BITS-1:0]               bit_rem;
+  logic [           BL_SET_W-1:0]               bl_set_rem;
+
+  // salt rotations
+  always_comb begin
+    for (int s = 0; s < ROT_ENTRIES; s++) begin
+      key_options[s]   = rotate_key(i_key, KEY_ROT[s]);
+      field_options[s] = rotate_field(i_field, FIELD_ROT[s]);
+    end
+  end
+
+  assign window_key_sel       = i_wsalt[KEY_ROT_SEL_LSB+:ROT_SEL_W];
+  assign field_sel            = i_wsalt[FIELD_ROT_SEL_LSB+:ROT_SEL_W];
+  assign blacklist_key_sel    = i_bsalt[KEY_ROT_SEL_LSB+:ROT_SEL_W];
+
+  assign salted_key           = key_options[window_key_sel] ^ i_wsalt;
+  assign salted_field         = field_options[field_sel] ^ FIELD_W'(i_wsalt);
+  assign salted_blacklist_key = key_options[blacklist_key_sel] ^ i_bsalt;
+
+  // remainders
+  assign sk_set_rem           = SK_SET_W'(remainder(SK_SET_MATRIX, FIELD_W'(salted_key)));
+  assign fp_rem               = remainder(FP_MATRIX, FIELD_W'(salted_key));
+  assign bit_rem              = (BM_IDX_W + ADMIT_BITS)'(remainder(BM_BIT_MATRIX, salted_field));
+  assign bl_set_rem           = BL_SET_W'(remainder(BL_SET_MATRIX, FIELD_W'(salted_blacklist_key)));
+
+  // results
+  assign o_hash.sk_set        = sk_set_rem;
+  assign o_hash.fp            = fp_rem[FP_BITS-1:0];
+  assign o_hash.bit_index     = bit_rem[BM_IDX_W-1:0];
+  assign o_hash.admit         = (bit_rem[BM_IDX_W+:ADMIT_BITS] == '0);
+  assign o_hash.bl_set        = bl_set_rem & BL_SET_MASK;
+
+`ifndef SYNTHESIS
+  always_comb begin
+    assert (int'(o_hash.bl_set) < BL_SETS)
+    else $error("blacklist set %0d beyond BL_SETS", o_hash.bl_set);
+  end
+`endif
+
 endmodule

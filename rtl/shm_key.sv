@@ -1,12 +1,116 @@
 module shm_key
   import shm_pkg::*;
+  import shm_hash_pkg::*;
 (
-  input  desc_t               i_desc,
-  input  logic                i_v4_prefix24,
-  input  logic                i_v6_fold128,
-  input  field_mode_e         i_field,
-  output logic [KEY_BITS-1:0] o_key,
-  output logic [FIELD_W-1:0]  o_field,
-  output logic                o_counted
+    /* verilator lint_off UNUSEDSIGNAL */  // ingress, source port and reserved fields are not keyed
+    input  desc_t                      i_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       i_v4_prefix24,
+    input  logic                       i_v6_fold128,
+    input  field_mode_e                i_field,
+    output logic        [KEY_BITS-1:0] o_key,
+    output logic        [ FIELD_W-1:0] o_field,
+    output logic                       o_counted
 );
+
+  localparam int REM_W = 32;
+  localparam int ADDR_W = 128;
+  localparam int V4_ADDR_W = 32;
+  localparam int V4_HOST_W = 8;
+  localparam int V4_PREFIX_W = V4_ADDR_W - V4_HOST_W;
+  localparam int TAG_W = $bits(KEY_TAG_V4_32);
+  localparam int V6_PREFIX_W = 64;
+  localparam int PORT_W = $bits(i_desc.dst_port);
+
+  typedef logic [REM_W-1:0][ADDR_W-1:0] matrix_t;
+
+  // remainder as a constant xor matrix
+  // Column j is x^(j+32) mod P, stepped like the encoder's shift register, so
+  // row i lists the input bits that feed remainder bit i.
+  function automatic matrix_t remainder_matrix(logic [REM_W-1:0] poly);
+    matrix_t             matrix;
+    logic    [REM_W-1:0] column;
+    matrix = '0;
+    column = poly;
+    for (int j = 0; j < ADDR_W; j++) begin
+      for (int i = 0; i < REM_W; i++) begin
+        matrix[i][j] = column[i];
+      end
+      column = {column[REM_W-2:0], 1'b0} ^ (column[REM_W-1] ? poly : '0);
+    end
+    return matrix;
+  endfunction
+
+  function automatic logic [REM_W-1:0] remainder(matrix_t matrix, logic [ADDR_W-1:0] value);
+    logic [REM_W-1:0] result;
+    for (int i = 0; i < REM_W; i++) begin
+      result[i] = ^(matrix[i] & value);
+    end
+    return result;
+  endfunction
+
+  localparam matrix_t FOLD_UPPER_MATRIX = remainder_matrix(POLY_FOLD_UPPER);
+  localparam matrix_t FOLD_LOWER_MATRIX = remainder_matrix(POLY_FOLD_LOWER);
+
+  logic [  ADDR_W-1:0] src;
+  logic [  ADDR_W-1:0] dst_addr;
+  logic [  PORT_W-1:0] dst_port;
+  logic [KEY_BITS-1:0] v4_key;
+  logic [KEY_BITS-1:0] v6_key;
+  logic [KEY_BITS-1:0] fold_key;
+  logic                has_ports;
+
+  assign src = i_desc.src_addr;
+  assign dst_port = i_desc.dst_port;
+  assign has_ports = proto_has_ports(i_desc.protocol);
+
+  // ipv6 /128 fold
+  assign fold_key = {remainder(FOLD_UPPER_MATRIX, src), remainder(FOLD_LOWER_MATRIX, src)};
+
+  // source key
+  always_comb begin
+    v4_key = '0;
+    if (i_v4_prefix24) begin
+      v4_key[KEY_BITS-1-:TAG_W] = KEY_TAG_V4_24;
+      v4_key[V4_PREFIX_W-1:0]   = src[V4_ADDR_W-1:V4_HOST_W];
+    end else begin
+      v4_key[KEY_BITS-1-:TAG_W] = KEY_TAG_V4_32;
+      v4_key[V4_ADDR_W-1:0]     = src[V4_ADDR_W-1:0];
+    end
+  end
+
+  assign v6_key = i_v6_fold128 ? fold_key : src[ADDR_W-1-:V6_PREFIX_W];
+  assign o_key  = i_desc.ipv4 ? v4_key : v6_key;
+
+  // counted field
+  always_comb begin
+    dst_addr = i_desc.dst_addr;
+    if (i_desc.ipv4) begin
+      dst_addr = ADDR_W'(i_desc.dst_addr[V4_ADDR_W-1:0]);
+    end
+  end
+
+  // mode 3 is refused by the registers and falls back to the address here
+  always_comb begin
+    o_field   = {dst_addr, PORT_W'(0)};
+    o_counted = 1'b1;
+    if (i_field == FIELD_PORT) begin
+      o_field   = FIELD_W'(dst_port);
+      o_counted = has_ports;
+    end else if (i_field == FIELD_PAIR) begin
+      o_field   = {dst_addr, dst_port};
+      o_counted = has_ports;
+    end
+  end
+
+`ifndef SYNTHESIS
+  always_comb begin
+    assert (!i_desc.ipv4 || o_key[KEY_BITS-1-:TAG_W] == KEY_TAG_V4_32 ||
+            o_key[KEY_BITS-1-:TAG_W] == KEY_TAG_V4_24)
+    else $error("ipv4 key without its tag");
+    assert (o_counted || !has_ports)
+    else $error("header with ports left uncounted");
+  end
+`endif
+
 endmodule

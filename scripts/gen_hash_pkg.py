@@ -1,0 +1,469 @@
+#!/usr/bin/env python3
+"""Choose the hash generator polynomials and salt rotations, check them with
+galois and write rtl/shm_hash_pkg.sv."""
+
+import argparse
+import pathlib
+import re
+import sys
+
+import galois
+import numpy as np
+
+SEED = 333
+DEGREE = 32
+ROT_ENTRIES = 16
+SKETCH_ROT_MIN = 20
+KEY_BITS = 64
+FIELD_W = 144
+PORT_BITS = 16
+SALT_W = 64
+ADMIT_BITS = 3
+SWEEP_BASE = 0x0A000000
+SWEEP_COUNT = 128
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+PKG_IN = ROOT / "rtl" / "shm_pkg.sv"
+PKG_OUT = ROOT / "rtl" / "shm_hash_pkg.sv"
+
+GF2 = galois.GF2
+X32 = galois.Poly.Int(1 << DEGREE)
+
+POLY_NAMES = [
+    "POLY_SK_SET",
+    "POLY_FP",
+    "POLY_BM_BIT",
+    "POLY_BL_SET",
+    "POLY_FOLD_UPPER",
+    "POLY_FOLD_LOWER",
+]
+
+
+def fail(message):
+    print(f"gen_hash_pkg: error: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+# size profiles
+
+
+def clog2(value):
+    return (value - 1).bit_length()
+
+
+def read_profiles(path):
+    text = path.read_text()
+    match = re.search(
+        r"`ifdef SHM_SIZE_FORMAL(.*?)`elsif SHM_SIZE_LAYOUT(.*?)`else(.*?)`endif",
+        text,
+        re.S,
+    )
+    if not match:
+        fail(f"size profile block not found in {path.name}")
+    admit = re.search(r"localparam int ADMIT_BITS = (\d+);", text)
+    if not admit or int(admit.group(1)) != ADMIT_BITS:
+        fail(f"ADMIT_BITS in {path.name} is not {ADMIT_BITS}")
+    profiles = {}
+    for name, body in zip(("formal", "layout", "full"), match.groups()):
+        values = {}
+        for field in ("SK_SETS", "BL_SETS", "BM_BITS"):
+            found = re.search(rf"localparam int {field} = (\d+);", body)
+            if not found:
+                fail(f"{field} missing from the {name} profile in {path.name}")
+            values[field] = int(found.group(1))
+        sk_sets = values["SK_SETS"]
+        bl_sets = values["BL_SETS"]
+        bm_bits = values["BM_BITS"]
+        profiles[name] = {
+            "SK_SETS": sk_sets,
+            "BL_SETS": bl_sets,
+            "BM_BITS": bm_bits,
+            "SK_SET_W": clog2(sk_sets),
+            "BL_SET_W": clog2(bl_sets) if bl_sets > 1 else 1,
+            "BM_IDX_W": clog2(bm_bits),
+        }
+    return profiles
+
+
+# screening of candidate batches with numpy
+
+
+def columns(polys, count):
+    """Column j of each candidate is x^(j+32) mod P, bit i the coefficient of x^i."""
+    low = polys.astype(np.uint32)
+    column = low.copy()
+    result = np.empty((len(polys), count), dtype=np.uint32)
+    for j in range(count):
+        result[:, j] = column
+        carry = (column >> np.uint32(DEGREE - 1)).astype(bool)
+        column = (column << np.uint32(1)) ^ np.where(carry, low, np.uint32(0))
+    return result
+
+
+def independent(vectors, k):
+    """Rows of vectors hold k vectors of k bits; true where they span GF(2)^k."""
+    vectors = vectors.copy()
+    rows = np.arange(len(vectors))
+    used = np.zeros(vectors.shape, dtype=bool)
+    result = np.ones(len(vectors), dtype=bool)
+    for bit in range(k):
+        has_bit = ((vectors >> np.uint32(bit)) & np.uint32(1)).astype(bool)
+        candidates = has_bit & ~used
+        found = candidates.any(axis=1)
+        result &= found
+        pivot_index = candidates.argmax(axis=1)
+        pivot = vectors[rows, pivot_index]
+        used[rows, pivot_index] |= found
+        has_bit[rows, pivot_index] = False
+        clear = has_bit & found[:, None]
+        vectors ^= np.where(clear, pivot[:, None], np.uint32(0))
+    return result
+
+
+def key_positions(rotation, k):
+    return [(j + rotation) % KEY_BITS for j in range(k)]
+
+
+def address_positions(rotation, k):
+    return [(PORT_BITS + j + rotation) % FIELD_W for j in range(k)]
+
+
+def port_positions(rotation, k):
+    return [(j + rotation) % FIELD_W for j in range(k)]
+
+
+def permitted(polys, width, rotations, sizes, position_sets, minimum):
+    """Per candidate, a bit mask of the rotations that pass every test."""
+    cols = columns(polys, width)
+    pair_candidate = np.repeat(np.arange(len(polys)), len(rotations))
+    pair_rotation = np.tile(np.array(rotations), len(polys))
+    for k in sizes:
+        for position_set in position_sets:
+            positions = np.array([position_set(r, k) for r in range(width)])
+            vectors = cols[pair_candidate[:, None], positions[pair_rotation]]
+            vectors &= np.uint32((1 << k) - 1)
+            keep = independent(vectors, k)
+            pair_candidate = pair_candidate[keep]
+            pair_rotation = pair_rotation[keep]
+        counts = np.bincount(pair_candidate, minlength=len(polys))
+        keep = counts[pair_candidate] >= minimum
+        pair_candidate = pair_candidate[keep]
+        pair_rotation = pair_rotation[keep]
+    masks = [0] * len(polys)
+    for candidate, rotation in zip(pair_candidate.tolist(), pair_rotation.tolist()):
+        masks[candidate] |= 1 << rotation
+    return masks
+
+
+def first_rotations(mask):
+    return [r for r in range(mask.bit_length()) if (mask >> r) & 1][:ROT_ENTRIES]
+
+
+# independent reference with galois polynomials
+
+
+def remainder(value, poly):
+    """R_P(v): v(x) * x^32 mod P(x)."""
+    product = galois.Poly.Int(value) * X32 if value else galois.Poly.Zero()
+    return int(product % galois.Poly.Int(poly))
+
+
+def rotl(value, amount, width):
+    amount %= width
+    mask = (1 << width) - 1
+    return ((value << amount) | (value >> (width - amount))) & mask if amount else value
+
+
+def invertible_galois(poly, positions, k):
+    mask = (1 << k) - 1
+    matrix = np.zeros((k, k), dtype=np.uint8)
+    for j, position in enumerate(positions):
+        column = remainder(1 << position, poly) & mask
+        for i in range(k):
+            matrix[i, j] = (column >> i) & 1
+    return int(np.linalg.matrix_rank(GF2(matrix))) == k
+
+
+# polynomial choice
+
+
+BATCH = 4096
+
+
+def candidates(seed):
+    """Candidate n is x^32 + 2m + 1 for the n-th draw m, in batches."""
+    rng = np.random.default_rng(seed)
+    first = 0
+    while True:
+        middle = rng.integers(0, 1 << (DEGREE - 1), size=BATCH).astype(np.uint64)
+        yield first, (np.uint64(1 << DEGREE) | (middle << np.uint64(1)) | np.uint64(1))
+        first += BATCH
+
+
+def irreducible(poly):
+    return galois.Poly.Int(poly).is_irreducible()
+
+
+def search(stream, after, test):
+    """First irreducible candidate past index after whose mask passes test."""
+    for first, polys in stream:
+        if first + len(polys) <= after + 1:
+            continue
+        masks = test(polys)
+        for offset, mask in enumerate(masks):
+            index = first + offset
+            poly = int(polys[offset])
+            if index > after and mask is not None and irreducible(poly):
+                return index, poly, mask
+    raise AssertionError("candidate stream ended")
+
+
+def choose(profiles):
+    sk_sizes = sorted({p["SK_SET_W"] for p in profiles.values()})
+    bl_sizes = sorted({p["BL_SET_W"] for p in profiles.values() if p["BL_SETS"] > 1})
+    field_sizes = sorted(
+        {p["BM_IDX_W"] + extra for p in profiles.values() for extra in (0, ADMIT_BITS)}
+    )
+    all_keys = list(range(KEY_BITS))
+    all_fields = list(range(FIELD_W))
+    chosen = {}
+
+    def passing(masks, minimum):
+        return [mask if bin(mask).count("1") >= minimum else None for mask in masks]
+
+    def sketch_test(polys):
+        masks = permitted(polys, KEY_BITS, all_keys, sk_sizes, [key_positions], SKETCH_ROT_MIN)
+        return passing(masks, SKETCH_ROT_MIN)
+
+    # one stream, searched onward from each choice
+    stream = candidates(SEED)
+    index, poly, sk_mask = search(stream, -1, sketch_test)
+    chosen["POLY_SK_SET"] = (index, poly)
+
+    sk_rotations = [r for r in all_keys if (sk_mask >> r) & 1]
+
+    def blacklist_test(polys):
+        masks = permitted(polys, KEY_BITS, sk_rotations, bl_sizes, [key_positions], ROT_ENTRIES)
+        return passing(masks, ROT_ENTRIES)
+
+    stream = candidates(SEED)
+    index, poly, key_mask = search(stream, index, blacklist_test)
+    chosen["POLY_BL_SET"] = (index, poly)
+
+    def field_test(polys):
+        masks = permitted(
+            polys,
+            FIELD_W,
+            all_fields,
+            field_sizes,
+            [address_positions, port_positions],
+            ROT_ENTRIES,
+        )
+        return passing(masks, ROT_ENTRIES)
+
+    stream = candidates(SEED)
+    index, poly, field_mask = search(stream, index, field_test)
+    chosen["POLY_BM_BIT"] = (index, poly)
+
+    for name in ("POLY_FP", "POLY_FOLD_UPPER", "POLY_FOLD_LOWER"):
+        stream = candidates(SEED)
+        index, poly, _ = search(stream, index, lambda polys: [0] * len(polys))
+        chosen[name] = (index, poly)
+
+    sizes = {"sketch": sk_sizes, "blacklist": bl_sizes, "field": field_sizes}
+    return chosen, key_mask, field_mask, sizes
+
+
+# checks with galois
+
+
+def verify(chosen, key_rot, field_rot, sizes):
+    polys = [chosen[name][1] for name in POLY_NAMES]
+    if len(set(polys)) != len(polys):
+        fail("two roles share a polynomial")
+    for name in POLY_NAMES:
+        poly = galois.Poly.Int(chosen[name][1])
+        if poly.degree != DEGREE or not poly.is_irreducible():
+            fail(f"{name} = {chosen[name][1]:#x} is not an irreducible degree-32 polynomial")
+    if len(key_rot) < ROT_ENTRIES or len(field_rot) < ROT_ENTRIES:
+        fail("fewer than 16 permitted rotations")
+
+    sk_poly = chosen["POLY_SK_SET"][1]
+    bl_poly = chosen["POLY_BL_SET"][1]
+    bm_poly = chosen["POLY_BM_BIT"][1]
+
+    def key_passes(rotation):
+        return all(
+            invertible_galois(sk_poly, key_positions(rotation, k), k) for k in sizes["sketch"]
+        ) and all(
+            invertible_galois(bl_poly, key_positions(rotation, k), k) for k in sizes["blacklist"]
+        )
+
+    def field_passes(rotation):
+        return all(
+            invertible_galois(bm_poly, address_positions(rotation, k), k)
+            and invertible_galois(bm_poly, port_positions(rotation, k), k)
+            for k in sizes["field"]
+        )
+
+    # every listed rotation passes and every skipped one below the last fails
+    tables = (("KEY_ROT", key_rot, key_passes), ("FIELD_ROT", field_rot, field_passes))
+    for name, table, passes in tables:
+        for rotation in range(table[-1] + 1):
+            if passes(rotation) != (rotation in table):
+                fail(f"{name} disagrees with galois at rotation {rotation}")
+
+
+def sweep(bm_poly, field_rot, bm_idx_w):
+    counts = []
+    for salt_index in range(ROT_ENTRIES):
+        salt = salt_index << 4
+        seen = set()
+        for offset in range(SWEEP_COUNT):
+            field = (SWEEP_BASE + offset) << PORT_BITS
+            salted = rotl(field, field_rot[salt_index], FIELD_W) ^ salt
+            seen.add(remainder(salted, bm_poly) & ((1 << bm_idx_w) - 1))
+        counts.append(len(seen))
+    return counts
+
+
+# package text
+
+
+def package_text(chosen, key_rot, field_rot):
+    lines = [
+        "// generated by scripts/gen_hash_pkg.py, do not edit",
+        "package shm_hash_pkg;",
+        "",
+        "  // generator polynomials, x^32 term implied",
+    ]
+    for name in POLY_NAMES:
+        lines.append(f"  localparam logic [31:0] {name} = 32'h{chosen[name][1] & 0xFFFFFFFF:08x};")
+    lines += [
+        "",
+        "  // permitted salt rotations",
+        f"  localparam int ROT_ENTRIES = {ROT_ENTRIES};",
+    ]
+    for name, table in (("KEY_ROT", key_rot), ("FIELD_ROT", field_rot)):
+        lines.append(f"  localparam int {name}[ROT_ENTRIES] = '{{")
+        lines.append(",\n".join(f"      {rotation}" for rotation in table))
+        lines.append("  };")
+    lines += ["", "endpackage", ""]
+    return "\n".join(lines)
+
+
+# test vectors
+
+
+def vectors(path, count, profile, chosen, key_rot, field_rot, seed):
+    """One line per vector: inputs and the expected key, field and hash."""
+    poly = {name: chosen[name][1] for name in POLY_NAMES}
+    rng = np.random.default_rng(seed)
+    ports = [6, 17, 132, 136, 1, 0, 58, 255]
+
+    def bits(width):
+        return int.from_bytes(rng.bytes((width + 7) // 8), "little") & ((1 << width) - 1)
+
+    with open(path, "w") as out:
+        for _ in range(count):
+            src = bits(128)
+            dst = bits(128)
+            ipv4 = bits(1)
+            dst_port = bits(16)
+            protocol = ports[bits(3)] if bits(1) else bits(8)
+            prefix24 = bits(1)
+            fold128 = bits(1)
+            field_mode = bits(2)
+            wsalt = bits(SALT_W)
+            bsalt = bits(SALT_W)
+
+            if ipv4:
+                if prefix24:
+                    key = (0x0002 << 48) | (src & 0xFFFFFFFF) >> 8
+                else:
+                    key = (0x0001 << 48) | (src & 0xFFFFFFFF)
+            elif fold128:
+                key = (remainder(src, poly["POLY_FOLD_UPPER"]) << 32) | remainder(
+                    src, poly["POLY_FOLD_LOWER"]
+                )
+            else:
+                key = src >> 64
+
+            address = dst & 0xFFFFFFFF if ipv4 else dst
+            has_ports = protocol in (6, 17, 132, 136)
+            if field_mode == 1:
+                field = dst_port
+                counted = int(has_ports)
+            elif field_mode == 2:
+                field = (address << PORT_BITS) | dst_port
+                counted = int(has_ports)
+            else:
+                field = address << PORT_BITS
+                counted = 1
+
+            salted_key = rotl(key, key_rot[wsalt & 0xF], KEY_BITS) ^ wsalt
+            sk_set = remainder(salted_key, poly["POLY_SK_SET"]) & ((1 << profile["SK_SET_W"]) - 1)
+            fp = remainder(salted_key, poly["POLY_FP"])
+            salted_field = rotl(field, field_rot[(wsalt >> 4) & 0xF], FIELD_W) ^ wsalt
+            h = remainder(salted_field, poly["POLY_BM_BIT"])
+            bm_idx_w = profile["BM_IDX_W"]
+            bit_index = h & ((1 << bm_idx_w) - 1)
+            admit = int(((h >> bm_idx_w) & ((1 << ADMIT_BITS) - 1)) == 0)
+            blacklist_key = rotl(key, key_rot[bsalt & 0xF], KEY_BITS) ^ bsalt
+            bl_set = remainder(blacklist_key, poly["POLY_BL_SET"])
+            bl_set &= ((1 << profile["BL_SET_W"]) - 1) & (profile["BL_SETS"] - 1)
+
+            out.write(
+                f"{src:032x} {dst:032x} {ipv4:x} {dst_port:04x} {protocol:02x} "
+                f"{prefix24:x} {fold128:x} {field_mode:x} {wsalt:016x} {bsalt:016x} "
+                f"{key:016x} {field:036x} {counted:x} "
+                f"{sk_set:04x} {fp:08x} {bit_index:02x} {admit:x} {bl_set:04x}\n"
+            )
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", type=pathlib.Path, default=PKG_OUT)
+    parser.add_argument("--vectors", type=pathlib.Path, help="write random test vectors here")
+    parser.add_argument("--count", type=int, default=2000)
+    parser.add_argument("--profile", choices=("full", "layout", "formal"), default="full")
+    parser.add_argument("--vector-seed", type=int, default=1)
+    args = parser.parse_args()
+
+    profiles = read_profiles(PKG_IN)
+    chosen, key_mask, field_mask, sizes = choose(profiles)
+    key_rot = first_rotations(key_mask)
+    field_rot = first_rotations(field_mask)
+    verify(chosen, key_rot, field_rot, sizes)
+
+    print(f"seed {SEED}")
+    for number, name in enumerate(POLY_NAMES, 1):
+        index, poly = chosen[name]
+        print(f"P{number} {name:16s} {poly:#011x}  candidate {index}")
+    print(f"key rotations permitted {bin(key_mask).count('1')} of {KEY_BITS}: {key_rot}")
+    print(f"field rotations permitted {bin(field_mask).count('1')} of {FIELD_W}: {field_rot}")
+
+    full = profiles["full"]
+    counts = sweep(chosen["POLY_BM_BIT"][1], field_rot, full["BM_IDX_W"])
+    print(f"sweep of {SWEEP_COUNT} destinations, distinct bits per field rotation: {counts}")
+    if any(count != SWEEP_COUNT for count in counts):
+        fail("a field rotation leaves bitmap bits unreached by the sweep")
+
+    args.out.write_text(package_text(chosen, key_rot, field_rot))
+    print(f"wrote {args.out}")
+
+    if args.vectors:
+        vectors(
+            args.vectors,
+            args.count,
+            profiles[args.profile],
+            chosen,
+            key_rot,
+            field_rot,
+            args.vector_seed,
+        )
+        print(f"wrote {args.count} {args.profile} vectors to {args.vectors}")
+
+
+if __name__ == "__main__":
+    main()
