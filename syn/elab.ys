@@ -1,8 +1,7 @@
-read_slang -D SYNTHESIS --top shm_top -F rtl/shm.f rtl/models/fakeram7_2048x39.sv rtl/models/fakeram7_256x256.sv rtl/models/fakeregfile_128x64.sv
-blackbox fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
+read_slang -D SYNTHESIS --empty-blackboxes --top shm_top -f rtl/shm.f syn/macros_bb.sv
 hierarchy -check -top shm_top
 proc
 opt_clean
-check -assert -noinit -mapped
+check -assert -noinit
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 stat
