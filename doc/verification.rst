@@ -1,0 +1,478 @@
+Shamisen-SCD verification
+=========================
+
+The block is verified against one transaction-level reference model written
+in Python from the specification, the interface document and the Hashes
+document. The model writes the stimulus and every expected handshake of a
+scenario into files, and a directed SystemVerilog testbench (``tb_top``)
+drives the files into ``shm_top`` under Verilator and compares every
+handshake, cycle by cycle. The model was written without reading the RTL.
+
+Reference model
+---------------
+
+The model lives in ``dv/model`` and needs Python 3.11, NumPy and galois.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``shm_params.py``
+     - Size profiles (full, layout, formal) and constants of ``shm_pkg``
+   * - ``shm_hash.py``
+     - Keys, counted fields and the salted remainders, with byte tables built
+       by bit-serial division over GF(2)
+   * - ``gf2.py``
+     - Long division, the byte tables and the bit-matrix form of a remainder
+   * - ``shm_model.py``
+     - Table state and the processing of one item (header, software op,
+       scan op, initialization write) in acceptance order
+   * - ``shm_cycle.py``
+     - Cycle scheduler around the table model
+   * - ``scenarios.py``
+     - Scenario generators and the checks that each scenario hits its case
+   * - ``stimfile.py``
+     - Writers and the parser of the test files
+   * - ``selfcheck.py``
+     - Hash self-check against galois
+   * - ``accuracy.py``
+     - Accuracy trace and its figures
+
+The table model is sequential. Each item sees the state left by every older
+item, exactly as the specification defines the result of forwarding and of
+the pending-insert bypass, so the model holds no pipeline of its own.
+
+The scheduler steps one cycle at a time. It takes the time bus, the two ready
+inputs, descriptors and register requests from the stimulus and places every
+item at S0 by the slot rules of the specification: initialization writes,
+descriptor acceptance by the ready rule (hold flag, verdict FIFO count and
+descriptors in flight), a pending software op under the event room rule, and
+due scan ops with the 4-cycle gap and the sketch-only fallback. Each item
+takes its context at S0 (millisecond time, epoch, bank, window salt select,
+blacklist salt generation, sweep pointer and pass age flags), its key and
+software operands at S1, and its hashes at S2 with the window salt named by
+its select and the blacklist salt in force in that cycle. Its table decisions
+are made at S8 against the blacklist salt generation of that cycle, its
+records enter the event FIFO at the end of S9 with free entries counted at the
+start of the cycle, its software result is visible from S10, and its verdict
+reaches the port or the verdict FIFO at S11. The scheduler also keeps the
+millisecond clock and its step rule, window ends, window salt staging,
+commit application, the scan timer and due counter, the pass ages and every
+register.
+
+Register reads return the value held in the cycle the read is taken. The
+specification names the event that counts ``CNT_HEADERS``, the action and
+record counters and ``BL_OCCUPANCY``, but not the cycle in which the register
+shows it. The model counts headers at acceptance, records at S8, occupancy at
+S9 and verdicts at S10, and treats the windows below as open. A directed
+scenario whose read falls into an open window is refused by the generator,
+and the random scenarios write ``*`` (not checked) for such a read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Open window after the item accepted in cycle t
+   * - ``CNT_HEADERS``
+     - t + 1 to t + 11
+   * - ``CNT_PASS`` to ``CNT_MIRROR``
+     - t + 9 to t + 12
+   * - ``CNT_INSERT``, ``CNT_RELEASE``, ``CNT_OVERFLOW``
+     - t + 8 to t + 11
+   * - ``BL_OCCUPANCY``
+     - t + 8 to t + 11
+
+A blacklist salt write whose acceptance depends on an occupancy change inside
+its open window is refused by the generator as well.
+
+Where the documents leave a choice open, the model takes the readings below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reading in the model
+   * - Software op operands
+     - ``OP_KEY``, ``OP_ARG`` and ``OP_BITMAP`` are taken with the accepted
+       ``OP_CMD`` write. Writes to them while the op waits belong to the next
+       op.
+   * - Blacklist op results
+     - Insert (done or exists) and delete report the way and expiry of the
+       entry written, found or removed. Read reports the entry found. Full,
+       stale and not found report zero. Sketch insert and delete report the
+       result and set only.
+   * - Due scan ops
+     - A scan op falls due in the cycle the timer reaches the interval and can
+       be injected from the next cycle. The due counter is
+       min(15, count + due - injected).
+   * - Hold flag
+     - The verdict FIFO count that clears the hold flag is the count at the
+       start of the cycle.
+   * - Pass end and pass ages
+     - A pass ends in the cycle the scan op for the last sketch set is
+       injected. Pass ages count window ends only from the cycle
+       initialization is done.
+   * - Window length
+     - A window ends at a tick when the window counter plus one is at least
+       the window length, so a shorter length committed mid-window ends the
+       window at the next tick.
+   * - Mid-test reset
+     - Every descriptor and register request whose line lies before the end
+       of the reset is dropped, and a response due during the reset is not
+       sent.
+
+Hash self-check
+---------------
+
+``python3 dv/model/selfcheck.py`` (or ``shm_model.py --selfcheck``) stops with
+an error when any of these fails:
+
+* galois confirms that each of P1 to P6 is irreducible and of degree 32, and
+  that no two are equal,
+* for every generator, 3,000 random inputs and four corner inputs give the
+  same remainder from the model's byte tables, from galois polynomial
+  division and (for the first 256) from the NumPy bit matrix,
+* the salted chains (rotation, salt, remainder, index width) of every profile
+  agree with a galois recomputation on random keys, fields and salts,
+* the IPv6 fold key agrees with galois,
+* the worked examples of the Hashes document are reproduced,
+* the sweep of 10.0.0.0 to 10.0.0.127 sets 128 distinct bits under each of the
+  16 field rotations.
+
+``dv/run_tests.py`` runs the same check on 500 vectors before it generates
+anything and generates nothing if it fails.
+
+Test files
+----------
+
+A scenario folder (``build/tests/<name>``) holds five text files. Numbers are
+hexadecimal without ``0x`` unless marked decimal. Cycle 0 is the first cycle
+with ``i_rst_n`` high after the initial reset, which the testbench holds low
+for 8 cycles before it. Every file is sorted by cycle, and lines starting with
+``#`` are comments. The first line of ``stim.txt`` is ``# profile full``,
+``# profile layout`` or ``# profile formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``T <cycle> <ns> <inc>``
+     - From this cycle until the next ``T`` line, ``i_time_ns`` in cycle k is
+       ns + (k - cycle) x inc modulo 2^64 (cycle and inc decimal)
+   * - ``H <cycle> <desc>``
+     - A descriptor (88 digits) presented with ``tvalid`` from this cycle, or
+       from the cycle after the previous descriptor was accepted if later, and
+       held until accepted
+   * - ``VR <cycle> <0|1>``
+     - ``i_m_axis_verdict_tready`` from this cycle on
+   * - ``ER <cycle> <0|1>``
+     - ``i_m_axis_event_tready`` from this cycle on
+   * - ``W <cycle> <addr> <data> [<wstrb>]``
+     - Register write. ``awvalid`` and ``wvalid`` rise together from this
+       cycle, or from the cycle after the previous write's B handshake if
+       later, and are held until taken. ``wstrb`` defaults to ``f`` and
+       ``bready`` is always high.
+   * - ``RD <cycle> <addr>``
+     - Register read. ``arvalid`` rises from this cycle, or from the cycle
+       after the previous read's R handshake if later. ``rready`` is always
+       high.
+   * - ``RST <cycle> <n>``
+     - ``i_rst_n`` is low in cycles cycle to cycle + n - 1 (decimal). A
+       descriptor or register request being presented is dropped. Cycle
+       numbers keep counting.
+   * - ``END <cycle>``
+     - Last cycle. Every expected line must have been seen by then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Line
+     - Meaning
+   * - ``exp_accept.txt``
+     - ``<cycle>``
+     - Cycle of each descriptor handshake, in order
+   * - ``exp_verdict.txt``
+     - ``<cycle> <verdict>``
+     - Cycle of each verdict handshake and the 4-digit verdict, in order
+   * - ``exp_event.txt``
+     - ``<cycle> <record>``
+     - Cycle of each record handshake and the 32-digit record, in order
+   * - ``exp_axi.txt``
+     - ``B <cycle> <resp>``
+     - Write response cycle and ``bresp`` (decimal), in order of writes
+   * - ``exp_axi.txt``
+     - ``R <cycle> <resp> <data|*>``
+     - Read response cycle, ``rresp`` (decimal) and ``rdata``, in order of
+       reads. ``*`` leaves the data unchecked.
+
+A cycle field of ``-`` leaves the cycle unchecked. No scenario uses it,
+because the specification fixes the cycle of every handshake. The testbench
+prints one line per mismatch (test, stream, index, expected and seen cycle and
+value), then ``PASS <test>`` or ``FAIL <test> <mismatches>``, and exits
+non-zero on a failure or when nothing is seen for 20,000 cycles after
+``END``.
+
+Running
+-------
+
+``python3 dv/run_tests.py`` regenerates every scenario of
+``dv/tests/cases`` into ``build/tests``, runs ``build/tb/Vtb_top`` (full
+profile) or ``build/tb_formal/Vtb_top`` (formal profile) on each with
+``+dir=<folder>``, and prints ``N passed, M failed`` as its last line. A
+scenario passes only when the simulator exits with zero and prints
+``PASS <name>``. A generation error, a missing simulator, a crash or a time-out
+counts as a failure, and the runner exits with 1 when anything failed.
+``--only`` picks scenarios, ``--generate-only`` stops after the files, and
+``--unit-results`` adds the lines of a unit test summary to the count.
+
+A case file is a small JSON object with the scenario name, the generator, the
+profile, the seed, generator parameters and a one-line description. The time
+bus of most scenarios runs faster than real time (10 to 50 microseconds per
+cycle), so that windows, expiry and scan passes fit into a few thousand
+cycles. Initialization alone takes 8,203 cycles at the full size.
+
+Scenarios
+---------
+
+Every scenario checks every descriptor handshake, verdict, record and
+register response with its cycle. The generator also checks on the model's
+own output that the scenario reaches its case (for example that a crossing
+falls into the window end cycle), and refuses to write a scenario that
+misses it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Profile
+     - What it checks
+   * - ``stream``
+     - full
+     - One header per clock for 5,000 cycles from 300 sources (two thirds
+       IPv4 with junk in the ignored bits, one third IPv6, mixed protocols),
+       12 of them scanners that cross a threshold of 20, drop action.
+       No stall, latency 11, crossing and listed verdicts, insert records and
+       counter reads.
+   * - ``rollover``
+     - full
+     - One source sends every cycle for 12 windows of 1 ms (25 cycles) with
+       30 destinations of distinct bits against a threshold of 28. Its count
+       restarts at every window end, so it never crosses. A sketch read of
+       its slot follows.
+   * - ``crossing_rollover``
+     - full
+     - A source crosses with the header accepted in the window end cycle,
+       and a second source whose threshold-th distinct header comes one cycle
+       later starts the new window at a count of 1 and crosses 13 cycles
+       later.
+   * - ``behind_crossing``
+     - full
+     - Two sources share both the sketch set and the blacklist set. Each
+       crosses, one cycle apart, and the 18 headers right behind are listed
+       by the pending-insert bypass.
+   * - ``full_set``
+     - full
+     - Software fills a blacklist set with four live entries, one of them
+       short. A crossing is refused (overflow cause 0, reason 5), the next
+       header of the source retries quietly (reason 6), a later retry
+       replaces the expired entry (release cause 2, insert cause 2), a
+       software insert into the full set is refused, a software delete frees
+       a way for another retry, and a source in another set takes a free way.
+   * - ``twice_in_flight``
+     - full
+     - A software insert of a key is injected one cycle behind that key's
+       crossing header (result exists, no record), a header that would cross
+       runs right behind a software insert of its key (listed), and a
+       crossing refreshes an expired entry of its key (release cause 1).
+   * - ``two_scanners``
+     - full
+     - Two scanners and a benign source in one sketch set. The first
+       scanner's slot is freed by its crossing, and the second scanner
+       crosses as well.
+   * - ``bit_already_set``
+     - full
+     - A source repeats destinations and uses two destinations with one bit.
+       It crosses at its threshold-th distinct bit. A sketch read returns its
+       count and bitmap.
+   * - ``commit_atomic``
+     - full
+     - Commits against one header per clock: threshold and action while a
+       source holds more bits than the new threshold, a key mode change that
+       waits for a tick and starts a window, a refused commit while one is
+       pending, five counted-field commits one per tick, and block duration
+       and scan interval.
+   * - ``wsalt_boundary``
+     - full
+     - A staged window salt takes effect at a window end while one source
+       sends every cycle. The source crosses with the last header of the old
+       window and crosses again under the new salt.
+   * - ``bsalt_race``
+     - full
+     - A blacklist salt write lands three cycles after a crossing header.
+       Its insert is refused (overflow cause 1), retries of the old generation
+       are refused quietly, the first header of the new generation inserts in
+       the new set, and a salt write with a valid entry is refused.
+   * - ``sw_interleave``
+     - full
+     - A software delete is injected two cycles behind the crossing of its
+       key (release cause 3), so the header between is listed and the header
+       after is counted again. Blacklist read, insert and read, then sketch
+       read, insert with a bitmap, counting on top of it, delete and read, all
+       between headers of the same key and set.
+   * - ``release``
+     - full
+     - Six crossings and two software inserts with block times of 3 to 7 ms
+       at scan interval 4. A header one cycle before the expiry tick is
+       listed and one in the tick cycle is not. Every insert gets exactly one
+       release record within a scan period.
+   * - ``expire_4096``
+     - full
+     - Software fills all 4,096 entries with one expiry. They expire together
+       and scan ops release them at interval 4 with ready high, with no
+       record lost.
+   * - ``time_wrap``
+     - full
+     - The 64-bit bus wraps with an entry live, steps back 10 s, steps
+       forward 5 s and then jumps exactly 1 ms in one cycle (a tick, not a
+       step). Millisecond clock, epoch, step count and sticky flag are read
+       back and the flag is cleared.
+   * - ``starve_formal``
+     - formal
+     - One header per clock for 258 windows of 1 ms at the formal size, so no
+       scan op runs. A source that set 5 bits before the starvation sends
+       again exactly 256 windows later, when its stamp matches again. Its set
+       is overdue and reads as empty, so it counts 1 and does not cross.
+       Overdue flag and scan wait count are read back.
+   * - ``event_loss``
+     - full
+     - The collector is stalled while 80 sources cross. 64 records are kept
+       and 16 lost, a software op waits for event room, and the loss count and
+       sticky flag are read back exactly. A clear in the cycle of the last
+       loss keeps the flag. The collector resumes and a later clear works.
+   * - ``verdict_backpressure``
+     - full
+     - Verdict ready drops for 10 cycles, one cycle, a pattern of 3 of every 7
+       cycles and 60 cycles during back-to-back traffic. The input closes
+       until the verdict FIFO drains and the latency returns to 11.
+   * - ``reset_mid``
+     - full
+     - Reset for 6 cycles in mid-traffic with a software op waiting. A
+       descriptor, a register write and a read are presented in the first
+       cycle after reset. Initialization restarts, the descriptor is taken at
+       its end with sequence number 0 and the registers hold reset values.
+   * - ``regmap``
+     - full
+     - Every register read at reset, writes to every read-only and to
+       unmapped addresses, partial strobes, both range edges of every
+       checked field, read-back of every plain register, a commit refused
+       while pending, op codes 0 and 7, an op refused while busy during
+       initialization, and a blacklist salt write refused while an entry is
+       valid.
+   * - ``random_1``, ``random_2``
+     - full
+     - Random traffic with bursts and gaps, mode, threshold and window salt
+       commits, software ops with result reads and random backpressure on
+       both streams, on fixed seeds.
+   * - ``random_formal_1``, ``random_formal_2``
+     - formal
+     - The same at the formal size, where sets fill and overflow often.
+   * - ``latency_200k``
+     - full
+     - 200,000 headers at one per clock from 3,000 sources with skewed rates,
+       pair mode with the IPv6 fold, verdict ready high. Every descriptor is
+       accepted in consecutive cycles and every verdict comes 11 cycles later.
+   * - ``accuracy_1``
+     - full
+     - The accuracy trace of seed 1 (below), so the RTL's verdicts, and with
+       them its figures, are the model's.
+
+Accuracy trace
+--------------
+
+The accuracy trace is defined here before anything is measured on it and is
+built by ``dv/model/accuracy.py`` from a seed. The seeds are 1, 2, 3, 4 and 5.
+
+* 14,000 distinct IPv4 sources drawn at random. The first 50 in a shuffled
+  order are scanners.
+* A scanner has 128 distinct random destinations and sends to each exactly
+  once.
+* A benign source has 1 + floor(E) distinct random destinations, where E is
+  exponential with mean 3, capped at 32. It sends to each once.
+* The remaining headers up to 200,000 go to benign sources drawn uniformly,
+  each to one of the source's own destinations drawn uniformly.
+* All 200,000 headers are shuffled into one random order and presented one
+  per clock after initialization, TCP with destination port 443, key mode
+  IPv4 /32 and counted field destination address, all within one window of
+  1 s.
+
+A distinct count of 64 is converted to the expected ones-count of a 128-bit
+bitmap after 64 uniformly hashed destinations, 128 x (1 - (127/128)^64) =
+50.5, rounded down to a threshold of 50.
+
+Sources are scored against their exact distinct counts. A source with at
+least 64 distinct destinations (every scanner) should be blocked, and a source
+with at most 32 (every benign source) should not. A source counts as blocked
+when it receives at least one verdict with the block action. Sketch writes
+are counted per item in the model (a slot written by a header, whether a bit
+set, an allocation, a freed slot or a reported flag) and divided by the number
+of benign headers for the benign part. The worst of the five seeds is the
+result. The targets are at least 99% of scanners blocked, at most 0.1% of
+benign sources blocked and at most 0.15 sketch writes per benign header.
+
+Accuracy results
+----------------
+
+The figures below were measured on the model with ``python3
+dv/model/accuracy.py``. The RTL ran the trace of seed 1 (``accuracy_1``) with
+every verdict equal to the model's, so its figures for that seed are the same.
+The other seeds were run on the model only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Scanners blocked
+     - Benign sources blocked
+     - Sketch writes per benign header
+     - Distinct destinations per benign header
+   * - 1
+     - 100%
+     - 0
+     - 0.220
+     - 0.253
+   * - 2
+     - 100%
+     - 0
+     - 0.225
+     - 0.255
+   * - 3
+     - 100%
+     - 0
+     - 0.222
+     - 0.254
+   * - 4
+     - 100%
+     - 0
+     - 0.224
+     - 0.256
+   * - 5
+     - 100%
+     - 0
+     - 0.222
+     - 0.255
+   * - Worst
+     - 100%
+     - 0
+     - 0.225
+     - 0.256
+
+The detection targets are met. The write target of 0.15 is missed on every
+seed. A tracked source writes once for every new bitmap bit, so the
+distinct destinations per benign header bound the writes of a sketch that
+tracks every benign source, and this trace gives about 0.25. The model stays
+below that bound only because the admission rule leaves some sources
+untracked. About 66% of the sketch slots hold a valid slot at the end of the
+trace.

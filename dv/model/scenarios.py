@@ -1,0 +1,1111 @@
+import random
+
+from shm_params import (
+    PROFILES, REG, OP_BL_INSERT, OP_BL_DELETE, OP_BL_READ, OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ,
+    RSN_COUNTED, RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED, RSN_NOT_COUNTED,
+    REC_INSERT, REC_RELEASE, REC_OVERFLOW,
+)
+from shm_cycle import CycleModel
+from stimfile import Stim, make_desc
+
+TIME_BASE_NS = 0x0000_1234_5678_0000
+MASK32 = 0xFFFFFFFF
+
+
+class ScenarioError(Exception):
+    pass
+
+
+def mode_word(v4_prefix24=0, v6_fold128=0, field=0, action=1):
+    return v4_prefix24 | v6_fold128 << 1 | field << 2 | action << 4
+
+
+class Source:
+    def __init__(self, builder, addr, ipv4, junk=0):
+        self.builder = builder
+        self.addr = addr
+        self.ipv4 = ipv4
+        self.junk = junk
+
+    def desc(self, dst, dst_port=80, protocol=6):
+        return make_desc(self.addr, dst, self.ipv4, dst_port=dst_port, protocol=protocol, junk=self.junk)
+
+    def key(self, v4_prefix24=0, v6_fold128=0):
+        return self.builder.hasher.key(self.desc(0), v4_prefix24, v6_fold128)
+
+    def sketch_set(self, wsalt=0, **mode):
+        return self.builder.hasher.sketch_index(self.key(**mode), wsalt)[0]
+
+    def bl_set(self, bsalt=0, **mode):
+        return self.builder.hasher.blacklist_index(self.key(**mode), bsalt)
+
+    def bit(self, dst, wsalt=0, field=0, dst_port=80, protocol=6):
+        return self.builder.hasher.bit_index(self.desc(dst, dst_port, protocol), field, wsalt)[0]
+
+    def distinct_dsts(self, count, wsalt=0, field=0, avoid=()):
+        """Destinations whose bitmap bits differ from each other and from avoid."""
+        rng = self.builder.rng
+        used = set(avoid)
+        out = []
+        while len(out) < count:
+            dst = self.builder.random_addr(self.ipv4)
+            bit = self.bit(dst, wsalt, field)
+            if bit not in used:
+                used.add(bit)
+                out.append(dst)
+        return out
+
+
+class Builder:
+    def __init__(self, name, profile, hasher, seed=1):
+        self.name = name
+        self.profile = profile
+        self.prof = PROFILES[profile]
+        self.hasher = hasher
+        self.rng = random.Random(seed)
+        self.stim = Stim(profile)
+        self.wnext = 0
+        self.rnext = 0
+        self.done = self.prof.init_done_cycle
+        self.checks = []
+        self.loose_reads = False
+
+    # stimulus
+
+    def note(self, text):
+        self.stim.note(text)
+
+    def time(self, cycle, ns, inc):
+        self.stim.t(cycle, ns & ((1 << 64) - 1), inc)
+
+    def ready(self, cycle, verdict=None, event=None):
+        if verdict is not None:
+            self.stim.vr(cycle, verdict)
+        if event is not None:
+            self.stim.er(cycle, event)
+
+    def header(self, cycle, desc):
+        self.stim.h(cycle, desc)
+
+    def write(self, reg, data, at=0, strb=0xF):
+        cycle = max(at, self.wnext)
+        self.stim.w(cycle, reg, data, strb)
+        self.wnext = cycle + 2
+        return cycle
+
+    def read(self, reg, at=0):
+        cycle = max(at, self.rnext)
+        self.stim.rd(cycle, reg)
+        self.rnext = cycle + 2
+        return cycle
+
+    def reads(self, regs, at=0):
+        cycle = None
+        for reg in regs:
+            cycle = self.read(reg, at)
+        return cycle
+
+    def configure(self, at=0, **shadow):
+        for reg, value in shadow.items():
+            self.write(reg.upper(), value, at)
+        return self.write("CTRL", 1, at)
+
+    def sw(self, op, key, at=0, arg=None, bitmap=None, key_hi=True):
+        self.write("OP_KEY_LO", key & MASK32, at)
+        if key_hi:
+            self.write("OP_KEY_HI", key >> 32, at)
+        if arg is not None:
+            self.write("OP_ARG", arg, at)
+        if bitmap is not None:
+            for index in range(4):
+                self.write(f"OP_BITMAP{index}", (bitmap >> (32 * index)) & MASK32, at)
+        return self.write("OP_CMD", op, at)
+
+    def sw_results(self, at=0, slot=False):
+        regs = ["OP_STATUS", "OP_RES_EXPIRY"]
+        if slot:
+            regs += ["OP_RES_SLOT", "OP_RES_BITMAP0", "OP_RES_BITMAP1", "OP_RES_BITMAP2", "OP_RES_BITMAP3"]
+        return self.reads(regs, at)
+
+    # sources
+
+    def random_addr(self, ipv4):
+        if ipv4:
+            return self.rng.getrandbits(32)
+        return (0x2001 << 112) | self.rng.getrandbits(112)
+
+    def source(self, ipv4=True, junk=True):
+        addr = self.random_addr(ipv4)
+        return Source(self, addr, ipv4, self.rng.getrandbits(136) if junk else 0)
+
+    def find(self, condition, ipv4=True, limit=2_000_000):
+        for _ in range(limit):
+            src = self.source(ipv4)
+            if condition(src):
+                return src
+        raise ScenarioError("no source meets the search condition")
+
+    def partner(self, src, sketch=True, blacklist=True, wsalt=0, bsalt=0):
+        """Another IPv4 source whose /32 key shares the chosen sets with src, by GF(2) elimination."""
+        from shm_hash import KEY_ROT, rotl
+        hasher = self.hasher
+        sk_bits = self.prof.sk_set_bits if sketch else 0
+        bl_bits = self.prof.bl_set_bits if blacklist else 0
+        columns = []
+        for bit in range(32):
+            value = 0
+            if sk_bits:
+                value |= hasher.rem("P1", rotl(1 << bit, KEY_ROT[wsalt & 0xF], 64)) & ((1 << sk_bits) - 1)
+            if bl_bits:
+                value |= (hasher.rem("P4", rotl(1 << bit, KEY_ROT[bsalt & 0xF], 64)) & ((1 << bl_bits) - 1)) << sk_bits
+            columns.append(value)
+        # reduce, tracking which address bits make up each row
+        rows = []
+        kernel = []
+        for bit, value in enumerate(columns):
+            combo = 1 << bit
+            for pivot, pivot_value, pivot_combo in rows:
+                if value >> pivot & 1:
+                    value ^= pivot_value
+                    combo ^= pivot_combo
+            if value:
+                rows.append((value.bit_length() - 1, value, combo))
+            else:
+                kernel.append(combo)
+        if not kernel:
+            raise ScenarioError("no partner source exists")
+        while True:
+            diff = 0
+            for combo in kernel:
+                if self.rng.random() < 0.5:
+                    diff ^= combo
+            if diff:
+                other = Source(self, src.addr ^ diff, True, self.rng.getrandbits(136))
+                if other.key() != src.key():
+                    return other
+
+    # model runs
+
+    def model(self):
+        return CycleModel(self.prof, self.hasher, loose_reads=self.loose_reads)
+
+    def probe(self, until=None):
+        return self.model().run(self.stim.sorted_lines(), end=until)
+
+    def check(self, condition, message):
+        if not condition:
+            raise ScenarioError(f"{self.name}: {message}")
+
+
+# result helpers
+
+def verdict_at(result, accept_cycle):
+    if accept_cycle not in result.verdict_of:
+        raise ScenarioError(f"no verdict for a header accepted in cycle {accept_cycle}")
+    return result.verdict_of[accept_cycle][1]
+
+
+def reason_of(verdict):
+    return (verdict >> 2) & 0xF
+
+
+def records(result, kind=None):
+    out = [value for _, value in result.events]
+    return [value for value in out if kind is None or value & 0xF == kind]
+
+
+def record_key(value):
+    return (value >> 32) & ((1 << 64) - 1)
+
+
+def first_window_end(result, after):
+    for cycle in result.trace["window_end"]:
+        if cycle >= after:
+            return cycle
+    raise ScenarioError(f"no window end after cycle {after}")
+
+
+def insert_release_pairs(result):
+    """Every insert record must be followed by exactly one release of the same entry."""
+    live = {}
+    for value in records(result):
+        kind = value & 0xF
+        entry = (record_key(value), (value >> 16) & 0xFFFF, (value >> 8) & 3)
+        if kind == REC_INSERT:
+            if entry in live:
+                return False
+            live[entry] = True
+        elif kind == REC_RELEASE:
+            if entry not in live:
+                return False
+            del live[entry]
+    return not live
+
+
+# scenarios
+
+def stream(b, headers=5000, sources=300, scanners=12, threshold=20):
+    b.note("one header per clock from a few hundred mixed sources with scanners crossing")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=2))
+    pool = []
+    for index in range(sources):
+        src = b.source(ipv4=index % 3 != 0)
+        if index < scanners:
+            dsts = [b.random_addr(src.ipv4) for _ in range(threshold * 3)]
+        else:
+            dsts = [b.random_addr(src.ipv4) for _ in range(b.rng.randint(1, 8))]
+        pool.append((src, dsts, index < scanners))
+    protocols = [6, 17, 1, 132, 136, 58]
+    position = [0] * sources
+    start = b.done
+    for offset in range(headers):
+        index = b.rng.randrange(sources) if b.rng.random() < 0.8 else b.rng.randrange(scanners)
+        src, dsts, scanner = pool[index]
+        if scanner:
+            dst = dsts[position[index] % len(dsts)]
+            position[index] += 1
+        else:
+            dst = b.rng.choice(dsts)
+        b.header(start + offset, src.desc(dst, b.rng.randrange(65536), b.rng.choice(protocols)))
+    tail = start + headers + 40
+    b.reads(["CNT_HEADERS", "CNT_PASS", "CNT_DROP", "CNT_INSERT", "BL_OCCUPANCY", "STATUS"], tail)
+
+    def check(result):
+        crossings = sum(1 for _, v in result.verdicts if reason_of(v) == RSN_CROSSING)
+        listed = sum(1 for _, v in result.verdicts if reason_of(v) == RSN_LISTED)
+        b.check(crossings >= scanners - 2, f"only {crossings} scanners crossed")
+        b.check(listed > 100, "too few listed verdicts")
+        b.check(result.accepts == list(range(start, start + headers)), "input stalled")
+    b.checks.append(check)
+
+
+def rollover(b, windows=12, threshold=28):
+    b.note("one source every cycle across 1 ms window rollovers, its count restarts each window")
+    ns_per_cycle = 40_000
+    b.time(0, TIME_BASE_NS, ns_per_cycle)
+    b.ready(0, 1, 1)
+    b.configure(window_ms=1, threshold=threshold)
+    src = b.source()
+    dsts = src.distinct_dsts(30)
+    start = b.done
+    count = windows * 25
+    for offset in range(count):
+        b.header(start + offset, src.desc(dsts[offset % len(dsts)]))
+    b.sw(OP_SK_READ, src.key(), at=start + count - 10)
+    b.sw_results(start + count + 40, slot=True)
+
+    def check(result):
+        reasons = {reason_of(v) for _, v in result.verdicts}
+        b.check(reasons == {RSN_COUNTED}, f"reasons {reasons}")
+        ends = [c for c in result.trace["window_end"] if start <= c < start + count]
+        b.check(len(ends) >= windows - 1, "too few window ends")
+    b.checks.append(check)
+
+
+def crossing_rollover(b, threshold=12):
+    b.note("a crossing accepted in the window end cycle and a near crossing one cycle later")
+    b.time(0, TIME_BASE_NS, 40_000)
+    b.ready(0, 1, 1)
+    b.configure(window_ms=1, threshold=threshold)
+    end = first_window_end(b.probe(b.done + 200), b.done + 40)
+    first = b.source()
+    second = b.find(lambda s: s.sketch_set() != first.sketch_set())
+    first_dsts = first.distinct_dsts(threshold + 4)
+    second_dsts = second.distinct_dsts(2 * threshold + 2)
+    for index in range(threshold):
+        b.header(end - 2 * (threshold - 1) + 2 * index, first.desc(first_dsts[index]))
+    for index in range(threshold + 2):
+        b.header(end - 2 * (threshold - 1) + 2 * index + 1, second.desc(second_dsts[index]))
+    for index in range(threshold - 1):
+        b.header(end + 6 + index, second.desc(second_dsts[threshold + 2 + index]))
+    b.header(end + 3 * threshold + 6, first.desc(first_dsts[threshold]))
+
+    def check(result):
+        b.check(end in result.trace["window_end"], "window end moved")
+        b.check(reason_of(verdict_at(result, end)) == RSN_CROSSING, "no crossing in the window end cycle")
+        b.check(reason_of(verdict_at(result, end + 1)) == RSN_COUNTED, "second source crossed across windows")
+        b.check(reason_of(verdict_at(result, end + 14)) == RSN_CROSSING, "second source did not cross in the new window")
+    b.checks.append(check)
+
+
+def behind_crossing(b, threshold=10):
+    b.note("headers of the crossing source and of a source in the same sets right behind a crossing")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=3))
+    first = b.source()
+    second = b.partner(first)
+    first_dsts = first.distinct_dsts(threshold + 6)
+    second_dsts = second.distinct_dsts(threshold + 6)
+    start = b.done + 10
+    cycle = start
+    for index in range(threshold - 1):
+        b.header(cycle, first.desc(first_dsts[index]))
+        b.header(cycle + 1, second.desc(second_dsts[index]))
+        cycle += 2
+    crossing = cycle
+    b.header(cycle, first.desc(first_dsts[threshold - 1]))
+    b.header(cycle + 1, second.desc(second_dsts[threshold - 1]))
+    for index in range(12):
+        b.header(cycle + 2 + index, first.desc(first_dsts[index % (threshold + 6)]))
+    for index in range(6):
+        b.header(cycle + 14 + index, second.desc(second_dsts[index]))
+    b.reads(["BL_OCCUPANCY", "CNT_INSERT", "CNT_MIRROR"], cycle + 60)
+
+    def check(result):
+        b.check(reason_of(verdict_at(result, crossing)) == RSN_CROSSING, "first source did not cross")
+        b.check(reason_of(verdict_at(result, crossing + 1)) == RSN_CROSSING, "second source did not cross")
+        for offset in range(2, 20):
+            b.check(reason_of(verdict_at(result, crossing + offset)) == RSN_LISTED, f"header +{offset} not listed")
+    b.checks.append(check)
+
+
+def full_set(b, threshold=8):
+    b.note("inserts into a set with a free way, an expired way and four live entries")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, block_ms=1000)
+    # a set the scanner will not reach during the test
+    base = b.find(lambda s: s.bl_set() >= b.prof.bl_sets // 2)
+    target = base.bl_set()
+    same = [b.find(lambda s: s.bl_set() == target) for _ in range(7)]
+    other = b.find(lambda s: s.bl_set() != target)
+    fillers = [base] + same[:3]
+    scanner_a, scanner_b, spare = same[3], same[4], same[5]
+    cycle = b.done
+    for src in fillers[1:]:
+        cycle = b.sw(OP_BL_INSERT, src.key(), cycle, arg=0) + 16
+    cycle = b.sw(OP_BL_INSERT, fillers[0].key(), cycle, arg=3) + 16
+    b.sw_results(cycle)
+    cycle += 10
+    dsts_a = scanner_a.distinct_dsts(threshold + 2)
+    for index in range(threshold):
+        b.header(cycle + index, scanner_a.desc(dsts_a[index]))
+    refused = cycle + threshold - 1
+    b.header(cycle + threshold + 5, scanner_a.desc(dsts_a[threshold]))
+    reported = cycle + threshold + 5
+    # wait for the short entry to expire (3 ms is 60 cycles)
+    retry = cycle + threshold + 100
+    b.header(retry, scanner_a.desc(dsts_a[threshold + 1]))
+    cycle = retry + 20
+    dsts_b = scanner_b.distinct_dsts(threshold + 1)
+    for index in range(threshold):
+        b.header(cycle + index, scanner_b.desc(dsts_b[index]))
+    refused_b = cycle + threshold - 1
+    cycle += threshold + 20
+    cycle = b.sw(OP_BL_INSERT, spare.key(), cycle) + 16
+    b.sw_results(cycle)
+    cycle = b.sw(OP_BL_DELETE, fillers[1].key(), cycle + 4) + 16
+    b.header(cycle, scanner_b.desc(dsts_b[threshold]))
+    retry_b = cycle
+    dsts_o = other.distinct_dsts(threshold)
+    for index in range(threshold):
+        b.header(cycle + 10 + index, other.desc(dsts_o[index]))
+    free_way = cycle + 10 + threshold - 1
+    b.reads(["BL_OCCUPANCY", "CNT_OVERFLOW", "CNT_INSERT", "CNT_RELEASE"], cycle + 60)
+
+    def check(result):
+        b.check(reason_of(verdict_at(result, refused)) == RSN_REFUSED, "crossing into a full set not refused")
+        b.check(reason_of(verdict_at(result, reported)) == RSN_REPORTED, "reported slot not quietly refused")
+        b.check(reason_of(verdict_at(result, retry)) == RSN_CROSSING, "retry into an expired way failed")
+        b.check(reason_of(verdict_at(result, refused_b)) == RSN_REFUSED, "second crossing not refused")
+        b.check(reason_of(verdict_at(result, retry_b)) == RSN_CROSSING, "retry after delete failed")
+        b.check(reason_of(verdict_at(result, free_way)) == RSN_CROSSING, "insert into a free way failed")
+        kinds = [(v & 0xF, (v >> 4) & 0xF) for v in records(result)]
+        b.check((REC_RELEASE, 2) in kinds and (REC_OVERFLOW, 0) in kinds, "record causes missing")
+    b.checks.append(check)
+
+
+def twice_in_flight(b, threshold=8):
+    b.note("a key inserted by software while its crossing insert is in flight, and the reverse")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold)
+    first = b.source()
+    second = b.find(lambda s: s.bl_set() == first.bl_set())
+    third = b.source()
+    filler = b.find(lambda s: s.bl_set() != first.bl_set())
+    start = b.done + 40
+    dsts = first.distinct_dsts(threshold + 4)
+    # the op waits behind continuous traffic and takes the gap right behind the crossing
+    b.sw(OP_BL_INSERT, first.key(), at=start - 30)
+    for index in range(threshold):
+        b.header(start + index, first.desc(dsts[index]))
+    for index in range(30):
+        b.header(start - 30 + index, filler.desc(0x0A000000 + index % 3))
+    crossing = start + threshold - 1
+    gap = crossing + 1
+    for index in range(4):
+        b.header(gap + 1 + index, first.desc(dsts[threshold + index]))
+    b.sw_results(gap + 30)
+    # software insert first, then a header that would cross right behind it
+    dsts2 = second.distinct_dsts(threshold)
+    cycle = gap + 60
+    for index in range(threshold - 1):
+        b.header(cycle + index, second.desc(dsts2[index]))
+    cycle += threshold - 1
+    for index in range(30):
+        b.header(cycle + index, filler.desc(0x0A000000 + index % 3))
+    b.sw(OP_BL_INSERT, second.key(), at=cycle)
+    gap2 = cycle + 30
+    b.header(gap2 + 1, second.desc(dsts2[threshold - 1]))
+    # refresh of an expired entry by a crossing header
+    cycle = gap2 + 60
+    b.sw(OP_BL_INSERT, third.key(), at=cycle, arg=2)
+    cycle += 120
+    dsts3 = third.distinct_dsts(threshold + 2)
+    for index in range(threshold):
+        b.header(cycle + index, third.desc(dsts3[index]))
+    refresh = cycle + threshold - 1
+    b.reads(["BL_OCCUPANCY", "CNT_INSERT", "CNT_RELEASE"], cycle + 60)
+
+    def check(result):
+        b.check(gap in result.trace["sw"], f"software insert not placed in cycle {gap}")
+        b.check(reason_of(verdict_at(result, crossing)) == RSN_CROSSING, "no crossing")
+        b.check(reason_of(verdict_at(result, gap2 + 1)) == RSN_LISTED, "header behind the software insert not listed")
+        b.check(reason_of(verdict_at(result, refresh)) == RSN_CROSSING, "refresh crossing failed")
+        keys = [record_key(v) for v in records(result, REC_INSERT)]
+        b.check(keys.count(first.key()) == 1, "key inserted twice")
+    b.checks.append(check)
+
+
+def two_scanners(b, threshold=16):
+    b.note("two scanners and a benign source sharing one sketch set")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold)
+    benign = b.source()
+    target = benign.sketch_set()
+    first = b.partner(benign, blacklist=False)
+    second = b.partner(benign, blacklist=False)
+    benign_dsts = [b.random_addr(True) for _ in range(4)]
+    dsts1 = [b.random_addr(True) for _ in range(200)]
+    dsts2 = [b.random_addr(True) for _ in range(200)]
+    cycle = b.done + 5
+    for index in range(400):
+        who = index % 3
+        if who == 0:
+            b.header(cycle + index, first.desc(dsts1[(index // 3) % 200]))
+        elif who == 1:
+            b.header(cycle + index, benign.desc(benign_dsts[index % 4]))
+        else:
+            b.header(cycle + index, second.desc(dsts2[(index // 3) % 200]))
+
+    def check(result):
+        crossings = [c for c, (_, v) in zip(result.accepts, result.verdicts) if reason_of(v) == RSN_CROSSING]
+        b.check(len(crossings) == 2, f"{len(crossings)} crossings")
+        b.check(not any(reason_of(v) in (RSN_REFUSED,) for _, v in result.verdicts), "refusal")
+    b.checks.append(check)
+
+
+def bit_already_set(b, threshold=8):
+    b.note("a source repeating destinations and hitting set bits crosses at its threshold-th distinct bit")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold)
+    src = b.source()
+    dsts = src.distinct_dsts(threshold + 2)
+    twin = None
+    while twin is None:
+        candidate = b.random_addr(True)
+        if candidate not in dsts and src.bit(candidate) == src.bit(dsts[1]):
+            twin = candidate
+    pattern = [dsts[0], dsts[0], dsts[1], dsts[0], twin, dsts[2], twin, dsts[1], dsts[3]]
+    cycle = b.done + 5
+    for index, dst in enumerate(pattern):
+        b.header(cycle + index, src.desc(dst))
+    b.sw(OP_SK_READ, src.key(), at=cycle)
+    b.sw_results(cycle + 60, slot=True)
+    cycle += 100
+    for index, dst in enumerate(dsts[4:threshold] + [twin, dsts[0], dsts[threshold]]):
+        b.header(cycle + index, src.desc(dst))
+    crossing = cycle + threshold - 4 - 1
+
+    def check(result):
+        b.check(reason_of(verdict_at(result, crossing)) == RSN_CROSSING, "crossing not at the threshold-th bit")
+    b.checks.append(check)
+
+
+def commit_atomic(b):
+    b.note("commits against one header per clock: threshold and action, key mode at a tick, field flips")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=30, window_ms=50)
+    sources = [b.source(ipv4=i % 4 != 3) for i in range(24)]
+    near = sources[0]
+    near_dsts = near.distinct_dsts(20)
+    start = b.done + 20
+    length = 1200
+    protocols = [6, 17, 1]
+    for offset in range(length):
+        if offset < 120 and offset % 6 == 0:
+            desc = near.desc(near_dsts[(offset // 6) % 20])
+        else:
+            src = b.rng.choice(sources[1:])
+            desc = src.desc(b.rng.getrandbits(32) if src.ipv4 else b.random_addr(False),
+                            b.rng.randrange(1024), b.rng.choice(protocols))
+        b.header(start + offset, desc)
+    # threshold and action while the near source holds 20 bits
+    commit1 = b.configure(at=start + 130, threshold=10, mode=mode_word(action=2))
+    b.reads(["STATUS", "ACTIVE_THRESHOLD", "ACTIVE_MODE"], commit1)
+    b.header(start + length + 5, near.desc(near_dsts[0]))
+    # key mode change waits for a tick
+    commit2 = b.configure(at=start + 300, mode=mode_word(v4_prefix24=1, action=2))
+    b.reads(["STATUS", "ACTIVE_MODE", "STATUS"], commit2 + 1)
+    b.write("CTRL", 1, commit2 + 2)
+    # counted field flips, one per tick
+    cycle = start + 400
+    for field in (1, 2, 0, 1, 2):
+        cycle = b.configure(at=cycle, mode=mode_word(v4_prefix24=1, field=field, action=3)) + 40
+        b.reads(["ACTIVE_MODE", "EPOCH"], cycle - 4)
+    b.configure(at=cycle, block_ms=500, scan_interval=8)
+    b.reads(["ACTIVE_BLOCK_MS", "ACTIVE_SCAN_INTERVAL", "EPOCH", "CNT_HEADERS"], start + length + 100)
+
+    def check(result):
+        b.check(len(result.trace["commit"]) == 9, f"{len(result.trace['commit'])} commits applied")
+        late = result.trace["commit"][2:8]
+        b.check(all(c in result.trace["tick"] for c in late), "mode commit off a tick")
+    b.checks.append(check)
+
+
+def wsalt_boundary(b, threshold=10):
+    b.note("a staged window salt takes effect at a window end with one source sending every cycle")
+    b.time(0, TIME_BASE_NS, 40_000)
+    b.ready(0, 1, 1)
+    b.configure(window_ms=1, threshold=threshold)
+    salt = 0x9E3779B97F4A7C15
+    stage_at = b.done + 30
+    b.write("WSALT_LO", salt & MASK32, stage_at)
+    b.write("WSALT_HI", salt >> 32, stage_at)
+    staged = b.write("CTRL", 2, stage_at)
+    b.read("STATUS", staged + 1)
+    end = first_window_end(b.probe(staged + 200), staged + 1)
+    src = b.source()
+    old = src.distinct_dsts(threshold)
+    new = src.distinct_dsts(3 * threshold, wsalt=salt)
+    start = end - threshold + 1
+    for index in range(threshold):
+        b.header(start + index, src.desc(old[index]))
+    for index in range(40):
+        b.header(end + 1 + index, src.desc(new[index % len(new)]))
+    b.reads(["STATUS", "EPOCH"], end + 2)
+
+    def check(result):
+        b.check(end in result.trace["wsalt_flip"], "salt did not flip at the expected window end")
+        b.check(reason_of(verdict_at(result, end)) == RSN_CROSSING, "old-window crossing lost")
+    b.checks.append(check)
+
+
+def bsalt_race(b, threshold=8):
+    b.note("a blacklist salt write while a crossing insert is in flight")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold)
+    b.write("BSALT_HI", 0x0BADC0DE, b.done)
+    b.read("BSALT_GEN", b.done + 4)
+    src = b.source()
+    dsts = src.distinct_dsts(threshold + 8)
+    start = b.done + 20
+    for index in range(threshold):
+        b.header(start + index, src.desc(dsts[index]))
+    crossing = start + threshold - 1
+    salt_write = b.write("BSALT_LO", 0x13572468, crossing + 3)
+    for index in range(8):
+        b.header(crossing + 1 + index, src.desc(dsts[threshold + index]))
+    b.header(crossing + 30, src.desc(dsts[0]))
+    b.header(crossing + 31, src.desc(dsts[1]))
+    b.reads(["BSALT_GEN", "BSALT_LO", "BSALT_HI", "BL_OCCUPANCY"], crossing + 60)
+    b.write("BSALT_LO", 1, crossing + 80)
+    b.read("BSALT_GEN", crossing + 84)
+
+    def check(result):
+        b.check(reason_of(verdict_at(result, crossing)) == RSN_REFUSED, "stale insert not refused")
+        for cycle in range(crossing + 1, salt_write + 1):
+            b.check(reason_of(verdict_at(result, cycle)) == RSN_REPORTED, "old generation retry not refused")
+        b.check(reason_of(verdict_at(result, salt_write + 1)) == RSN_CROSSING, "retry under the new salt failed")
+        b.check(reason_of(verdict_at(result, crossing + 31)) == RSN_LISTED, "source not listed after retry")
+        b.check(salt_write == crossing + 3, "salt write moved")
+    b.checks.append(check)
+
+
+def sw_interleave(b, threshold=8):
+    b.note("software ops on the key and set of live traffic, a delete while the key's insert is in flight")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold)
+    src = b.source()
+    neighbour = b.partner(src)
+    dsts = src.distinct_dsts(3 * threshold)
+    ndsts = neighbour.distinct_dsts(threshold)
+    start = b.done + 40
+    b.sw(OP_BL_DELETE, src.key(), at=start - 20)
+    for index in range(threshold + 1):
+        b.header(start + index, src.desc(dsts[index]))
+    for index in range(20):
+        b.header(start - 20 + index, neighbour.desc(ndsts[index % 3]))
+    crossing = start + threshold - 1
+    gap = start + threshold + 1
+    for index in range(12):
+        b.header(gap + 1 + index, src.desc(dsts[threshold + 1 + index]))
+    cycle = gap + 40
+    b.sw_results(cycle)
+    # read, insert, read around the same source's traffic
+    cycle = b.sw(OP_BL_READ, src.key(), cycle + 4)
+    b.sw_results(cycle + 20)
+    cycle = b.sw(OP_BL_INSERT, src.key(), cycle + 30, arg=100)
+    for index in range(4):
+        b.header(cycle + 1 + index, neighbour.desc(ndsts[index]))
+    b.header(cycle + 12, src.desc(dsts[0]))
+    b.sw_results(cycle + 20)
+    cycle = b.sw(OP_BL_READ, src.key(), cycle + 30)
+    b.sw_results(cycle + 20)
+    # sketch ops on the neighbour's slot between its headers
+    cycle = b.sw(OP_SK_READ, neighbour.key(), cycle + 30)
+    b.sw_results(cycle + 20, slot=True)
+    bitmap = 0
+    for bit in range(threshold - 2):
+        bitmap |= 1 << ((bit * 7 + 3) % b.prof.bm_bits)
+    cycle = b.sw(OP_SK_INSERT, neighbour.key(), cycle + 40, bitmap=bitmap)
+    b.sw_results(cycle + 20)
+    for index in range(threshold):
+        b.header(cycle + 30 + index, neighbour.desc(ndsts[index]))
+    cycle = b.sw(OP_SK_DELETE, neighbour.key(), cycle + 60)
+    b.sw_results(cycle + 20)
+    cycle = b.sw(OP_SK_READ, neighbour.key(), cycle + 30)
+    b.sw_results(cycle + 20, slot=True)
+    b.reads(["BL_OCCUPANCY", "CNT_INSERT", "CNT_RELEASE"], cycle + 40)
+
+    def check(result):
+        b.check(gap in result.trace["sw"], f"delete not placed in cycle {gap}")
+        b.check(reason_of(verdict_at(result, crossing)) == RSN_CROSSING, "no crossing")
+        b.check(reason_of(verdict_at(result, crossing + 1)) == RSN_LISTED, "header before the delete not listed")
+        b.check(reason_of(verdict_at(result, gap + 1)) == RSN_COUNTED, "header after the delete not counted")
+    b.checks.append(check)
+
+
+def release(b, threshold=6):
+    b.note("timed release within the scan period and one release record per insert")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, block_ms=5, scan_interval=4)
+    cycle = b.done + 10
+    scanners = [b.source(ipv4=i % 2 == 0) for i in range(6)]
+    crossings = []
+    for src in scanners:
+        dsts = src.distinct_dsts(threshold)
+        for index in range(threshold):
+            b.header(cycle + index, src.desc(dsts[index]))
+        crossings.append(cycle + threshold - 1)
+        cycle += 37
+    first = scanners[0]
+    probe = b.probe()
+    ticks = probe.trace["tick"]
+    cross_ms = sum(1 for t in ticks if t < crossings[0])
+    expiry_ms = cross_ms + 5
+    # headers one cycle before and one cycle after the expiry tick
+    expiry_tick = ticks[expiry_ms - 1]
+    extra = first.distinct_dsts(threshold + 2)
+    b.header(expiry_tick, first.desc(extra[threshold]))
+    b.header(expiry_tick + 1, first.desc(extra[threshold + 1]))
+    b.sw(OP_BL_INSERT, b.source().key(), at=cycle + 20, arg=3)
+    b.sw(OP_BL_INSERT, b.source().key(), at=cycle + 60, arg=7)
+    tail = cycle + 4 * b.prof.bl_sets + 800
+    b.reads(["CNT_INSERT", "CNT_RELEASE", "BL_OCCUPANCY", "CNT_EVT_LOSS"], tail)
+
+    def check(result):
+        b.check(reason_of(verdict_at(result, expiry_tick)) == RSN_LISTED, "entry stopped blocking early")
+        b.check(reason_of(verdict_at(result, expiry_tick + 1)) != RSN_LISTED, "entry blocked after expiry")
+        b.check(insert_release_pairs(result), "insert without exactly one release")
+        b.check(len(records(result, REC_INSERT)) == 8, "insert count")
+    b.checks.append(check)
+
+
+def expire_4096(b):
+    b.note("4,096 entries inserted by software expire in one millisecond, scan interval 4")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(block_ms=2, scan_interval=4)
+    sets = b.prof.bl_sets
+    per_set = {index: [] for index in range(sets)}
+    filled = 0
+    while filled < sets * b.prof.bl_ways:
+        addr = b.rng.getrandbits(32)
+        key = (0x0001 << 48) | addr
+        index = b.hasher.blacklist_index(key, 0)
+        if len(per_set[index]) < b.prof.bl_ways and key not in per_set[index]:
+            per_set[index].append(key)
+            filled += 1
+    keys = [per_set[index][way] for way in range(b.prof.bl_ways) for index in range(sets)]
+    b.write("OP_KEY_HI", keys[0] >> 32, b.done)
+    cycle = b.done + 4
+    for key in keys:
+        b.write("OP_KEY_LO", key & MASK32, cycle)
+        b.write("OP_CMD", OP_BL_INSERT, cycle + 2)
+        cycle += 13
+    fill_end = cycle
+    b.read("BL_OCCUPANCY", fill_end + 20)
+    b.time(fill_end + 30, TIME_BASE_NS + 3 * (fill_end + 30), 100_000)
+    tail = fill_end + 30 + 4 * sets * 2 + 600
+    b.reads(["CNT_RELEASE", "CNT_EVT_LOSS", "BL_OCCUPANCY", "STICKY", "CNT_INSERT"], tail)
+
+    def check(result):
+        b.check(len(result.trace["sw"]) == len(keys), "software op count")
+        b.check(len(records(result, REC_RELEASE)) == len(keys), "release count")
+        b.check(insert_release_pairs(result), "insert without exactly one release")
+    b.checks.append(check)
+
+
+def time_wrap(b):
+    b.note("the time bus wraps, steps back 10 s, steps forward 5 s and jumps exactly 1 ms")
+    inc = 50_000
+    start_ns = (1 << 64) - (b.done + 300) * inc
+    b.time(0, start_ns, inc)
+    b.ready(0, 1, 1)
+    b.configure(threshold=6, window_ms=3, block_ms=20)
+    src = b.source()
+    dsts = src.distinct_dsts(12)
+    cycle = b.done + 20
+    for index in range(6):
+        b.header(cycle + index, src.desc(dsts[index]))
+    b.reads(["MS_NOW", "EPOCH"], b.done + 200)
+    for index in range(20):
+        b.header(b.done + 290 + 20 * index, src.desc(dsts[6 + index % 6]))
+    b.reads(["MS_NOW", "EPOCH", "CNT_TIME_STEP"], b.done + 420)
+    back = b.done + 700
+    back_ns = (start_ns + back * inc - 10_000_000_000)
+    b.time(back, back_ns, inc)
+    b.reads(["MS_NOW", "CNT_TIME_STEP", "STICKY"], back + 2)
+    fwd = back + 200
+    fwd_ns = back_ns + 200 * inc + 5_000_000_000
+    b.time(fwd, fwd_ns, inc)
+    jump = fwd + 200
+    jump_ns = fwd_ns + 199 * inc + 1_000_000
+    b.time(jump, jump_ns, inc)
+    b.reads(["MS_NOW", "EPOCH", "CNT_TIME_STEP", "STICKY"], jump + 3)
+    b.write("STICKY", 4, jump + 10)
+    b.reads(["STICKY", "MS_NOW"], jump + 14)
+    for index in range(8):
+        b.header(jump + 20 + 40 * index, src.desc(dsts[index]))
+
+    def check(result):
+        b.check(len(result.trace["step"]) == 2, f"{len(result.trace['step'])} steps")
+        b.check(jump in result.trace["tick"], "exact 1 ms jump did not tick")
+    b.checks.append(check)
+
+
+def starve_formal(b):
+    b.note("scan ops starved for more than 256 windows at the formal size, stamps would alias")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(window_ms=1, scan_interval=4)
+    target = b.source()
+    victim_set = target.sketch_set()
+    fillers = [b.find(lambda s: s.sketch_set() != victim_set) for _ in range(3)]
+    dsts = target.distinct_dsts(b.prof.threshold_reset)
+    probe = b.probe(b.done + 200)
+    start = first_window_end(probe, b.done + 40) + 1
+    for index in range(b.prof.threshold_reset - 1):
+        b.header(start + index, target.desc(dsts[index]))
+    windows = 256
+    period = 20
+    fill_start = start + b.prof.threshold_reset - 1
+    fill_end = start + windows * period + 2 * period
+    for cycle in range(fill_start, fill_end):
+        src = fillers[cycle % 3]
+        b.header(cycle, src.desc(0x0A000001))
+    probe = b.probe()
+    epoch_start = sum(1 for c in probe.trace["window_end"] if c < start)
+    ends = probe.trace["window_end"]
+    aliased = ends[epoch_start + windows - 1] + 1
+    b.check(aliased < fill_end, "traffic too short for the alias window")
+    b.header(aliased, target.desc(dsts[-1]))
+    b.reads(["STICKY", "CNT_SCAN_WAIT", "EPOCH"], fill_end + 2)
+    b.write("STICKY", 2, fill_end + 300)
+    b.reads(["STICKY"], fill_end + 304)
+
+    def check(result):
+        b.check(reason_of(verdict_at(result, aliased)) == RSN_COUNTED, "aliased slot seen")
+    b.checks.append(check)
+
+
+def event_loss(b, threshold=4, scanners=80):
+    b.note("event loss with the collector stalled, loss count and sticky flag read back")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 0)
+    b.configure(threshold=threshold)
+    cycle = b.done + 10
+    crossings = []
+    for _ in range(scanners):
+        src = b.source()
+        dsts = src.distinct_dsts(threshold)
+        for index in range(threshold):
+            b.header(cycle + index, src.desc(dsts[index]))
+        crossings.append(cycle + threshold - 1)
+        cycle += threshold
+    # clear in the cycle of a loss keeps the flag
+    loss_cycle = crossings[-1] + 9
+    cleared = b.write("STICKY", 1, loss_cycle)
+    b.read("STICKY", loss_cycle + 1)
+    b.sw(OP_BL_READ, b.source().key(), at=cycle + 20)
+    b.reads(["OP_STATUS", "CNT_EVT_LOSS", "STICKY", "CNT_INSERT"], cycle + 60)
+    b.ready(cycle + 200, event=1)
+    b.reads(["OP_STATUS", "CNT_EVT_LOSS", "STICKY"], cycle + 400)
+    b.write("STICKY", 1, cycle + 410)
+    b.reads(["STICKY", "CNT_EVT_LOSS"], cycle + 414)
+
+    def check(result):
+        inserts = len(records(result, REC_INSERT))
+        b.check(inserts == 64, f"{inserts} records delivered")
+        b.check(cleared == loss_cycle, "sticky clear moved off the loss cycle")
+    b.checks.append(check)
+
+
+def verdict_backpressure(b):
+    b.note("verdict ready drops in back-to-back traffic, the input closes until the FIFO drains")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=12)
+    sources = [b.source(ipv4=i % 2 == 0) for i in range(40)]
+    start = b.done + 5
+    for offset in range(600):
+        src = b.rng.choice(sources)
+        b.header(start + offset, src.desc(b.random_addr(src.ipv4)))
+    b.ready(start + 20, verdict=0)
+    b.ready(start + 30, verdict=1)
+    b.ready(start + 100, verdict=0)
+    b.ready(start + 101, verdict=1)
+    for index in range(30):
+        b.ready(start + 200 + 7 * index, verdict=0)
+        b.ready(start + 203 + 7 * index, verdict=1)
+    b.ready(start + 500, verdict=0)
+    b.ready(start + 560, verdict=1)
+
+    def check(result):
+        latencies = {v - a for a, (v, _) in zip(result.accepts, result.verdicts)}
+        b.check(max(latencies) > 11, "backpressure had no effect")
+        b.check(result.verdicts[-1][0] - result.accepts[-1] == 11, "latency did not return to 11")
+    b.checks.append(check)
+
+
+def reset_mid(b, threshold=6):
+    b.note("reset in mid-traffic, then a header, a write and a read in the first cycle after reset")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=2))
+    sources = [b.source() for _ in range(10)]
+    start = b.done + 5
+    reset_at = start + 290
+    for offset in range(291):
+        src = sources[offset % 10]
+        b.header(start + offset, src.desc(b.random_addr(True)))
+    b.sw(OP_BL_READ, sources[0].key(), at=reset_at - 12)
+    b.stim.rst(reset_at, 6)
+    first = reset_at + 6
+    b.wnext = b.rnext = first
+    b.header(first, sources[0].desc(1))
+    b.write("THRESHOLD", 3, first)
+    b.read("STATUS", first)
+    b.reads(["THRESHOLD", "CNT_HEADERS", "ACTIVE_MODE", "OP_STATUS", "BL_OCCUPANCY"])
+    b.configure(at=first + 20)
+    done = first + b.prof.init_done_cycle
+    dsts = sources[1].distinct_dsts(3)
+    for index in range(3):
+        b.header(done + 2 + index, sources[1].desc(dsts[index]))
+    b.reads(["STATUS", "CNT_HEADERS", "CNT_INSERT"], done + 40)
+
+    def check(result):
+        b.check(first + b.prof.init_done_cycle in result.accepts, "first header after reset not accepted at init done")
+        b.check(reason_of(verdict_at(result, done + 4)) == RSN_CROSSING, "no crossing after reset")
+    b.checks.append(check)
+
+
+def regmap(b):
+    b.note("reset values, access types and every refusal of the register map")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    names = sorted(REG, key=lambda name: REG[name])
+    b.reads(names, 0)
+    for addr in (0x024, 0x044, 0x064, 0x0AC, 0x0C0, 0x138, 0xFFC):
+        b.read(addr)
+    # read only and unmapped writes
+    for name in names:
+        if name in ("ID", "STATUS", "BSALT_GEN", "OP_STATUS", "OP_RES_EXPIRY", "OP_RES_SLOT", "EPOCH", "MS_NOW",
+                    "BL_OCCUPANCY") or name.startswith(("ACTIVE_", "CNT_", "OP_RES_BITMAP")):
+            b.write(name, 0x5A5A5A5A)
+    for addr in (0x024, 0x138, 0xFFC):
+        b.write(addr, 1)
+    # partial strobes
+    for strb in (0x1, 0x7, 0xE, 0x0):
+        b.write("THRESHOLD", 9, strb=strb)
+    # ranges
+    for reg, bad, good in (("WINDOW_MS", (0, 60001), (1, 60000)),
+                           ("THRESHOLD", (0, b.prof.bm_bits + 1), (1, b.prof.bm_bits)),
+                           ("BLOCK_MS", (0, 0x80000000), (1, 0x7FFFFFFF)),
+                           ("SCAN_INTERVAL", (3, 2049), (4, 2048)),
+                           ("MODE", (0x0C, 0x00, 0x1C), (0x3B, 0x10))):
+        for value in bad:
+            b.write(reg, value)
+        for value in good:
+            b.write(reg, value)
+            b.read(reg)
+    for name in ("WSALT_LO", "WSALT_HI", "OP_KEY_LO", "OP_KEY_HI", "OP_ARG", "OP_BITMAP0", "OP_BITMAP1",
+                 "OP_BITMAP2", "OP_BITMAP3"):
+        b.write(name, 0xA5000000 | REG[name])
+        b.read(name)
+    b.read("CTRL")
+    # commit twice, second refused while pending
+    b.write("MODE", 0x25)
+    b.write("CTRL", 1)
+    b.write("CTRL", 1)
+    b.reads(["STATUS", "ACTIVE_MODE"])
+    # op codes 0 and 7, then busy during initialization
+    b.write("OP_CMD", 0)
+    b.write("OP_CMD", 7)
+    b.write("OP_KEY_LO", 0)
+    b.write("OP_KEY_HI", 0)
+    b.write("OP_CMD", OP_BL_READ)
+    b.reads(["OP_STATUS", "STATUS", "OP_CMD"])
+    b.write("OP_CMD", OP_BL_READ)
+    b.write("CTRL", 2)
+    b.reads(["STATUS"])
+    b.write("BSALT_LO", 0x11111111)
+    b.reads(["BSALT_LO", "BSALT_GEN"])
+    after = b.done + 30
+    b.reads(["STATUS", "OP_STATUS", "ACTIVE_MODE", "ACTIVE_WINDOW_MS", "ACTIVE_THRESHOLD",
+             "ACTIVE_BLOCK_MS", "ACTIVE_SCAN_INTERVAL"], after)
+    # a salt write is refused while an entry is valid
+    b.write("OP_KEY_LO", 0x01020304, after)
+    b.write("OP_KEY_HI", 0x00010000, after)
+    b.write("OP_CMD", OP_BL_INSERT, after)
+    b.write("BSALT_HI", 0x22222222, after + 40)
+    b.reads(["BSALT_HI", "BSALT_GEN", "BL_OCCUPANCY", "OP_STATUS"], after + 44)
+    b.write("STICKY", 7, after + 60)
+    b.reads(["STICKY"], after + 64)
+
+
+def random_mixed(b, cycles=6000, sources=60, ops=True):
+    b.note("random traffic, modes, commits, software ops and backpressure on both streams")
+    b.loose_reads = True
+    formal = b.profile == "formal"
+    inc = b.rng.choice([3, 10_000, 50_000])
+    b.time(0, TIME_BASE_NS + b.rng.getrandbits(40), inc)
+    b.ready(0, 1, 1)
+    threshold = b.rng.randint(3, 8) if formal else b.rng.randint(6, 24)
+    b.configure(threshold=threshold, window_ms=b.rng.choice([1, 2, 5, 1000]),
+                block_ms=b.rng.choice([2, 10, 100]), scan_interval=b.rng.choice([4, 8, 64]))
+    pool = [b.source(ipv4=b.rng.random() < 0.7) for _ in range(sources)]
+    dsts = {id(src): [b.random_addr(src.ipv4) for _ in range(b.rng.choice([2, 4, 40]))] for src in pool}
+    start = b.done + 5
+    cycle = start
+    end = start + cycles
+    while cycle < end:
+        burst = b.rng.randint(1, 60)
+        for _ in range(burst):
+            src = b.rng.choice(pool)
+            b.header(cycle, src.desc(b.rng.choice(dsts[id(src)]), b.rng.choice([80, 443, 53, 22]),
+                                     b.rng.choice([6, 17, 1, 132])))
+            cycle += 1
+        cycle += b.rng.choice([0, 0, 1, 2, 5, 20])
+    for cycle in range(start, end, 97):
+        if b.rng.random() < 0.3:
+            b.ready(cycle, verdict=0)
+            b.ready(cycle + b.rng.randint(1, 30), verdict=1)
+        if b.rng.random() < 0.3:
+            b.ready(cycle + 11, event=0)
+            b.ready(cycle + 11 + b.rng.randint(1, 80), event=1)
+    cycle = start
+    while cycle < end:
+        choice = b.rng.random()
+        if choice < 0.15:
+            b.configure(at=cycle, mode=mode_word(b.rng.randint(0, 1), b.rng.randint(0, 1),
+                                                 b.rng.randint(0, 2), b.rng.randint(1, 3)))
+        elif choice < 0.25:
+            b.configure(at=cycle, threshold=b.rng.randint(2, 8) if formal else b.rng.randint(4, 30))
+        elif choice < 0.3:
+            b.write("WSALT_LO", b.rng.getrandbits(32), cycle)
+            b.write("WSALT_HI", b.rng.getrandbits(32), cycle)
+            b.write("CTRL", 2, cycle)
+        elif choice < 0.6 and ops:
+            src = b.rng.choice(pool)
+            op = b.rng.choice([OP_BL_INSERT, OP_BL_DELETE, OP_BL_READ, OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ])
+            b.sw(op, src.key(), cycle, arg=b.rng.choice([0, 1, 5]), bitmap=b.rng.getrandbits(b.prof.bm_bits))
+            b.sw_results(b.wnext + 30, slot=True)
+        else:
+            b.reads(b.rng.sample(["STATUS", "STICKY", "CNT_HEADERS", "CNT_PASS", "CNT_INSERT", "CNT_RELEASE",
+                                  "BL_OCCUPANCY", "MS_NOW", "EPOCH", "CNT_SCAN_WAIT", "CNT_EVT_LOSS"], 3), cycle)
+        cycle = max(b.wnext, b.rnext) + b.rng.randint(10, 200)
+    b.ready(end + 200, verdict=1, event=1)
+    b.reads(["CNT_HEADERS", "CNT_PASS", "CNT_MARK", "CNT_DROP", "CNT_MIRROR", "CNT_INSERT", "CNT_RELEASE",
+             "CNT_OVERFLOW", "CNT_EVT_LOSS", "BL_OCCUPANCY"], end + 400)
+
+
+def latency_trace(b, headers=200_000, sources=3000):
+    b.note("200,000 headers at one per clock with verdict ready high, no stall and latency 11")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=40, mode=mode_word(v4_prefix24=0, v6_fold128=1, field=2, action=2))
+    pool = [b.source(ipv4=b.rng.random() < 0.6) for _ in range(sources)]
+    start = b.done
+    for offset in range(headers):
+        src = pool[min(int(b.rng.expovariate(1 / 400)), sources - 1)]
+        b.header(start + offset, src.desc(b.random_addr(src.ipv4) if b.rng.random() < 0.3 else 0x0A000001,
+                                          b.rng.choice([80, 443, 53, 8080]), b.rng.choice([6, 17, 1])))
+
+    def check(result):
+        b.check(result.accepts == list(range(start, start + headers)), "input stalled")
+        b.check(all(v - a == 11 for a, (v, _) in zip(result.accepts, result.verdicts)), "latency not 11")
+    b.checks.append(check)
+
+
+def accuracy_trace(b, seed=1):
+    import accuracy
+    trace = accuracy.build_trace(seed)
+    accuracy.add_to_builder(b, trace)
+
+    def check(result):
+        b.check(result.accepts == list(range(b.accuracy_start, b.accuracy_start + accuracy.HEADERS)),
+                "input stalled")
+    b.checks.append(check)
+
+
+GENERATORS = {
+    "stream": stream,
+    "rollover": rollover,
+    "crossing_rollover": crossing_rollover,
+    "behind_crossing": behind_crossing,
+    "full_set": full_set,
+    "twice_in_flight": twice_in_flight,
+    "two_scanners": two_scanners,
+    "bit_already_set": bit_already_set,
+    "commit_atomic": commit_atomic,
+    "wsalt_boundary": wsalt_boundary,
+    "bsalt_race": bsalt_race,
+    "sw_interleave": sw_interleave,
+    "release": release,
+    "expire_4096": expire_4096,
+    "time_wrap": time_wrap,
+    "starve_formal": starve_formal,
+    "event_loss": event_loss,
+    "verdict_backpressure": verdict_backpressure,
+    "reset_mid": reset_mid,
+    "regmap": regmap,
+    "random_mixed": random_mixed,
+    "latency_trace": latency_trace,
+    "accuracy_trace": accuracy_trace,
+}
+
+
+def build(case, hasher):
+    name = case["name"]
+    builder = Builder(name, case.get("profile", "full"), hasher, case.get("seed", 1))
+    if case.get("description"):
+        builder.note(case["description"])
+    GENERATORS[case["generator"]](builder, **case.get("params", {}))
+    model = builder.model()
+    result = model.run(builder.stim.sorted_lines())
+    for check in builder.checks:
+        check(result)
+    lines = builder.stim.sorted_lines() + [("END", result.end)]
+    return builder, lines, result

@@ -1,0 +1,715 @@
+from collections import deque
+
+from shm_params import PROFILES, REG, REG_NAME, ID_VALUE, FIELD_PORT, FIELD_PAIR, PORT_PROTOCOLS
+from shm_model import Item, Tables, M32
+
+M64 = (1 << 64) - 1
+
+READ_ONLY = {
+    "ID", "STATUS", "ACTIVE_MODE", "ACTIVE_WINDOW_MS", "ACTIVE_THRESHOLD", "ACTIVE_BLOCK_MS",
+    "ACTIVE_SCAN_INTERVAL", "BSALT_GEN", "OP_STATUS", "OP_RES_EXPIRY", "OP_RES_SLOT",
+    "OP_RES_BITMAP0", "OP_RES_BITMAP1", "OP_RES_BITMAP2", "OP_RES_BITMAP3",
+    "CNT_HEADERS", "CNT_PASS", "CNT_MARK", "CNT_DROP", "CNT_MIRROR", "CNT_INSERT", "CNT_RELEASE",
+    "CNT_OVERFLOW", "CNT_EVT_LOSS", "CNT_SCAN_WAIT", "CNT_TIME_STEP", "BL_OCCUPANCY", "MS_NOW", "EPOCH",
+}
+PLAIN_RW = {"WSALT_LO", "WSALT_HI", "OP_KEY_LO", "OP_KEY_HI", "OP_ARG",
+            "OP_BITMAP0", "OP_BITMAP1", "OP_BITMAP2", "OP_BITMAP3"}
+ACTION_COUNTER = ("CNT_PASS", "CNT_MARK", "CNT_DROP", "CNT_MIRROR")
+
+# reads of these registers within a window after a change are left unchecked, because
+# the specification names the event that counts but not the cycle the register shows it
+UNCERTAIN = {
+    "CNT_HEADERS": (1, 11),
+    "CNT_PASS": (9, 12),
+    "CNT_INSERT": (8, 11),
+    "CNT_RELEASE": (8, 11),
+    "CNT_OVERFLOW": (8, 11),
+    "BL_OCCUPANCY": (8, 11),
+}
+
+
+class Bank:
+    __slots__ = ("mode", "window_ms", "threshold", "block_ms", "scan_interval")
+
+    def __init__(self, mode, window_ms, threshold, block_ms, scan_interval):
+        self.mode = mode
+        self.window_ms = window_ms
+        self.threshold = threshold
+        self.block_ms = block_ms
+        self.scan_interval = scan_interval
+
+    @property
+    def v4_prefix24(self):
+        return self.mode & 1
+
+    @property
+    def v6_fold128(self):
+        return (self.mode >> 1) & 1
+
+    @property
+    def field(self):
+        return (self.mode >> 2) & 3
+
+    @property
+    def action(self):
+        return (self.mode >> 4) & 3
+
+
+class UncertainRead(Exception):
+    pass
+
+
+class Result:
+    def __init__(self):
+        self.accepts = []
+        self.verdicts = []
+        self.verdict_of = {}
+        self.events = []
+        self.axi = []
+        self.items = []
+        self.trace = {
+            "window_end": [], "tick": [], "step": [], "commit": [], "wsalt_flip": [],
+            "scan": [], "sw": [], "reset": [],
+        }
+        self.end = None
+        self.stats = {}
+
+
+class CycleModel:
+    def __init__(self, prof, hasher, loose_reads=False, keep_items=False):
+        if isinstance(prof, str):
+            prof = PROFILES[prof]
+        self.prof = prof
+        self.hasher = hasher
+        self.loose_reads = loose_reads
+        self.keep_items = keep_items
+        self.tables = Tables(prof)
+
+    # reset
+
+    def reset_bank(self):
+        return Bank(0x10, 1000, self.prof.threshold_reset, 60000, 64)
+
+    def reset(self, first_cycle):
+        prof = self.prof
+        self.base = first_cycle
+        self.tables.clear()
+        self.pipe = {}
+        self.worst = {}
+        self.accepted_at = {}
+        self.vfifo = deque()
+        self.efifo = deque()
+        self.hold = False
+        self.seq = 0
+
+        self.shadow = {"MODE": 0x10, "WINDOW_MS": 1000, "THRESHOLD": prof.threshold_reset,
+                       "BLOCK_MS": 60000, "SCAN_INTERVAL": 64}
+        self.banks = [self.reset_bank(), self.reset_bank()]
+        self.active = 0
+        self.commit_pending = False
+        self.commit_from = 0
+        self.commit_bank = None
+        self.commit_modechg = False
+
+        self.regs = {name: 0 for name in PLAIN_RW}
+        self.regs["OP_CMD"] = 0
+        self.wsalt = [0, 0]
+        self.wsel = 0
+        self.wsalt_pending = False
+        self.wsalt_staged = 0
+        self.bsalt = 0
+        self.gen = 0
+
+        self.op_pending = False
+        self.op_busy = False
+        self.op_operands = (0, 0, 0)
+        self.op_status = {"done": 0, "result": 0, "way": 0, "set": 0, "expiry": 0, "count": 0,
+                          "reported": 0, "stamp": 0, "bitmap": 0}
+
+        self.counters = {name: 0 for name in (
+            "CNT_HEADERS", "CNT_PASS", "CNT_MARK", "CNT_DROP", "CNT_MIRROR", "CNT_INSERT", "CNT_RELEASE",
+            "CNT_OVERFLOW", "CNT_EVT_LOSS", "CNT_SCAN_WAIT", "CNT_TIME_STEP")}
+        self.occupancy = 0
+        self.sticky = 0
+        self.changes = {name: deque() for name in UNCERTAIN}
+
+        self.ms = 0
+        self.boundary = 0
+        self.prev_time = 0
+        self.first = True
+        self.wcount = 0
+        self.epoch = 0
+
+        self.scan_timer = 0
+        self.scan_pending = 0
+        self.last_scan = None
+        self.sk_ptr = 0
+        self.bl_ptr = 0
+        self.age_cur = 0
+        self.age_prev = 0
+
+        self.b_due = None
+        self.r_due = None
+
+    # stimulus
+
+    def parse(self, lines):
+        self.times = []
+        self.desc_q = deque()
+        self.vr = []
+        self.er = []
+        self.writes = deque()
+        self.reads = deque()
+        self.resets = []
+        self.end_line = None
+        for line in lines:
+            tag = line[0]
+            if tag == "T":
+                self.times.append((line[1], line[2] & M64, line[3]))
+            elif tag == "H":
+                self.desc_q.append((line[1], line[2]))
+            elif tag == "VR":
+                self.vr.append((line[1], line[2]))
+            elif tag == "ER":
+                self.er.append((line[1], line[2]))
+            elif tag == "W":
+                strb = line[4] if len(line) > 4 else 0xF
+                self.writes.append((line[1], line[2], line[3], strb))
+            elif tag == "RD":
+                self.reads.append((line[1], line[2]))
+            elif tag == "RST":
+                self.resets.append((line[1], line[2]))
+            elif tag == "END":
+                self.end_line = line[1]
+            elif tag == "#":
+                pass
+            else:
+                raise ValueError(f"unknown stimulus line {line!r}")
+        for name in ("times", "vr", "er", "resets"):
+            seq = getattr(self, name)
+            if [x[0] for x in seq] != sorted(x[0] for x in seq):
+                raise ValueError(f"{name} lines not sorted")
+
+    def last_stim_cycle(self):
+        cycles = [0]
+        for seq in (self.times, self.desc_q, self.vr, self.er, self.writes, self.reads):
+            if seq:
+                cycles.append(seq[-1][0])
+        for cycle, length in self.resets:
+            cycles.append(cycle + length)
+        return max(cycles)
+
+    # register reads
+
+    def status_word(self, cycle):
+        done = (cycle - self.base) >= self.prof.init_done_cycle
+        return (int(done) | self.commit_pending << 1 | self.wsalt_pending << 2
+                | self.op_busy << 3 | self.active << 4)
+
+    def read_register(self, addr, cycle):
+        name = REG_NAME.get(addr)
+        if name is None:
+            return 2, 0, False
+        bank = self.banks[self.active]
+        ops = self.op_status
+        if name in UNCERTAIN or name in ACTION_COUNTER:
+            key = "CNT_PASS" if name in ACTION_COUNTER else name
+            uncertain = any(lo <= cycle <= hi and who == name for lo, hi, who in self.changes[key])
+        else:
+            uncertain = False
+        if name == "ID":
+            value = ID_VALUE
+        elif name == "STATUS":
+            value = self.status_word(cycle)
+        elif name == "STICKY":
+            value = self.sticky
+        elif name == "CTRL":
+            value = 0
+        elif name in self.shadow:
+            value = self.shadow[name]
+        elif name == "ACTIVE_MODE":
+            value = bank.mode
+        elif name == "ACTIVE_WINDOW_MS":
+            value = bank.window_ms
+        elif name == "ACTIVE_THRESHOLD":
+            value = bank.threshold
+        elif name == "ACTIVE_BLOCK_MS":
+            value = bank.block_ms
+        elif name == "ACTIVE_SCAN_INTERVAL":
+            value = bank.scan_interval
+        elif name in self.regs:
+            value = self.regs[name]
+        elif name == "BSALT_LO":
+            value = self.bsalt & M32
+        elif name == "BSALT_HI":
+            value = self.bsalt >> 32
+        elif name == "BSALT_GEN":
+            value = self.gen
+        elif name == "OP_STATUS":
+            value = (self.op_busy | ops["done"] << 1 | ops["result"] << 4 | ops["way"] << 8
+                     | (ops["set"] & 0xFFFF) << 16)
+        elif name == "OP_RES_EXPIRY":
+            value = ops["expiry"]
+        elif name == "OP_RES_SLOT":
+            value = ops["count"] & 0xFF | ops["reported"] << 8 | ops["stamp"] << 16
+        elif name.startswith("OP_RES_BITMAP"):
+            value = (ops["bitmap"] >> (32 * int(name[-1]))) & M32
+        elif name in self.counters:
+            value = self.counters[name]
+        elif name == "BL_OCCUPANCY":
+            value = self.occupancy
+        elif name == "MS_NOW":
+            value = self.ms
+        elif name == "EPOCH":
+            value = self.epoch & 0xFFFF
+        else:
+            raise AssertionError(name)
+        return 0, value & M32, uncertain
+
+    def note_change(self, name, item_cycle, who=None):
+        lo, hi = UNCERTAIN[name]
+        self.changes[name].append((item_cycle + lo, item_cycle + hi, who or name))
+
+    def prune_changes(self, cycle):
+        for queue in self.changes.values():
+            while queue and queue[0][1] < cycle:
+                queue.popleft()
+
+    # register writes, decided with the state at the start of the cycle
+
+    def decide_write(self, cycle, addr, data, strb):
+        name = REG_NAME.get(addr)
+        if strb != 0xF or name is None or name in READ_ONLY:
+            return 2, None
+        prof = self.prof
+        data &= M32
+        if name == "STICKY":
+            return 0, ("sticky", data & 7)
+        if name == "CTRL":
+            if data & 1 and self.commit_pending:
+                return 2, None
+            return 0, ("ctrl", data & 3)
+        if name == "MODE":
+            if data >> 6 or (data >> 2) & 3 == 3 or (data >> 4) & 3 == 0:
+                return 2, None
+        elif name == "WINDOW_MS":
+            if not prof.window_ms_min <= data <= prof.window_ms_max:
+                return 2, None
+        elif name == "THRESHOLD":
+            if not 1 <= data <= prof.bm_bits:
+                return 2, None
+        elif name == "BLOCK_MS":
+            if not 1 <= data <= 0x7FFFFFFF:
+                return 2, None
+        elif name == "SCAN_INTERVAL":
+            if not prof.scan_interval_min <= data <= prof.scan_interval_max:
+                return 2, None
+        elif name in ("BSALT_LO", "BSALT_HI"):
+            if any(lo <= cycle <= hi for lo, hi, _ in self.changes["BL_OCCUPANCY"]):
+                raise UncertainRead(f"blacklist salt write in cycle {cycle} meets an occupancy change")
+            if self.occupancy != 0:
+                return 2, None
+            return 0, ("bsalt", name, data)
+        elif name == "OP_CMD":
+            code = data & 7
+            if self.op_busy or code in (0, 7) or data >> 3:
+                return 2, None
+            return 0, ("opcmd", code)
+        return 0, ("reg", name, data)
+
+    def apply_write(self, cycle, action):
+        kind = action[0]
+        if kind == "sticky":
+            self.sticky &= ~action[1]
+        elif kind == "ctrl":
+            if action[1] & 1:
+                staged = Bank(self.shadow["MODE"], self.shadow["WINDOW_MS"], self.shadow["THRESHOLD"],
+                              self.shadow["BLOCK_MS"], self.shadow["SCAN_INTERVAL"])
+                self.commit_pending = True
+                self.commit_from = cycle + 1
+                self.commit_bank = staged
+                self.commit_modechg = (staged.mode & 0xF) != (self.banks[self.active].mode & 0xF)
+            if action[1] & 2:
+                self.wsalt_pending = True
+                self.wsalt_staged = self.regs["WSALT_HI"] << 32 | self.regs["WSALT_LO"]
+        elif kind == "bsalt":
+            if action[1] == "BSALT_LO":
+                self.bsalt = (self.bsalt & ~M32) | action[2]
+            else:
+                self.bsalt = (self.bsalt & M32) | action[2] << 32
+            self.gen = (self.gen + 1) & 0xF
+        elif kind == "opcmd":
+            # operands are taken with the command, so later writes belong to the next op
+            self.regs["OP_CMD"] = action[1]
+            self.op_operands = (self.regs["OP_KEY_HI"] << 32 | self.regs["OP_KEY_LO"], self.regs["OP_ARG"],
+                                sum(self.regs[f"OP_BITMAP{i}"] << (32 * i) for i in range(4)))
+            self.op_pending = True
+            self.op_busy = True
+            self.op_status["done"] = 0
+        elif kind == "reg":
+            if action[1] in self.shadow:
+                self.shadow[action[1]] = action[2]
+            else:
+                self.regs[action[1]] = action[2]
+
+    # time bus
+
+    def time_at(self, cycle):
+        while self.time_idx + 1 < len(self.times) and self.times[self.time_idx + 1][0] <= cycle:
+            self.time_idx += 1
+        if self.time_idx < 0 or self.times[self.time_idx][0] > cycle:
+            return 0
+        start, ns, inc = self.times[self.time_idx]
+        return (ns + (cycle - start) * inc) & M64
+
+    @staticmethod
+    def signed64(value):
+        value &= M64
+        return value - (1 << 64) if value >> 63 else value
+
+    # items
+
+    def new_item(self, kind, cycle):
+        item = Item(kind, cycle)
+        item.ms = self.ms
+        item.epoch = self.epoch
+        item.bank = self.active
+        item.cfg = self.banks[self.active]
+        item.wsel = self.wsel
+        item.gen = self.gen
+        item.sweep_pos = self.sk_ptr
+        item.cur_old = self.age_cur >= 128
+        item.prev_old = self.age_prev >= 128
+        item.worst = 0
+        return item
+
+    def stage_key(self, item):
+        if item.kind == "hdr":
+            desc = item.desc
+            cfg = item.cfg
+            item.key = self.hasher.key(desc, cfg.v4_prefix24, cfg.v6_fold128)
+            field = cfg.field
+            proto = (desc >> 296) & 0xFF
+            item.counted = field not in (FIELD_PORT, FIELD_PAIR) or proto in PORT_PROTOCOLS
+        elif item.kind == "sw":
+            item.key = item.op_key
+
+    def stage_hash(self, item):
+        if item.kind not in ("hdr", "sw"):
+            return
+        wsalt = self.wsalt[item.wsel]
+        hasher = self.hasher
+        item.sk_set, item.fp = hasher.sketch_index(item.key, wsalt)
+        if item.kind == "hdr":
+            item.bit, item.admit = hasher.bit_index(item.desc, item.cfg.field, wsalt)
+        item.bl_set = hasher.blacklist_index(item.key, self.bsalt)
+
+    # main loop
+
+    def run(self, lines, end=None):
+        prof = self.prof
+        self.parse(lines)
+        if end is None:
+            end = self.end_line
+        auto_end = end is None
+        limit = self.last_stim_cycle() + 4000 if auto_end else end
+        res = Result()
+        self.res = res
+        self.time_idx = -1
+        self.reset(0)
+        reset_ranges = deque(self.resets)
+        write_ready = 0
+        read_ready = 0
+        desc_ready = 0
+        vready = 1
+        eready = 1
+        vr_idx = er_idx = 0
+        quiet_since = None
+        last_stim = self.last_stim_cycle()
+        cycle = 0
+        while cycle <= limit:
+            while vr_idx < len(self.vr) and self.vr[vr_idx][0] <= cycle:
+                vready = self.vr[vr_idx][1]
+                vr_idx += 1
+            while er_idx < len(self.er) and self.er[er_idx][0] <= cycle:
+                eready = self.er[er_idx][1]
+                er_idx += 1
+            time_ns = self.time_at(cycle)
+
+            # reset
+            if reset_ranges and reset_ranges[0][0] <= cycle:
+                start, length = reset_ranges[0]
+                if cycle == start:
+                    # requests presented or due before the reset ends are dropped
+                    res.trace["reset"].append(cycle)
+                    for queue in (self.desc_q, self.writes, self.reads):
+                        while queue and queue[0][0] < start + length:
+                            queue.popleft()
+                    write_ready = read_ready = desc_ready = 0
+                if cycle == start + length - 1:
+                    reset_ranges.popleft()
+                    self.reset(cycle + 1)
+                cycle += 1
+                continue
+
+            k = cycle - self.base
+            init_done = k >= prof.init_done_cycle
+            vstart = len(self.vfifo)
+            estart = len(self.efifo)
+            sticky_set = 0
+
+            # register read, value at the start of the cycle
+            if self.r_due is not None:
+                res.axi.append(self.r_due)
+                self.r_due = None
+                read_ready = cycle + 1
+            if self.b_due is not None:
+                res.axi.append(self.b_due)
+                self.b_due = None
+                write_ready = cycle + 1
+            read_now = None
+            if self.reads and max(self.reads[0][0], read_ready) <= cycle:
+                _, addr = self.reads.popleft()
+                resp, value, uncertain = self.read_register(addr, cycle)
+                if uncertain and not self.loose_reads:
+                    raise UncertainRead(f"read of {REG_NAME.get(addr)} in cycle {cycle} lands in an open window")
+                read_now = ("R", cycle + 1, resp, None if uncertain else value)
+                read_ready = 1 << 62
+            write_action = None
+            if self.writes and max(self.writes[0][0], write_ready) <= cycle:
+                _, addr, data, strb = self.writes.popleft()
+                resp, write_action = self.decide_write(cycle, addr, data, strb)
+                self.b_due = ("B", cycle + 1, resp)
+                write_ready = 1 << 62
+
+            # time base
+            tick = False
+            step = False
+            if self.first:
+                self.boundary = (time_ns + prof.ns_per_ms) & M64
+            else:
+                delta = self.signed64(time_ns - self.prev_time)
+                if delta < 0 or delta > prof.step_limit_ns:
+                    step = True
+                    self.boundary = (time_ns + prof.ns_per_ms) & M64
+                    self.counters["CNT_TIME_STEP"] = (self.counters["CNT_TIME_STEP"] + 1) & M32
+                    sticky_set |= 4
+                    res.trace["step"].append(cycle)
+                elif self.signed64(time_ns - self.boundary) >= 0:
+                    tick = True
+                    self.boundary = (self.boundary + prof.ns_per_ms) & M64
+            self.first = False
+            self.prev_time = time_ns
+
+            # commit and window end
+            commit_apply = False
+            if self.commit_pending and cycle >= self.commit_from and (tick or not self.commit_modechg):
+                inactive = 1 - self.active
+                commit_apply = not any(
+                    (cycle - d) in self.pipe and self.pipe[cycle - d].bank == inactive
+                    for d in range(1, prof.pipe_last + 1))
+            window_end = tick and (self.wcount + 1 >= self.banks[self.active].window_ms
+                                   or (commit_apply and self.commit_modechg))
+
+            # S1 and S2
+            item = self.pipe.get(cycle - 1)
+            if item is not None:
+                self.stage_key(item)
+            item = self.pipe.get(cycle - prof.hash_stage)
+            if item is not None:
+                self.stage_hash(item)
+
+            # S8 decisions
+            item = self.pipe.get(cycle - prof.decide_stage)
+            if item is not None:
+                self.tables.process(item, self.gen)
+                self.count_records(item)
+                if item.kind == "hdr":
+                    action = item.cfg.action if item.block else 0
+                    item.verdict = (item.seq << 6) | (item.reason << 2) | action
+
+            # S9 records, table writes, software result
+            item = self.pipe.get(cycle - prof.record_stage)
+            if estart and eready:
+                res.events.append((cycle, self.efifo.popleft()))
+            if item is not None:
+                free = prof.efifo_depth - estart
+                for record in item.records:
+                    if free > 0:
+                        self.efifo.append(record)
+                        free -= 1
+                    else:
+                        self.counters["CNT_EVT_LOSS"] = (self.counters["CNT_EVT_LOSS"] + 1) & M32
+                        sticky_set |= 1
+                if item.occupancy_delta:
+                    self.occupancy += item.occupancy_delta
+                if item.kind == "sw":
+                    self.op_status.update(item.result)
+                    self.op_status["done"] = 1
+                    self.op_busy = False
+
+            # S10 verdict counters
+            item = self.pipe.get(cycle - prof.result_stage)
+            if item is not None and item.kind == "hdr":
+                name = ACTION_COUNTER[item.verdict & 3]
+                self.counters[name] = (self.counters[name] + 1) & M32
+
+            # S11 verdict port
+            item = self.pipe.get(cycle - prof.verdict_latency)
+            new_verdict = (item.cycle, item.verdict) if item is not None and item.kind == "hdr" else None
+            valid = False
+            if vstart:
+                valid = True
+                if vready:
+                    self.emit_verdict(cycle, self.vfifo.popleft())
+                if new_verdict is not None:
+                    self.vfifo.append(new_verdict)
+            elif new_verdict is not None:
+                valid = True
+                if vready:
+                    self.emit_verdict(cycle, new_verdict)
+                else:
+                    self.vfifo.append(new_verdict)
+            stall = valid and not vready
+            assert len(self.vfifo) <= prof.vfifo_depth, "verdict FIFO overflow"
+
+            # S0 arbitration
+            injected = None
+            scan_injected = False
+            if k < prof.init_items:
+                injected = self.new_item("init", cycle)
+                injected.init_row = k
+            elif init_done:
+                in_flight = sum(self.accepted_at.get(cycle - d, 0) for d in range(1, prof.pipe_last + 1))
+                tready = (not self.hold) and vstart + in_flight < prof.vfifo_depth
+                presented = self.desc_q and max(self.desc_q[0][0], desc_ready) <= cycle
+                if tready and presented:
+                    _, desc = self.desc_q.popleft()
+                    desc_ready = cycle + 1
+                    injected = self.new_item("hdr", cycle)
+                    injected.desc = desc
+                    injected.seq = self.seq
+                    injected.worst = 2
+                    self.seq = (self.seq + 1) % (1 << prof.seq_bits)
+                    self.accepted_at[cycle] = 1
+                    res.accepts.append(cycle)
+                    self.counters["CNT_HEADERS"] = (self.counters["CNT_HEADERS"] + 1) & M32
+                    self.note_change("CNT_HEADERS", cycle)
+                else:
+                    room = estart + sum(self.worst.get(cycle - d, 0) for d in range(1, prof.record_stage + 1))
+                    if self.op_pending and room + 2 <= prof.efifo_maint_limit:
+                        injected = self.new_item("sw", cycle)
+                        injected.op = self.regs["OP_CMD"]
+                        injected.op_key, injected.op_arg, injected.op_bitmap = self.op_operands
+                        injected.worst = 2
+                        self.op_pending = False
+                        res.trace["sw"].append(cycle)
+                    elif self.scan_pending and (self.last_scan is None or cycle - self.last_scan >= prof.scan_gap):
+                        injected = self.new_item("scan", cycle)
+                        injected.scan_bl = room + 4 <= prof.efifo_maint_limit
+                        injected.bl_ptr = self.bl_ptr
+                        injected.worst = 4 if injected.scan_bl else 0
+                        scan_injected = True
+                        self.last_scan = cycle
+                        res.trace["scan"].append((cycle, injected.sweep_pos,
+                                                  injected.bl_ptr if injected.scan_bl else None))
+            if injected is not None:
+                self.pipe[cycle] = injected
+                self.worst[cycle] = injected.worst
+                if self.keep_items:
+                    res.items.append(injected)
+
+            # end of cycle: register read and write
+            if read_now is not None:
+                self.r_due = read_now
+            if write_action is not None:
+                self.apply_write(cycle, write_action)
+
+            # end of cycle: time base and windows
+            if tick:
+                self.ms = (self.ms + 1) & M32
+                res.trace["tick"].append(cycle)
+            if window_end:
+                res.trace["window_end"].append(cycle)
+                self.epoch = (self.epoch + 1) & 0xFFFF
+                self.wcount = 0
+                if self.wsalt_pending:
+                    self.wsalt[1 - self.wsel] = self.wsalt_staged
+                    self.wsel ^= 1
+                    self.wsalt_pending = False
+                    res.trace["wsalt_flip"].append(cycle)
+            elif tick:
+                self.wcount += 1
+
+            # end of cycle: sweep ages and overdue flag
+            if init_done:
+                if self.age_prev >= 128 or (self.age_cur >= 128 and self.sk_ptr > 0):
+                    sticky_set |= 2
+                cur = min(255, self.age_cur + window_end)
+                prev = min(255, self.age_prev + window_end)
+                if scan_injected and injected.sweep_pos == prof.sk_sets - 1:
+                    self.age_prev, self.age_cur = cur, 0
+                else:
+                    self.age_cur, self.age_prev = cur, prev
+            if scan_injected:
+                self.sk_ptr = (self.sk_ptr + 1) % prof.sk_sets
+                if injected.scan_bl:
+                    self.bl_ptr = (self.bl_ptr + 1) % prof.bl_sets
+
+            # end of cycle: scan timer
+            if init_done:
+                due = self.scan_timer + 1 >= self.banks[self.active].scan_interval
+                self.scan_timer = 0 if due else self.scan_timer + 1
+                if self.scan_pending and not scan_injected:
+                    self.counters["CNT_SCAN_WAIT"] = (self.counters["CNT_SCAN_WAIT"] + 1) & M32
+                self.scan_pending = min(prof.scan_pending_max, self.scan_pending + due - scan_injected)
+
+            # end of cycle: commit
+            if commit_apply:
+                self.banks[1 - self.active] = self.commit_bank
+                self.active ^= 1
+                self.commit_pending = False
+                res.trace["commit"].append(cycle)
+
+            self.sticky |= sticky_set
+            self.hold = stall or (self.hold and vstart != 0)
+
+            # retire
+            self.pipe.pop(cycle - prof.pipe_last, None)
+            self.worst.pop(cycle - prof.pipe_last, None)
+            self.accepted_at.pop(cycle - prof.pipe_last, None)
+            self.prune_changes(cycle)
+
+            if auto_end:
+                busy = (self.pipe or self.vfifo or (self.efifo and eready) or self.desc_q or self.writes
+                        or self.reads or self.b_due or self.r_due or self.op_pending or self.op_busy
+                        or reset_ranges or cycle < last_stim)
+                if busy:
+                    quiet_since = None
+                elif quiet_since is None:
+                    quiet_since = cycle
+                elif cycle - quiet_since >= 16:
+                    break
+            cycle += 1
+
+        res.end = min(cycle, limit)
+        if self.desc_q or self.writes or self.reads:
+            raise ValueError("stimulus left unpresented at the end of the run")
+        res.stats = {"sketch_writes": self.tables.sketch_writes}
+        return res
+
+    def emit_verdict(self, cycle, entry):
+        accepted, verdict = entry
+        self.res.verdicts.append((cycle, verdict))
+        self.res.verdict_of[accepted] = (cycle, verdict)
+
+    def count_records(self, item):
+        for record in item.records:
+            kind = record & 0xF
+            name = {1: "CNT_INSERT", 2: "CNT_RELEASE", 3: "CNT_OVERFLOW"}[kind]
+            self.counters[name] = (self.counters[name] + 1) & M32
+            self.note_change(name, item.cycle)
+        if item.occupancy_delta:
+            self.note_change("BL_OCCUPANCY", item.cycle)
+        if item.kind == "hdr":
+            self.note_change("CNT_PASS", item.cycle, ACTION_COUNTER[item.cfg.action if item.block else 0])

@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import subprocess
+import sys
+import time
+import traceback
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+import scenarios  # noqa: E402
+import selfcheck  # noqa: E402
+from shm_hash import Hasher  # noqa: E402
+from shm_params import PROFILES  # noqa: E402
+from stimfile import write_files  # noqa: E402
+
+
+def load_cases(folder, only):
+    cases = []
+    for entry in sorted(os.listdir(folder)):
+        if not entry.endswith(".json"):
+            continue
+        with open(os.path.join(folder, entry)) as handle:
+            case = json.load(handle)
+        case.setdefault("name", entry[:-5].split("_", 1)[-1])
+        if only and case["name"] not in only:
+            continue
+        cases.append(case)
+    return cases
+
+
+def generate(case, out_root, hashers):
+    profile = case.get("profile", "full")
+    builder, lines, result = scenarios.build(case, hashers[profile])
+    folder = os.path.join(out_root, case["name"])
+    write_files(folder, case["name"], profile, lines, result, builder.stim.notes)
+    return folder
+
+
+def simulate(binary, folder, name, timeout):
+    if not os.path.isfile(binary) or not os.access(binary, os.X_OK):
+        return False, f"simulator {binary} not found"
+    started = time.time()
+    try:
+        run = subprocess.run([binary, f"+dir={folder}"], capture_output=True, text=True, timeout=timeout,
+                             cwd=folder)
+    except subprocess.TimeoutExpired:
+        return False, f"timed out after {timeout} s"
+    output = run.stdout + run.stderr
+    with open(os.path.join(folder, "sim.log"), "w") as handle:
+        handle.write(output)
+    verdict_line = [line for line in output.splitlines() if line.startswith(("PASS ", "FAIL "))]
+    elapsed = time.time() - started
+    if run.returncode == 0 and verdict_line and verdict_line[-1].split()[:2] == ["PASS", name]:
+        return True, f"{elapsed:.1f} s"
+    detail = verdict_line[-1] if verdict_line else f"exit {run.returncode}, no PASS/FAIL line"
+    return False, detail
+
+
+def unit_results(path):
+    if not os.path.isfile(path):
+        return [("unit", False, f"unit results {path} missing")]
+    out = []
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts:
+                continue
+            if parts[0] == "PASS" and len(parts) >= 2:
+                out.append((parts[1], True, "unit"))
+            elif parts[0] == "FAIL" and len(parts) >= 2:
+                out.append((parts[1], False, " ".join(parts[2:]) or "unit"))
+            else:
+                out.append(("unit", False, f"unparsed line {line.strip()!r}"))
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser(description="generate the top-level scenarios with the model and run them")
+    parser.add_argument("--sim", default=os.path.join(ROOT, "build", "tb", "Vtb_top"))
+    parser.add_argument("--sim-formal", default=os.path.join(ROOT, "build", "tb_formal", "Vtb_top"))
+    parser.add_argument("--sim-layout", default=os.path.join(ROOT, "build", "tb_layout", "Vtb_top"))
+    parser.add_argument("--cases", default=os.path.join(ROOT, "dv", "tests", "cases"))
+    parser.add_argument("--out", default=os.path.join(ROOT, "build", "tests"))
+    parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--generate-only", action="store_true")
+    parser.add_argument("--unit-results")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    results = []
+    hashers = {}
+    try:
+        selfcheck.run(vectors=500, quiet=True)
+        hashers = {name: Hasher(prof) for name, prof in PROFILES.items()}
+    except Exception as error:
+        results.append(("selfcheck", False, str(error)))
+
+    cases = load_cases(args.cases, set(args.only))
+    if args.only and len(cases) != len(set(args.only)):
+        found = {case["name"] for case in cases}
+        for name in sorted(set(args.only) - found):
+            results.append((name, False, "no such case"))
+    binaries = {"full": args.sim, "formal": args.sim_formal, "layout": args.sim_layout}
+
+    ready = []
+    for case in cases:
+        name = case["name"]
+        if not hashers:
+            results.append((name, False, "not generated, self-check failed"))
+            continue
+        started = time.time()
+        try:
+            folder = generate(case, args.out, hashers)
+        except Exception as error:
+            traceback.print_exc()
+            results.append((name, False, f"generation failed: {error}"))
+            continue
+        print(f"generated {name} in {time.time() - started:.1f} s", flush=True)
+        ready.append((case, folder))
+
+    if args.generate_only:
+        results += [(case["name"], True, "generated") for case, _ in ready]
+    else:
+        def job(entry):
+            case, folder = entry
+            binary = binaries[case.get("profile", "full")]
+            return (case["name"],) + simulate(binary, folder, case["name"], args.timeout)
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for outcome in pool.map(job, ready):
+                print(f"{'PASS' if outcome[1] else 'FAIL'} {outcome[0]} ({outcome[2]})", flush=True)
+                results.append(outcome)
+
+    if args.unit_results:
+        results += unit_results(args.unit_results)
+
+    for name, passed, detail in results:
+        if not passed:
+            print(f"failed: {name}: {detail}")
+    passed = sum(1 for _, ok, _ in results if ok)
+    failed = len(results) - passed
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
