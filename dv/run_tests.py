@@ -6,6 +6,7 @@ import subprocess
 import sys
 import time
 import traceback
+import zlib
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -45,8 +46,10 @@ def simulate(binary, folder, name, timeout):
         return False, f"simulator {binary} not found"
     started = time.time()
     try:
-        run = subprocess.run([binary, f"+dir={folder}"], capture_output=True, text=True, timeout=timeout,
-                             cwd=folder)
+        # registers and RAM models start from random state, seeded per scenario
+        seed = zlib.crc32(name.encode()) % 1000000 + 1
+        run = subprocess.run([binary, f"+dir={folder}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                             capture_output=True, text=True, timeout=timeout, cwd=folder)
     except subprocess.TimeoutExpired:
         return False, f"timed out after {timeout} s"
     output = run.stdout + run.stderr
