@@ -14,7 +14,7 @@ slang_FULL    :=
 slang_LAYOUT  := -D SHM_SIZE_LAYOUT
 slang_FORMAL  := -D SHM_SIZE_FORMAL
 
-.PHONY: all lint test elab unit model-check clean
+.PHONY: all lint test elab accuracy clean
 
 all: lint test elab
 
@@ -41,3 +41,7 @@ test: unit-results tb
 
 clean:
 	rm -rf $(BUILD)
+
+# accuracy figures of the admission rule on the accuracy trace, every seed
+accuracy:
+	python3 dv/model/accuracy.py

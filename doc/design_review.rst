@@ -42,7 +42,7 @@ to the test plan in the verification document.
      - serious
      - A crossing header whose insert succeeds frees its slot. A refused
        insert sets the reported flag instead.
-     - ``two_scanners_one_set``
+     - ``two_scanners``
    * - DR-04
      - At 85% load, with every miss allocating, sources sharing a set take
        turns in the weaker way and every turn is a write (about 0.27 writes
@@ -50,7 +50,7 @@ to the test plan in the verification document.
      - serious
      - A miss into a set with two fresh ways replaces the weaker way only
        when three further bits of the bit hash are zero.
-     - ``make accuracy``, ``accuracy_trace``
+     - ``make accuracy``, ``accuracy_1``
    * - DR-05
      - Headers arrive every cycle for 256 windows, no scan op runs, and a slot
        written 256 windows earlier matches its stamp again.
@@ -60,7 +60,7 @@ to the test plan in the verification document.
        its next visit. Waiting scan ops are counted. The residual, that
        releases and software ops wait for free cycles, is accepted and
        listed among the known issues.
-     - ``scan_starved`` (formal size)
+     - ``starve_formal`` (formal size)
    * - DR-06
      - Rapid commits of the counted field, or a forward time step with 1 ms
        windows, advance the epoch many times while the sweep visits almost
@@ -75,7 +75,7 @@ to the test plan in the verification document.
      - serious
      - A step beyond 1 ms either way re-anchors the nanosecond reference and
        is counted.
-     - ``time_wrap_step``
+     - ``time_wrap``
    * - DR-08
      - 4,096 entries expire together at a scan interval of 1. Release records
        arrive faster than one per cycle and the event FIFO overflows while
@@ -83,7 +83,7 @@ to the test plan in the verification document.
      - serious
      - Scan ops are at least four cycles apart, and an op is injected only
        when the event FIFO has room for its worst case.
-     - ``mass_expiry``
+     - ``expire_4096``, ``maint_room``
    * - DR-09
      - A 128-bit popcount inside the S8 loop stage nearly fills the cycle.
      - serious
@@ -110,7 +110,7 @@ to the test plan in the verification document.
      - The rotations are limited to a table of rotations for which the low
        address and port bits map with full rank onto the bit index and the
        admission bits. The table generator checks every entry with galois.
-     - Hash table generator, ``sequential_sweep``
+     - The hash table generator, ``sequential_sweep``
    * - R2
      - A stalled collector leaves no event room, so no scan op is injected,
        the sketch pointer stops, every set becomes overdue after 128 windows
@@ -125,7 +125,7 @@ to the test plan in the verification document.
      - serious
      - A header that hits a reported slot gets the block action and retries
        the insert. A refused retry sends no record.
-     - ``full_set_insert``, ``reported_retry``
+     - ``full_set``, ``reported_retry``
    * - R4
      - A key-mode change makes the next lookup use another key, so a source
        listed under its /32 key passes under its /24 key although its entry

@@ -101,7 +101,7 @@ Where the documents leave a choice open, the model takes the readings below.
      - Insert (done or exists) and delete report the way and expiry of the
        entry written, found or removed. Read reports the entry found. Full,
        stale and not found report zero. Sketch insert and delete report the
-       result and set only.
+       way written or cleared, and sketch ops report no expiry.
    * - Due scan ops
      - A scan op falls due in the cycle the timer reaches the interval and can
        be injected from the next cycle. The due counter is
@@ -118,9 +118,11 @@ Where the documents leave a choice open, the model takes the readings below.
        the window length, so a shorter length committed mid-window ends the
        window at the next tick.
    * - Mid-test reset
-     - Every descriptor and register request whose line lies before the end
-       of the reset is dropped, and a response due during the reset is not
-       sent.
+     - Every descriptor and register request listed above the ``RST`` line
+       is dropped, whether it was being presented or still waiting. A
+       request listed below it is presented from the first cycle after the
+       reset, even when its own cycle falls inside the reset. A response due
+       during the reset is not sent.
 
 Hash self-check
 ---------------
@@ -179,9 +181,9 @@ for 8 cycles before it. Every file is sorted by cycle, and lines starting with
        after the previous read's R handshake if later. ``rready`` is always
        high.
    * - ``RST <cycle> <n>``
-     - ``i_rst_n`` is low in cycles cycle to cycle + n - 1 (decimal). A
-       descriptor or register request being presented is dropped. Cycle
-       numbers keep counting.
+     - ``i_rst_n`` is low in cycles cycle to cycle + n - 1 (decimal). Every
+       descriptor and register request listed above this line is dropped,
+       presented or not. Cycle numbers keep counting.
    * - ``END <cycle>``
      - Last cycle. Every expected line must have been seen by then.
 
@@ -227,6 +229,15 @@ scenario passes only when the simulator exits with zero and prints
 counts as a failure, and the runner exits with 1 when anything failed.
 ``--only`` picks scenarios, ``--generate-only`` stops after the files, and
 ``--unit-results`` adds the lines of a unit test summary to the count.
+
+Scenarios that fail on the current RTL are listed in
+``dv/tests/known_failures.txt``, one a line as the name and the reason. A
+listed scenario whose simulation fails is printed as ``known failure: <name>:
+<reason>`` and is left out of the count. A listed scenario that passes is
+printed as ``known failure now passes: <name>`` and counts as a failure, so
+the list must be cut when the RTL is fixed. A listed scenario that fails to
+generate, has no simulator or times out counts as a failure as usual, and so
+does a listed name with no case file.
 
 A case file is a small JSON object with the scenario name, the generator, the
 profile, the seed, generator parameters and a one-line description. The time
@@ -379,6 +390,86 @@ misses it.
    * - ``random_formal_1``, ``random_formal_2``
      - formal
      - The same at the formal size, where sets fill and overflow often.
+   * - ``random_3``, ``random_4``
+     - full
+     - Random traffic as above with a reset of 1 to 9 cycles placed while
+       headers are in flight. The descriptors queued behind the reset are
+       taken back to back when initialization is done.
+   * - ``random_formal_3``
+     - formal
+     - The same at the formal size.
+   * - ``sequential_sweep``
+     - full
+     - A source sweeps 10.0.0.0 to 10.0.0.127 in order at a threshold of 128,
+       so it crosses only if every address sets its own bit, and is listed
+       after. A field commit to port mode then starts a window with a new
+       window salt, and a second source sweeps destination ports 1 to 128 at
+       a threshold of 120. Ports 1 to 127 must set 127 distinct bits.
+   * - ``reported_retry``
+     - full
+     - A crossing into a set of four live entries is refused (reason 5,
+       overflow cause 0). The source's headers then get reason 6 with no
+       record, in every second cycle and then in every cycle up to the expiry
+       tick of one entry. The first header in the expiry millisecond retries
+       and succeeds (reason 4) with a release record (cause 2) for the
+       expired way and then an insert record (cause 2) in the same way.
+   * - ``maint_room``
+     - full
+     - 512 entries in 128 consecutive sets expire together at scan interval
+       4 while the collector takes a record every second cycle, so scan ops
+       fill the event FIFO up to the maintenance limit. Ten sources cross in
+       the cycle right after a scan op admitted at that limit or one record
+       below it, and each keeps its insert record. ``CNT_EVT_LOSS`` and
+       ``STICKY`` read zero during and after the releases.
+   * - ``collector_stall_sweep``
+     - formal
+     - Windows of 1 ms, 20 cycles each, with the collector never ready. Two
+       refused sources cross in every window, so the event FIFO fills and
+       records are lost. After more than 128 windows without a blacklist
+       visit, a new source crosses at its third distinct destination and is
+       blocked (reason 5, then 6), because sketch-only scan ops kept the
+       sweep going. Its overflow record is lost. The overdue flag stays
+       clear.
+   * - ``expiry_edge``
+     - full
+     - A listed source sends in every cycle from 10 cycles before the tick
+       that reaches its expiry to 5 cycles after it. Headers of the
+       millisecond before expiry are listed, including four whose S4 and S8
+       lie on either side of the tick, and headers of the expiry millisecond
+       are counted. A sketch read then shows only the bits of the later
+       headers.
+   * - ``rapid_field_commits``
+     - full
+     - MODE writes and commits every 4 cycles toggle the counted field, so
+       most commits are refused while one is pending, and each accepted field
+       change waits for a tick. ``EPOCH`` and ``MS_NOW`` are read every 2
+       cycles. With 1 ms windows the bus then steps 50 ms forward, which
+       neither ticks nor advances the epoch.
+   * - ``mode_change_mid_scan``
+     - full
+     - A commit from IPv4 /32 keys to /24 keys, threshold 20 to 8 and mark to
+       drop applies at a tick while a source sends a new destination in every
+       cycle. Its 16 headers up to the commit, 11 of them in flight, are
+       counted under the old bank and do not cross at 12 to 16 bits. From the
+       next cycle the source and a sibling in its /24 count from 1 under the
+       /24 key, cross at the eighth header and are then listed with the drop
+       action.
+   * - ``sw_delete_in_flight``
+     - full
+     - A software delete takes the cycle right behind the crossing header of
+       its key and removes the entry just inserted (release cause 3, same way
+       and expiry). The source's next headers are counted from 1 and cross
+       again. A second delete takes the cycle right ahead of another
+       crossing, finds nothing, and the crossing inserts as usual.
+   * - ``reset_first_cycle``
+     - full
+     - A one-cycle reset while records are held by a stalled collector,
+       verdicts wait in the verdict FIFO, a mode commit, a window salt and a
+       software op are pending and the time step flag is set. Both ready
+       inputs rise during the reset. In the first cycle after it a
+       descriptor is presented and a write and a read are taken. Reset values
+       are read back, the descriptor is accepted at initialization done with
+       sequence number 0, and no old verdict or record leaves.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,

@@ -63,6 +63,20 @@ def simulate(binary, folder, name, timeout):
     return False, detail
 
 
+def known_failures(path):
+    known = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 1)
+            if len(parts) != 2:
+                raise ValueError(f"{path} line {number}: expected a name and a reason")
+            known[parts[0]] = parts[1]
+    return known
+
+
 def unit_results(path):
     if not os.path.isfile(path):
         return [("unit", False, f"unit results {path} missing")]
@@ -91,12 +105,18 @@ def main():
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--generate-only", action="store_true")
     parser.add_argument("--unit-results")
+    parser.add_argument("--known-failures", default=os.path.join(ROOT, "dv", "tests", "known_failures.txt"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
     results = []
     hashers = {}
+    known = {}
+    try:
+        known = known_failures(args.known_failures)
+    except (OSError, ValueError) as error:
+        results.append(("known_failures", False, str(error)))
     try:
         selfcheck.run(vectors=500, quiet=True)
         hashers = {name: Hasher(prof) for name, prof in PROFILES.items()}
@@ -141,11 +161,25 @@ def main():
     if args.unit_results:
         results += unit_results(args.unit_results)
 
-    for name, passed, detail in results:
-        if not passed:
+    # a listed scenario whose simulation fails is reported but not counted, one that passes counts as a
+    # failure, and a generation error, missing simulator or time-out is never taken for the listed failure
+    if args.generate_only:
+        known = {}
+    if not args.only:
+        names = {case["name"] for case in cases}
+        results += [(name, False, "listed as a known failure but no such case") for name in known if name not in names]
+    passed = failed = 0
+    for name, ok, detail in results:
+        if name in known and not ok and detail.startswith("FAIL "):
+            print(f"known failure: {name}: {known[name]}")
+        elif name in known and ok:
+            print(f"known failure now passes: {name}")
+            failed += 1
+        elif ok:
+            passed += 1
+        else:
             print(f"failed: {name}: {detail}")
-    passed = sum(1 for _, ok, _ in results if ok)
-    failed = len(results) - passed
+            failed += 1
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not results else 0
 

@@ -985,7 +985,7 @@ def regmap(b):
     b.reads(["STICKY"], after + 64)
 
 
-def random_mixed(b, cycles=6000, sources=60, ops=True):
+def random_mixed(b, cycles=6000, sources=60, ops=True, reset=False):
     b.note("random traffic, modes, commits, software ops and backpressure on both streams")
     b.loose_reads = True
     formal = b.profile == "formal"
@@ -1036,9 +1036,25 @@ def random_mixed(b, cycles=6000, sources=60, ops=True):
             b.reads(b.rng.sample(["STATUS", "STICKY", "CNT_HEADERS", "CNT_PASS", "CNT_INSERT", "CNT_RELEASE",
                                   "BL_OCCUPANCY", "MS_NOW", "EPOCH", "CNT_SCAN_WAIT", "CNT_EVT_LOSS"], 3), cycle)
         cycle = max(b.wnext, b.rnext) + b.rng.randint(10, 200)
-    b.ready(end + 200, verdict=1, event=1)
+    tail = end + 400
+    if reset:
+        point = start + b.rng.randint(cycles // 3, 2 * cycles // 3)
+        accepted = [c for c in b.probe().accepts if c >= point]
+        b.check(accepted, "no header accepted after the reset point")
+        reset_at = accepted[0] + b.rng.randint(1, b.prof.pipe_last - 1)
+        length = b.rng.choice([1, 2, 5, 9])
+        b.stim.rst(reset_at, length)
+        # descriptors queued behind the reset wait for initialization
+        tail += length + b.prof.init_done_cycle
+
+        def check(result):
+            in_flight = [c for c in result.accepts if reset_at - b.prof.pipe_last < c < reset_at]
+            b.check(in_flight, "no header in flight at the reset")
+            b.check(any(c > reset_at for c in result.accepts), "no header after the reset")
+        b.checks.append(check)
+    b.ready(tail - 200, verdict=1, event=1)
     b.reads(["CNT_HEADERS", "CNT_PASS", "CNT_MARK", "CNT_DROP", "CNT_MIRROR", "CNT_INSERT", "CNT_RELEASE",
-             "CNT_OVERFLOW", "CNT_EVT_LOSS", "BL_OCCUPANCY"], end + 400)
+             "CNT_OVERFLOW", "CNT_EVT_LOSS", "BL_OCCUPANCY"], tail)
 
 
 def latency_trace(b, headers=200_000, sources=3000):
@@ -1070,6 +1086,562 @@ def accuracy_trace(b, seed=1):
     b.checks.append(check)
 
 
+def ms_before(result, cycle):
+    """Millisecond clock seen by an item accepted in cycle (no reset in between)."""
+    return sum(1 for tick in result.trace["tick"] if tick < cycle)
+
+
+def read_value(result, cycle):
+    for entry in result.axi:
+        if entry[0] == "R" and entry[1] == cycle + 1:
+            return entry[3]
+    raise ScenarioError(f"no read taken in cycle {cycle}")
+
+
+def record_fields(value):
+    return {"kind": value & 0xF, "cause": (value >> 4) & 0xF, "way": (value >> 8) & 3,
+            "set": (value >> 16) & 0xFFFF, "key": record_key(value), "expiry": value >> 96}
+
+
+def sequential_sweep(b, port_threshold=120):
+    b.note("an in-order address sweep and an in-order port sweep, each blocked")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=b.prof.bm_bits)
+
+    # address sweep, all 128 bits needed
+    first = b.source()
+    sweep = [0x0A000000 + index for index in range(128)]
+    bits = [first.bit(dst) for dst in sweep]
+    b.check(len(set(bits)) == 128, f"address sweep sets {len(set(bits))} distinct bits")
+    start = b.done + 10
+    for index, dst in enumerate(sweep):
+        b.header(start + index, first.desc(dst))
+    crossing = start + 127
+    for index in range(6):
+        b.header(crossing + 1 + index, first.desc(sweep[index]))
+
+    # port sweep under a new salt after a field commit
+    salt = b.rng.getrandbits(64)
+    stage = crossing + 20
+    b.write("WSALT_LO", salt & MASK32, stage)
+    b.write("WSALT_HI", salt >> 32, stage)
+    b.write("CTRL", 2, stage)
+    commit = b.configure(at=stage, mode=mode_word(field=1), threshold=port_threshold)
+    probe = b.probe(commit + 200)
+    applied = [cycle for cycle in probe.trace["commit"] if cycle > commit]
+    b.check(applied, "field commit not applied")
+    flip = applied[0]
+    b.check(flip in probe.trace["wsalt_flip"] and flip in probe.trace["window_end"],
+            "salt flip and window end not at the field commit")
+    second = b.find(lambda s: s.sketch_set(salt) != first.sketch_set(salt))
+    server = b.random_addr(True)
+    port_bits = [second.bit(server, salt, 1, port) for port in range(1, 129)]
+    b.check(len(set(port_bits[:127])) == 127, "ports 1 to 127 do not set 127 distinct bits")
+    seen = set()
+    port_crossing_index = None
+    for index, bit in enumerate(port_bits):
+        seen.add(bit)
+        if len(seen) == port_threshold:
+            port_crossing_index = index
+            break
+    b.check(port_crossing_index is not None, "port sweep never reaches the threshold")
+    port_start = flip + 5
+    for index in range(128):
+        b.header(port_start + index, second.desc(server, dst_port=index + 1))
+    port_crossing = port_start + port_crossing_index
+    b.reads(["ACTIVE_MODE", "ACTIVE_THRESHOLD", "CNT_INSERT", "BL_OCCUPANCY"], port_start + 200)
+
+    def check(result):
+        for index in range(127):
+            b.check(reason_of(verdict_at(result, start + index)) == RSN_COUNTED, f"address header {index} not counted")
+        b.check(reason_of(verdict_at(result, crossing)) == RSN_CROSSING, "address sweep not blocked at bit 128")
+        for index in range(6):
+            b.check(reason_of(verdict_at(result, crossing + 1 + index)) == RSN_LISTED, "address scanner not listed")
+        b.check(flip in result.trace["commit"], "field commit moved")
+        for index in range(port_crossing_index):
+            b.check(reason_of(verdict_at(result, port_start + index)) == RSN_COUNTED, f"port {index + 1} not counted")
+        b.check(reason_of(verdict_at(result, port_crossing)) == RSN_CROSSING, "port sweep not blocked")
+        for cycle in range(port_crossing + 1, port_start + 128):
+            b.check(reason_of(verdict_at(result, cycle)) == RSN_LISTED, "port scanner not listed")
+        keys = [record_key(v) for v in records(result, REC_INSERT)]
+        b.check(keys == [first.key(), second.key()], "insert records")
+    b.checks.append(check)
+
+
+def reported_retry(b, threshold=6, short_ms=4):
+    b.note("a refused crossing retries quietly from its reported slot and succeeds when a way expires")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, block_ms=1000, mode=mode_word(action=2))
+    # a set the scanner will not reach during the test
+    scanner = b.find(lambda s: s.bl_set() >= b.prof.bl_sets // 2)
+    target = scanner.bl_set()
+    fillers = [b.find(lambda s: s.bl_set() == target) for _ in range(4)]
+    b.check(len({src.key() for src in fillers + [scanner]}) == 5, "keys not distinct")
+    cycle = b.done
+    for src in fillers[:3]:
+        cycle = b.sw(OP_BL_INSERT, src.key(), cycle, arg=0) + 16
+    cycle = b.sw(OP_BL_INSERT, fillers[3].key(), cycle, arg=short_ms) + 16
+    b.sw_results(cycle)
+    b.read("BL_OCCUPANCY", cycle + 4)
+    start = cycle + 10
+    dsts = scanner.distinct_dsts(threshold + 60)
+    for index in range(threshold):
+        b.header(start + index, scanner.desc(dsts[index]))
+    crossing = start + threshold - 1
+
+    probe = b.probe(crossing + 40)
+    short = [record_fields(v) for v in records(probe, REC_INSERT) if record_key(v) == fillers[3].key()]
+    b.check(len(short) == 1, "short entry not inserted")
+    expiry = short[0]["expiry"]
+    short_way = short[0]["way"]
+    b.check(expiry > ms_before(probe, crossing), "short entry expired before the crossing")
+    expiry_tick = probe.trace["tick"][expiry - 1]
+
+    # quiet retries up to the expiry tick
+    retries = list(range(crossing + 1, expiry_tick - 3, 2)) + list(range(expiry_tick - 3, expiry_tick + 5))
+    for index, at in enumerate(retries):
+        b.header(at, scanner.desc(dsts[threshold + index % 60]))
+    success = expiry_tick + 1
+    b.reads(["CNT_OVERFLOW", "CNT_INSERT", "CNT_RELEASE", "BL_OCCUPANCY"], expiry_tick + 40)
+
+    def check(result):
+        b.check(result.trace["tick"][expiry - 1] == expiry_tick, "expiry tick moved")
+        b.check(reason_of(verdict_at(result, crossing)) == RSN_REFUSED, "crossing into the full set not refused")
+        b.check(verdict_at(result, crossing) & 3 == 2, "refused crossing without the block action")
+        for at in retries:
+            reason = reason_of(verdict_at(result, at))
+            if at < success:
+                b.check(reason == RSN_REPORTED, f"retry in cycle {at} not quietly refused")
+            elif at == success:
+                b.check(reason == RSN_CROSSING, "first retry after expiry failed")
+            else:
+                b.check(reason == RSN_LISTED, f"header in cycle {at} not listed")
+        fields = [record_fields(v) for v in records(result)]
+        b.check([(f["kind"], f["cause"]) for f in fields[4:]] == [
+            (REC_OVERFLOW, 0), (REC_RELEASE, 2), (REC_INSERT, 2)], "record sequence after the crossing")
+        overflow, release, insert = fields[4:]
+        b.check(overflow["key"] == scanner.key() and overflow["set"] == target, "overflow record")
+        b.check(release["key"] == fillers[3].key() and release["way"] == short_way, "release of the expired way")
+        b.check(insert["key"] == scanner.key() and insert["way"] == short_way, "retried insert way")
+        b.check(insert["expiry"] == expiry + 1000, "retried insert expiry")
+    b.checks.append(check)
+
+
+def maint_room(b, sets=128, threshold=4, scanners=10):
+    b.note("scan releases at interval 4 with a collector at half rate, crossings right after scan ops lose nothing")
+
+    def fill(builder, keys):
+        builder.time(0, TIME_BASE_NS, 3)
+        builder.ready(0, 1, 1)
+        builder.configure(threshold=threshold, block_ms=2, scan_interval=2048)
+        builder.write("OP_KEY_HI", 0x00010000, builder.done)
+        cycle = builder.done + 4
+        for key in keys:
+            builder.write("OP_KEY_LO", key & MASK32, cycle)
+            builder.write("OP_CMD", OP_BL_INSERT, cycle + 2)
+            cycle += 13
+        return cycle
+
+    count = sets * b.prof.bl_ways
+    scratch = Builder(b.name, b.profile, b.hasher)
+    switch = fill(scratch, [0x00010000_00000000 | index for index in range(count)]) + 20
+    probe = scratch.probe(switch)
+    scans = [entry for entry in probe.trace["scan"] if entry[2] is not None]
+    first_set = (scans[-1][2] + 1) % b.prof.bl_sets if scans else 0
+
+    # four keys per set ahead of the blacklist pointer
+    wanted = [(first_set + index) % b.prof.bl_sets for index in range(sets)]
+    per_set = {index: [] for index in wanted}
+    filled = 0
+    while filled < count:
+        key = (0x0001 << 48) | b.rng.getrandbits(32)
+        index = b.hasher.blacklist_index(key, 0)
+        if index in per_set and len(per_set[index]) < b.prof.bl_ways and key not in per_set[index]:
+            per_set[index].append(key)
+            filled += 1
+    keys = [key for index in wanted for key in per_set[index]]
+    b.check(fill(b, keys) + 20 == switch, "fill timing changed")
+    b.read("BL_OCCUPANCY", switch - 10)
+
+    # scanners one header short of crossing
+    sources = [b.find(lambda s: s.bl_set() not in per_set) for _ in range(scanners)]
+    dsts = {id(src): src.distinct_dsts(threshold) for src in sources}
+    cycle = switch - 10 - scanners * (threshold - 1)
+    for src in sources:
+        for index in range(threshold - 1):
+            b.header(cycle, src.desc(dsts[id(src)][index]))
+            cycle += 1
+    b.configure(at=switch, scan_interval=4)
+    b.time(switch, TIME_BASE_NS + 3 * switch, 100_000)
+    heavy_end = switch + 1600
+    for at in range(switch, heavy_end):
+        b.ready(at, event=(at - switch) % 2)
+
+    crossings = []
+    after = switch + 100
+    limit = b.prof.efifo_maint_limit
+    for src in sources:
+        probe = b.probe(heavy_end)
+        candidates = [entry for entry in probe.trace["scan"]
+                      if entry[0] >= after and entry[2] is not None and entry[3] + 4 >= limit - 1]
+        b.check(candidates, "no scan op at the room limit left for a crossing")
+        exact = [entry for entry in candidates if entry[3] + 4 == limit]
+        at = (exact or candidates)[0][0] + 1
+        b.header(at, src.desc(dsts[id(src)][threshold - 1]))
+        crossings.append(at)
+        after = at + 40
+    middle = b.reads(["CNT_EVT_LOSS", "STICKY"], crossings[len(crossings) // 2] + 20) - 2
+    b.ready(heavy_end, event=1)
+    final = b.read("CNT_EVT_LOSS", heavy_end + 4 * b.prof.bl_sets + 400)
+    b.reads(["STICKY", "CNT_RELEASE", "BL_OCCUPANCY"])
+
+    def check(result):
+        scan_at = {entry[0]: entry for entry in result.trace["scan"]}
+        for src, at in zip(sources, crossings):
+            entry = scan_at.get(at - 1)
+            b.check(entry is not None and entry[2] is not None and entry[3] + 4 >= limit - 1,
+                    f"crossing in cycle {at} not right after a scan op at the room limit")
+            b.check(reason_of(verdict_at(result, at)) == RSN_CROSSING, f"no crossing in cycle {at}")
+            inserts = [v for v in records(result, REC_INSERT) if record_key(v) == src.key()]
+            b.check(len(inserts) == 1, f"insert record of the crossing in cycle {at} missing")
+        limited = [entry for entry in result.trace["scan"] if switch <= entry[0] < heavy_end and entry[2] is None]
+        b.check(limited, "the room rule never held back a blacklist visit")
+        releases = [v for v in records(result, REC_RELEASE) if (v >> 4) & 0xF == 0]
+        b.check(len(releases) >= count, "filled entries not all released")
+        for at in (middle, middle + 2, final, final + 2):
+            b.check(read_value(result, at) == 0, f"loss count or sticky flag not zero in the read in cycle {at}")
+    b.checks.append(check)
+
+
+def collector_stall_sweep(b, threshold=3, windows=300):
+    b.note("the collector never takes a record, the sketch sweep goes on and a late scanner still crosses")
+    inc = 50_000
+    b.time(0, TIME_BASE_NS, inc)
+    b.ready(0, 1, 0)
+    b.configure(threshold=threshold, window_ms=1, scan_interval=4)
+    probe = b.probe(b.done + (windows + 20) * 20)
+    ends = probe.trace["window_end"]
+    b.check(len(ends) > windows, "too few window ends")
+
+    listed = []
+    while len(listed) < b.prof.bl_ways:
+        src = b.source()
+        if src.key() not in [s.key() for s in listed]:
+            listed.append(src)
+    refused = b.source()
+    set_a = refused.sketch_set()
+    partner = b.partner(refused, blacklist=False)
+    late = b.find(lambda s: s.sketch_set() != set_a)
+    keys = {src.key() for src in listed + [refused, partner, late]}
+    b.check(len(keys) == 7, "keys not distinct")
+
+    # fill the blacklist set
+    for index, src in enumerate(listed):
+        window = ends[2 + index]
+        for offset, dst in enumerate(src.distinct_dsts(threshold)):
+            b.header(window + 2 + offset, src.desc(dst))
+
+    # refused sources crossing in every window
+    first_window = 8
+    late_window = first_window + 40 + 140
+    for window_index in range(first_window, windows):
+        window = ends[window_index]
+        for offset, src in enumerate((refused, partner)):
+            for index, dst in enumerate(src.distinct_dsts(threshold)):
+                b.header(window + 2 + 2 * index + offset, src.desc(dst))
+    late_dsts = late.distinct_dsts(threshold + 3)
+    window = ends[late_window]
+    for index, dst in enumerate(late_dsts):
+        b.header(window + 10 + index, late.desc(dst))
+    late_crossing = window + 10 + threshold - 1
+    tail = ends[windows] + 40
+    b.reads(["STICKY", "CNT_EVT_LOSS", "CNT_OVERFLOW", "CNT_INSERT"], tail)
+    b.ready(tail + 20, event=1)
+    b.reads(["STICKY", "CNT_EVT_LOSS"], tail + 200)
+
+    def check(result):
+        b.check(result.trace["window_end"][:windows] == ends[:windows], "window ends moved")
+        full_scans = [entry[0] for entry in result.trace["scan"] if entry[2] is not None]
+        last_full = max(cycle for cycle in full_scans if cycle < late_crossing)
+        passed = sum(1 for cycle in ends if last_full < cycle < late_crossing)
+        b.check(passed > 128, f"only {passed} windows without a blacklist visit before the late scanner")
+        sketch_only = [entry for entry in result.trace["scan"] if last_full < entry[0] < late_crossing]
+        b.check({entry[1] for entry in sketch_only} == set(range(b.prof.sk_sets)), "sketch sweep stopped")
+        for index in range(threshold - 1):
+            b.check(reason_of(verdict_at(result, late_crossing - threshold + 1 + index)) == RSN_COUNTED,
+                    "late scanner not counted")
+        verdict = verdict_at(result, late_crossing)
+        b.check(reason_of(verdict) == RSN_REFUSED and verdict & 3 == 1, "late scanner did not cross")
+        for index in range(1, 4):
+            verdict = verdict_at(result, late_crossing + index)
+            b.check(reason_of(verdict) == RSN_REPORTED and verdict & 3 == 1, "late scanner not blocked after crossing")
+        b.check(read_value(result, tail) & 2 == 0, "overdue flag set")
+        b.check(read_value(result, tail + 2) > 0, "no record lost")
+        late_records = [v for v in records(result) if record_key(v) == late.key()]
+        b.check(not late_records, "late scanner's overflow record delivered")
+    b.checks.append(check)
+
+
+def expiry_edge(b, threshold=6, block_ms=3):
+    b.note("a header in the expiry millisecond is not listed, one a millisecond earlier is, across a tick")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, block_ms=block_ms, mode=mode_word(action=2))
+    src = b.source()
+    dsts = src.distinct_dsts(threshold + 14)
+    start = b.done + 10
+    for index in range(threshold):
+        b.header(start + index, src.desc(dsts[index]))
+    crossing = start + threshold - 1
+    probe = b.probe(crossing + 200)
+    expiry = ms_before(probe, crossing) + block_ms
+    expiry_tick = probe.trace["tick"][expiry - 1]
+
+    # every header before expiry brings a new bit, so a wrong sketch write shows in the read
+    before = list(range(expiry_tick - 10, expiry_tick + 1))
+    for index, at in enumerate(before):
+        b.header(at, src.desc(dsts[threshold + index]))
+    after_dsts = dsts[threshold + 11:threshold + 14]
+    after = list(range(expiry_tick + 1, expiry_tick + 6))
+    pattern = [0, 1, 0, 2, 1]
+    for at, index in zip(after, pattern):
+        b.header(at, src.desc(after_dsts[index]))
+    read_at = b.sw(OP_SK_READ, src.key(), at=expiry_tick + 20)
+    slot_read = b.sw_results(read_at + 20, slot=True) - 8
+    b.reads(["CNT_DROP", "CNT_PASS", "BL_OCCUPANCY"], read_at + 40)
+
+    def check(result):
+        b.check(result.trace["tick"][expiry - 1] == expiry_tick, "expiry tick moved")
+        b.check(reason_of(verdict_at(result, crossing)) == RSN_CROSSING, "no crossing")
+        straddle = [at for at in before if at + 4 <= expiry_tick < at + 8]
+        b.check(len(straddle) == 4, "no header with the tick between S4 and S8")
+        for at in before:
+            b.check(ms_before(result, at) == expiry - 1, "header not in the millisecond before expiry")
+            b.check(reason_of(verdict_at(result, at)) == RSN_LISTED, f"header in cycle {at} not listed")
+        for at in after:
+            b.check(ms_before(result, at) == expiry, "header not in the expiry millisecond")
+            b.check(reason_of(verdict_at(result, at)) == RSN_COUNTED, f"header in cycle {at} listed after expiry")
+        bits = sum(1 << src.bit(dst) for dst in after_dsts)
+        b.check(read_value(result, slot_read) & 0xFF == 3, "sketch read count")
+        bitmap = sum(read_value(result, slot_read + 2 + 2 * index) << (32 * index) for index in range(4))
+        b.check(bitmap == bits, "sketch read bitmap")
+    b.checks.append(check)
+
+
+def rapid_field_commits(b, rounds=60, step_ms=50):
+    b.note("counted-field commits back to back, each waiting for a tick, epoch read throughout")
+    inc = 50_000
+    b.time(0, TIME_BASE_NS, inc)
+    b.ready(0, 1, 1)
+    src = b.source()
+    start = b.done + 10
+    for offset in range(0, rounds * 4 + 60, 3):
+        b.header(start + offset, src.desc(b.random_addr(True), b.rng.randrange(1, 1024), b.rng.choice([6, 17, 1])))
+    cycle = start
+    fields = (1, 2, 0)
+    for index in range(rounds):
+        b.write("MODE", mode_word(field=fields[index % 3]), cycle)
+        cycle = b.write("CTRL", 1, cycle) + 2
+    for index in range(rounds * 2 + 20):
+        b.read("EPOCH" if index % 2 == 0 else "MS_NOW", start)
+
+    # a forward step of the bus with 1 ms windows
+    commit = b.configure(at=cycle + 40, window_ms=1)
+    step = commit + 80
+    b.reads(["EPOCH", "MS_NOW"], step - 4)
+    b.time(step, TIME_BASE_NS + step * inc + step_ms * 1_000_000, inc)
+    b.reads(["EPOCH", "MS_NOW", "CNT_TIME_STEP", "EPOCH", "MS_NOW"], step)
+    b.reads(["EPOCH", "MS_NOW", "ACTIVE_MODE", "ACTIVE_WINDOW_MS"], step + 60)
+
+    def check(result):
+        ticks = set(result.trace["tick"])
+        ends = result.trace["window_end"]
+        b.check(all(cycle in ticks for cycle in ends), "epoch advanced off a tick")
+        b.check(len(ends) == len(set(ends)), "epoch advanced twice in a cycle")
+        mode_commits = [c for c in result.trace["commit"] if start <= c < step - 80]
+        field_ends = [c for c in ends if start <= c < step - 80]
+        b.check(len(field_ends) >= 10, f"only {len(field_ends)} field commits started a window")
+        b.check(set(field_ends) <= set(mode_commits), "window end without a commit")
+        refused = sum(1 for entry in result.axi if entry[0] == "B" and entry[2] == 2)
+        b.check(refused >= rounds // 2, "commits not refused while pending")
+        b.check(step in result.trace["step"], "bus step missed")
+        b.check(step not in ends and step not in ticks, "bus step ticked")
+        b.check(sum(1 for c in ends if step <= c < step + 20) <= 1, "epoch jumped at the step")
+    b.checks.append(check)
+
+
+def mode_change_mid_scan(b, old_threshold=20, new_threshold=8):
+    b.note("a key mode commit from /32 to /24 while a scanner is mid-window, in-flight headers keep the old bank")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=old_threshold, mode=mode_word(action=1))
+    commit = b.configure(at=b.done + 30, threshold=new_threshold, mode=mode_word(v4_prefix24=1, action=2))
+    probe = b.probe(commit + 200)
+    applied = [cycle for cycle in probe.trace["commit"] if cycle > commit]
+    b.check(applied, "mode commit not applied")
+    flip = applied[0]
+    b.check(flip in probe.trace["window_end"], "mode commit did not start a window")
+
+    scanner = b.source()
+    sibling = Source(b, scanner.addr ^ (b.rng.randrange(1, 256)), True, b.rng.getrandbits(136))
+    b.check(sibling.key(v4_prefix24=1) == scanner.key(v4_prefix24=1), "sibling outside the /24")
+    dsts = scanner.distinct_dsts(16 + new_threshold + 4)
+    old = list(range(flip - 15, flip + 1))
+    for index, at in enumerate(old):
+        b.header(at, scanner.desc(dsts[index]))
+    new = list(range(flip + 1, flip + new_threshold + 5))
+    for index, at in enumerate(new):
+        src = scanner if index % 2 == 0 else sibling
+        b.header(at, src.desc(dsts[16 + index]))
+    b.reads(["ACTIVE_MODE", "ACTIVE_THRESHOLD", "EPOCH"], flip - 20)
+    b.reads(["ACTIVE_MODE", "ACTIVE_THRESHOLD", "EPOCH", "CNT_INSERT"], flip + 40)
+
+    def check(result):
+        b.check(flip in result.trace["commit"], "commit moved")
+        for index, at in enumerate(old):
+            verdict = verdict_at(result, at)
+            b.check(reason_of(verdict) == RSN_COUNTED and verdict & 3 == 0,
+                    f"old-bank header {index + 1} not counted under the old threshold")
+        in_flight = [at for at in old if at > flip - b.prof.pipe_last]
+        b.check(len(in_flight) == b.prof.pipe_last, "too few headers in flight at the commit")
+        for index, at in enumerate(new):
+            verdict = verdict_at(result, at)
+            if index < new_threshold - 1:
+                b.check(reason_of(verdict) == RSN_COUNTED, f"new-window header {index + 1} not counted")
+            elif index == new_threshold - 1:
+                b.check(reason_of(verdict) == RSN_CROSSING and verdict & 3 == 2, "no crossing under the /24 key")
+            else:
+                b.check(reason_of(verdict) == RSN_LISTED and verdict & 3 == 2, "/24 sibling not listed")
+        keys = [record_key(v) for v in records(result, REC_INSERT)]
+        b.check(keys == [scanner.key(v4_prefix24=1)], "insert not under the /24 key")
+    b.checks.append(check)
+
+
+def sw_delete_in_flight(b, threshold=8):
+    b.note("a software delete right behind and right before the crossing insert of its key")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold)
+    first = b.source()
+    second = b.find(lambda s: s.bl_set() != first.bl_set() and s.sketch_set() != first.sketch_set())
+    filler = b.find(lambda s: s.bl_set() not in (first.bl_set(), second.bl_set())
+                    and s.sketch_set() not in (first.sketch_set(), second.sketch_set()))
+    dsts = first.distinct_dsts(2 * threshold + 6)
+
+    # delete right behind the crossing
+    start = b.done + 40
+    b.sw(OP_BL_DELETE, first.key(), at=start - 30)
+    for index in range(30):
+        b.header(start - 30 + index, filler.desc(0x0A000000 + index % 3))
+    for index in range(threshold):
+        b.header(start + index, first.desc(dsts[index]))
+    crossing = start + threshold - 1
+    gap = crossing + 1
+    again = list(range(gap + 1, gap + 1 + threshold + 4))
+    for index, at in enumerate(again):
+        b.header(at, first.desc(dsts[threshold + index]))
+    recrossing = gap + threshold
+    b.sw_results(gap + 40)
+
+    # delete right ahead of a crossing
+    dsts2 = second.distinct_dsts(threshold + 4)
+    cycle = gap + 80
+    for index in range(threshold - 1):
+        b.header(cycle + index, second.desc(dsts2[index]))
+    cycle += threshold - 1
+    for index in range(30):
+        b.header(cycle + index, filler.desc(0x0A000000 + index % 3))
+    b.sw(OP_BL_DELETE, second.key(), at=cycle)
+    gap2 = cycle + 30
+    b.header(gap2 + 1, second.desc(dsts2[threshold - 1]))
+    for index in range(4):
+        b.header(gap2 + 2 + index, second.desc(dsts2[threshold + index]))
+    b.sw_results(gap2 + 40)
+    b.reads(["BL_OCCUPANCY", "CNT_INSERT", "CNT_RELEASE"], gap2 + 60)
+
+    def check(result):
+        b.check(gap in result.trace["sw"], f"delete not placed in cycle {gap}")
+        b.check(gap2 in result.trace["sw"], f"second delete not placed in cycle {gap2}")
+        b.check(reason_of(verdict_at(result, crossing)) == RSN_CROSSING, "no crossing")
+        for at in again:
+            reason = reason_of(verdict_at(result, at))
+            if at < recrossing:
+                b.check(reason == RSN_COUNTED, f"header in cycle {at} not counted after the delete")
+            elif at == recrossing:
+                b.check(reason == RSN_CROSSING, "no second crossing after the delete")
+            else:
+                b.check(reason == RSN_LISTED, f"header in cycle {at} not listed after the second crossing")
+        fields = [record_fields(v) for v in records(result) if record_key(v) == first.key()]
+        b.check([(f["kind"], f["cause"]) for f in fields] == [(REC_INSERT, 0), (REC_RELEASE, 3), (REC_INSERT, 0)],
+                "records of the first key")
+        b.check(fields[0]["way"] == fields[1]["way"] and fields[0]["expiry"] == fields[1]["expiry"],
+                "delete did not remove the new entry")
+        b.check(reason_of(verdict_at(result, gap2 + 1)) == RSN_CROSSING, "crossing behind the delete failed")
+        for index in range(4):
+            b.check(reason_of(verdict_at(result, gap2 + 2 + index)) == RSN_LISTED, "source not listed behind the delete")
+        second_records = [record_fields(v)["kind"] for v in records(result) if record_key(v) == second.key()]
+        b.check(second_records == [REC_INSERT], "records of the second key")
+    b.checks.append(check)
+
+
+def reset_first_cycle(b, threshold=4):
+    b.note("a one-cycle reset with records, verdicts, a commit and an op held, then requests in the first cycle")
+    inc = 50_000
+    b.time(0, TIME_BASE_NS, inc)
+    b.ready(0, 1, 0)
+    b.configure(threshold=threshold, mode=mode_word(action=3))
+    sources = [b.source() for _ in range(6)]
+    start = b.done + 5
+    for offset in range(240):
+        src = sources[offset % 6]
+        b.header(start + offset, src.desc(b.random_addr(True)))
+    step = start + 60
+    b.time(step, TIME_BASE_NS + step * inc + 3_000_000_000, inc)
+    held_read = b.read("CNT_INSERT", start + 200)
+    sticky_read = b.read("STICKY")
+    reset_at = start + 240
+    b.ready(reset_at - 20, verdict=0)
+    b.sw(OP_BL_READ, sources[0].key(), at=reset_at - 14)
+    b.write("MODE", mode_word(v4_prefix24=1, action=2), reset_at - 8)
+    b.write("WSALT_LO", 0x5A5A5A5A, reset_at - 6)
+    b.write("CTRL", 3, reset_at - 4)
+    status_read = b.read("STATUS", reset_at - 2)
+    b.stim.rst(reset_at, 1)
+    b.ready(reset_at, verdict=1, event=1)
+
+    first = reset_at + 1
+    b.wnext = b.rnext = first
+    b.header(first, sources[1].desc(0x0A000001))
+    b.write("THRESHOLD", threshold, first)
+    b.read("STICKY", first)
+    b.reads(["THRESHOLD", "ACTIVE_THRESHOLD", "ACTIVE_MODE", "STATUS", "OP_STATUS", "CNT_HEADERS", "CNT_INSERT",
+             "BL_OCCUPANCY", "MS_NOW", "EPOCH", "CNT_TIME_STEP", "BSALT_GEN", "WSALT_LO"])
+    b.configure(at=first + 30)
+    done = first + b.prof.init_done_cycle
+    dsts = sources[2].distinct_dsts(threshold)
+    for index in range(threshold):
+        b.header(done + 2 + index, sources[2].desc(dsts[index]))
+    b.reads(["STATUS", "CNT_HEADERS", "CNT_INSERT", "MS_NOW"], done + 40)
+
+    def check(result):
+        b.check(read_value(result, held_read) > 0, "no insert record held before the reset")
+        b.check(read_value(result, sticky_read) & 4, "time step flag not set before the reset")
+        b.check(read_value(result, status_read) & 0b1110 == 0b1110, "commit, salt and op not all pending at reset")
+        held = sum(1 for cycle in result.accepts if cycle < reset_at)
+        sent = sum(1 for cycle, _ in result.verdicts if cycle < reset_at)
+        b.check(held > sent, "no verdict held at reset")
+        b.check(not any(cycle < reset_at for cycle, _ in result.events), "record delivered before the reset")
+        b.check(("B", first + 1, 0) in result.axi, "write not taken in the first cycle")
+        b.check(read_value(result, first) == 0, "sticky flags survived the reset")
+        b.check(first + b.prof.init_done_cycle in result.accepts, "first header not accepted at init done")
+        b.check(verdict_at(result, first + b.prof.init_done_cycle) >> 6 == 0, "sequence number not restarted")
+        b.check(reason_of(verdict_at(result, done + 1 + threshold)) == RSN_CROSSING, "no crossing after reset")
+        b.check(len(result.events) == 1, "records other than the new insert after the reset")
+    b.checks.append(check)
+
+
 GENERATORS = {
     "stream": stream,
     "rollover": rollover,
@@ -1094,6 +1666,15 @@ GENERATORS = {
     "random_mixed": random_mixed,
     "latency_trace": latency_trace,
     "accuracy_trace": accuracy_trace,
+    "sequential_sweep": sequential_sweep,
+    "reported_retry": reported_retry,
+    "maint_room": maint_room,
+    "collector_stall_sweep": collector_stall_sweep,
+    "expiry_edge": expiry_edge,
+    "rapid_field_commits": rapid_field_commits,
+    "mode_change_mid_scan": mode_change_mid_scan,
+    "sw_delete_in_flight": sw_delete_in_flight,
+    "reset_first_cycle": reset_first_cycle,
 }
 
 

@@ -162,23 +162,26 @@ class CycleModel:
         self.reads = deque()
         self.resets = []
         self.end_line = None
+        # a request belongs to the segment after the last RST line above it
+        segment = 0
         for line in lines:
             tag = line[0]
             if tag == "T":
                 self.times.append((line[1], line[2] & M64, line[3]))
             elif tag == "H":
-                self.desc_q.append((line[1], line[2]))
+                self.desc_q.append((line[1], line[2], segment))
             elif tag == "VR":
                 self.vr.append((line[1], line[2]))
             elif tag == "ER":
                 self.er.append((line[1], line[2]))
             elif tag == "W":
                 strb = line[4] if len(line) > 4 else 0xF
-                self.writes.append((line[1], line[2], line[3], strb))
+                self.writes.append((line[1], line[2], line[3], strb, segment))
             elif tag == "RD":
-                self.reads.append((line[1], line[2]))
+                self.reads.append((line[1], line[2], segment))
             elif tag == "RST":
                 self.resets.append((line[1], line[2]))
+                segment += 1
             elif tag == "END":
                 self.end_line = line[1]
             elif tag == "#":
@@ -290,8 +293,9 @@ class CycleModel:
                 return 2, None
             return 0, ("ctrl", data & 3)
         if name == "MODE":
-            if data >> 6 or (data >> 2) & 3 == 3 or (data >> 4) & 3 == 0:
+            if (data >> 2) & 3 == 3 or (data >> 4) & 3 == 0:
                 return 2, None
+            data &= 0x3F
         elif name == "WINDOW_MS":
             if not prof.window_ms_min <= data <= prof.window_ms_max:
                 return 2, None
@@ -312,7 +316,7 @@ class CycleModel:
             return 0, ("bsalt", name, data)
         elif name == "OP_CMD":
             code = data & 7
-            if self.op_busy or code in (0, 7) or data >> 3:
+            if self.op_busy or code in (0, 7):
                 return 2, None
             return 0, ("opcmd", code)
         return 0, ("reg", name, data)
@@ -418,6 +422,7 @@ class CycleModel:
         self.time_idx = -1
         self.reset(0)
         reset_ranges = deque(self.resets)
+        segment = 0
         write_ready = 0
         read_ready = 0
         desc_ready = 0
@@ -440,10 +445,11 @@ class CycleModel:
             if reset_ranges and reset_ranges[0][0] <= cycle:
                 start, length = reset_ranges[0]
                 if cycle == start:
-                    # requests presented or due before the reset ends are dropped
+                    # requests listed above the reset line are dropped, presented or not
                     res.trace["reset"].append(cycle)
+                    segment += 1
                     for queue in (self.desc_q, self.writes, self.reads):
-                        while queue and queue[0][0] < start + length:
+                        while queue and queue[0][-1] < segment:
                             queue.popleft()
                     write_ready = read_ready = desc_ready = 0
                 if cycle == start + length - 1:
@@ -469,7 +475,7 @@ class CycleModel:
                 write_ready = cycle + 1
             read_now = None
             if self.reads and max(self.reads[0][0], read_ready) <= cycle:
-                _, addr = self.reads.popleft()
+                _, addr, _ = self.reads.popleft()
                 resp, value, uncertain = self.read_register(addr, cycle)
                 if uncertain and not self.loose_reads:
                     raise UncertainRead(f"read of {REG_NAME.get(addr)} in cycle {cycle} lands in an open window")
@@ -477,7 +483,7 @@ class CycleModel:
                 read_ready = 1 << 62
             write_action = None
             if self.writes and max(self.writes[0][0], write_ready) <= cycle:
-                _, addr, data, strb = self.writes.popleft()
+                _, addr, data, strb, _ = self.writes.popleft()
                 resp, write_action = self.decide_write(cycle, addr, data, strb)
                 self.b_due = ("B", cycle + 1, resp)
                 write_ready = 1 << 62
@@ -584,7 +590,7 @@ class CycleModel:
                 tready = (not self.hold) and vstart + in_flight < prof.vfifo_depth
                 presented = self.desc_q and max(self.desc_q[0][0], desc_ready) <= cycle
                 if tready and presented:
-                    _, desc = self.desc_q.popleft()
+                    _, desc, _ = self.desc_q.popleft()
                     desc_ready = cycle + 1
                     injected = self.new_item("hdr", cycle)
                     injected.desc = desc
@@ -612,7 +618,7 @@ class CycleModel:
                         scan_injected = True
                         self.last_scan = cycle
                         res.trace["scan"].append((cycle, injected.sweep_pos,
-                                                  injected.bl_ptr if injected.scan_bl else None))
+                                                  injected.bl_ptr if injected.scan_bl else None, room))
             if injected is not None:
                 self.pipe[cycle] = injected
                 self.worst[cycle] = injected.worst

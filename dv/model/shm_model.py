@@ -247,6 +247,7 @@ class Tables:
                 if hit is not None:
                     slot = row[hit]
                     slot[BITMAP], slot[REPORTED] = item.op_bitmap & mask, 0
+                    res["way"] = hit
                 else:
                     way = None
                     for candidate in range(len(row)):
@@ -259,11 +260,13 @@ class Tables:
                     slot = row[way]
                     slot[VALID], slot[REPORTED], slot[STAMP] = 1, 0, item.epoch & 0xFF
                     slot[FP], slot[BITMAP] = item.fp, item.op_bitmap & mask
+                    res["way"] = way
                 self.sk_written(item)
             elif hit is None:
                 res["result"] = RES_NOT_FOUND
             elif op == OP_SK_DELETE:
                 row[hit][VALID] = 0
+                res["way"] = hit
                 self.sk_written(item)
             else:
                 slot = row[hit]
