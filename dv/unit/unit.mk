@@ -1,4 +1,6 @@
-UNIT_VLT := verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+# the rtl is linted by the lint target; unit testbenches compile the shared packages whole but use
+# only part of them
+UNIT_VLT := verilator --binary --timing --assert -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
             -O3 -CFLAGS -O2 --timescale 1ns/1ps -j 0
 UNIT_DIR := $(BUILD)/unit
 UNIT_RUNS := ram sketch_full sketch_formal bl_full bl_formal
@@ -21,7 +23,7 @@ $(addprefix unit-,$(UNIT_RUNS)): unit-%:
 	     $(if $(filter %_formal,$*),+define+SHM_SIZE_FORMAL) $(call unit_src,$*) > $(UNIT_DIR)/$*/build.log 2>&1; then \
 	   if $(UNIT_DIR)/$*/tb +verilator+rand+reset+2 +verilator+seed+1 > $(UNIT_DIR)/$*/run.log 2>&1; then \
 	     echo "PASS unit_$*" > $(UNIT_DIR)/$*/result.txt; \
-	   else echo "FAIL unit_$* $$(tail -n 1 $(UNIT_DIR)/$*/run.log)" > $(UNIT_DIR)/$*/result.txt; fi; \
+	   else echo "FAIL unit_$* $$(grep -m 1 -E 'passed|Assertion|Error' $(UNIT_DIR)/$*/run.log)" > $(UNIT_DIR)/$*/result.txt; fi; \
 	 else echo "FAIL unit_$* build error" > $(UNIT_DIR)/$*/result.txt; fi
 	@cat $(UNIT_DIR)/$*/result.txt
 

@@ -1,0 +1,251 @@
+/* verilator lint_off DECLFILENAME */  // the cover modules of every unit share this file
+
+module shm_cover (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_window_end_accept,
+    input logic                   i_s8_crossing,
+    input logic                   i_vfifo_busy,
+    input logic                   i_hold,
+    input logic                   i_s8_sw,
+    input shm_pkg::sw_op_e        i_sw_op
+);
+  import shm_pkg::*;
+
+  // a header accepted in a window-end cycle reaches s8 eight cycles later
+  localparam int S8_DELAY = 8;
+
+  logic [S8_DELAY:1] end_accept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_accept_r <= '0;
+    end else begin
+      end_accept_r <= {end_accept_r[S8_DELAY-1:1], i_window_end_accept};
+    end
+  end
+
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // crossing and verdict flow
+  c_crossing_at_window_end :
+  cover property (end_accept_r[S8_DELAY] && i_s8_crossing);
+  c_verdict_fifo_busy :
+  cover property (i_vfifo_busy);
+  c_hold_flag :
+  cover property (i_hold);
+
+  // software op codes at s8
+  c_op_bl_insert :
+  cover property (i_s8_sw && (i_sw_op == OP_BL_INSERT));
+  c_op_bl_delete :
+  cover property (i_s8_sw && (i_sw_op == OP_BL_DELETE));
+  c_op_bl_read :
+  cover property (i_s8_sw && (i_sw_op == OP_BL_READ));
+  c_op_sk_insert :
+  cover property (i_s8_sw && (i_sw_op == OP_SK_INSERT));
+  c_op_sk_delete :
+  cover property (i_s8_sw && (i_sw_op == OP_SK_DELETE));
+  c_op_sk_read :
+  cover property (i_s8_sw && (i_sw_op == OP_SK_READ));
+endmodule
+
+module shm_cover_sketch (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_s7_load,
+    input logic [2:0] i_s7_match,
+    input logic       i_s8_read,
+    input logic       i_s8_hop,
+    input logic       i_s8_header,
+    input logic       i_s8_overdue,
+    input logic       i_scan_clear
+);
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // the youngest matching hop wins at s7
+  c_sk_forward_hop2 :
+  cover property (i_s7_load && i_s7_match[0]);
+  c_sk_forward_hop3 :
+  cover property (i_s7_load && i_s7_match[1] && !i_s7_match[0]);
+  c_sk_forward_hop4 :
+  cover property (i_s7_load && i_s7_match[2] && (i_s7_match[1:0] == '0));
+  c_sk_forward_last_hop :
+  cover property (i_s8_read && i_s8_hop);
+
+  // overdue sets
+  c_overdue_read :
+  cover property (i_s8_read && i_s8_header && i_s8_overdue);
+  c_overdue_cleared :
+  cover property (i_scan_clear && i_s8_overdue);
+endmodule
+
+module shm_cover_bl (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_s4_from_s9,
+    input logic       i_s4_from_s10,
+    input logic       i_s5_update,
+    input logic       i_s6_update,
+    input logic       i_s7_update,
+    input logic       i_s8_last_hop,
+    input logic       i_crossing_full,
+    input logic       i_refresh,
+    input logic       i_replace,
+    input logic       i_retry_done,
+    input logic       i_retry_refused,
+    input logic       i_stale_refused,
+    input logic       i_scan,
+    input logic [2:0] i_scan_releases
+);
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // forwarding
+  c_bl_s4_from_s9 :
+  cover property (i_s4_from_s9);
+  c_bl_s4_from_s10 :
+  cover property (i_s4_from_s10);
+  c_bl_update_s5 :
+  cover property (i_s5_update);
+  c_bl_update_s6 :
+  cover property (i_s6_update);
+  c_bl_update_s7 :
+  cover property (i_s7_update);
+  c_bl_last_hop :
+  cover property (i_s8_last_hop);
+
+  // insert outcomes
+  c_crossing_refused_full :
+  cover property (i_crossing_full);
+  c_refresh :
+  cover property (i_refresh);
+  c_replace :
+  cover property (i_replace);
+  c_retry_done :
+  cover property (i_retry_done);
+  c_retry_refused :
+  cover property (i_retry_refused);
+  c_stale_refused :
+  cover property (i_stale_refused);
+
+  // scanner
+  c_scan_four_releases :
+  cover property (i_scan && (i_scan_releases == 3'd4));
+endmodule
+
+module shm_cover_age (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_scan_sketch_only,
+    input logic i_time_step
+);
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  c_scan_sketch_only :
+  cover property (i_scan_sketch_only);
+  c_time_step :
+  cover property (i_time_step);
+endmodule
+
+module shm_cover_cfg (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_commit_waits,
+    input logic i_mode_flip,
+    input logic i_wsalt_apply
+);
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  c_commit_waits :
+  cover property (i_commit_waits);
+  c_mode_commit_at_tick :
+  cover property (i_mode_flip);
+  c_wsalt_at_window_end :
+  cover property (i_wsalt_apply);
+endmodule
+
+module shm_cover_evt (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [2:0] i_lost
+);
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  c_event_loss :
+  cover property (i_lost != '0);
+endmodule
+
+bind shm_top shm_cover u_cover (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_window_end_accept(hdr_accept && window_end),
+    .i_s8_crossing      (stage[8].valid && (s8_outcome == shm_pkg::SK_CROSSING)),
+    .i_vfifo_busy       (!vfifo_empty),
+    .i_hold             (hold_r),
+    .i_s8_sw            (stage[8].valid && (stage[8].ctx.kind == shm_pkg::ITEM_SW)),
+    .i_sw_op            (sw_cmd.op)
+);
+
+bind shm_sketch shm_cover_sketch u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_s7_load   (s7_load),
+    .i_s7_match  (s7_match),
+    .i_s8_read   (i_s8.valid && i_s8.sk_read),
+    .i_s8_hop    (hop),
+    .i_s8_header (i_s8.ctx.kind == shm_pkg::ITEM_HDR),
+    .i_s8_overdue(s8_overdue_r),
+    .i_scan_clear(scan_active && (|expired))
+);
+
+bind shm_bl shm_cover_bl u_cover (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_s4_from_s9   (s4_reads && s9_wr_r && (s9_set_r == i_s4.hash.bl_set)),
+    .i_s4_from_s10  (s4_reads && s10_wr_r && (s10_set_r == i_s4.hash.bl_set)),
+    .i_s5_update    (s5_reads && s9_wr_r && (s9_set_r == i_s5.hash.bl_set)),
+    .i_s6_update    (s6_reads && s9_wr_r && (s9_set_r == i_s6.hash.bl_set)),
+    .i_s7_update    (s7_reads && s9_wr_r && (s9_set_r == i_s7.hash.bl_set)),
+    .i_s8_last_hop  ((s8_hdr || s8_sw_insert || s8_sw_delete || s8_sw_read || s8_scan) && s8_forward),
+    .i_crossing_full(hdr_insert && !i_s8_retry && overflow_rec && gen_current),
+    .i_refresh      (insert_ok && key_expired),
+    .i_replace      (insert_ok && !key_expired && !any_free),
+    .i_retry_done   (hdr_insert && i_s8_retry && can_store),
+    .i_retry_refused(hdr_insert && i_s8_retry && !can_store),
+    .i_stale_refused(insert_try && !gen_current),
+    .i_scan         (s8_scan),
+    .i_scan_releases(occupancy_dec)
+);
+
+bind shm_age shm_cover_age u_cover (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_scan_sketch_only(scan_inject && !scan_bl),
+    .i_time_step       (time_step)
+);
+
+bind shm_cfg shm_cover_cfg u_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_commit_waits(commit_pending_r && i_bank_inflight[!bank_r]),
+    .i_mode_flip   (o_mode_flip),
+    .i_wsalt_apply (wsalt_apply)
+);
+
+bind shm_evt shm_cover_evt u_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_lost (o_lost)
+);
