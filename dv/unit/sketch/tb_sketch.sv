@@ -1,0 +1,890 @@
+module tb_sketch;
+  import shm_pkg::*;
+  import tb_sketch_pkg::*;
+
+  localparam int STAGES = 13;
+  localparam int HOPS = 4;
+  localparam int DRAIN_CYCLES = 12;
+  localparam int PHASE_CYCLES = 2500;
+  localparam int REPORT_LIMIT = 20;
+`ifdef SHM_SIZE_FORMAL
+  localparam int RANDOM_CYCLES = 200_000;
+  localparam int SET_POOL[8] = '{0, 1, 2, 3, 0, 1, 2, 3};
+  localparam int BIT_POOL_SIZE = 16;
+  localparam int THRESHOLDS[8] = '{THRESHOLD_RESET, 1, 2, 3, 4, 8, 12, BM_BITS};
+  localparam int STARVE_LAST_PHASE = 0;
+  localparam int FAST_WINDOWS = 100;
+  localparam int SLOW_WINDOWS = 12;
+`else
+  localparam int RANDOM_CYCLES = 100_000;
+  localparam int SET_POOL[8] = '{0, 1, 2, 3, 64, 4096, SK_SETS - 2, SK_SETS - 1};
+  localparam int BIT_POOL_SIZE = 24;
+  localparam int THRESHOLDS[8] = '{THRESHOLD_RESET, 1, 2, 3, 5, 8, 12, 20};
+  localparam int STARVE_LAST_PHASE = 1;
+  localparam int FAST_WINDOWS = 4;
+  localparam int SLOW_WINDOWS = 2;
+`endif
+  localparam int WATCHDOG_CYCLES = RANDOM_CYCLES + 16 * SK_SETS + 20_000;
+  localparam logic [FP_BITS-1:0] FP_POOL[5] = '{
+      32'h1234_5678,
+      32'h1234_5679,
+      32'h9234_5678,
+      32'h0000_0000,
+      32'hffff_ffff
+  };
+
+  typedef struct {
+    bit                 bubble;
+    bit                 window_end;
+    item_kind_e         kind;
+    sw_op_e             op;
+    int                 set;
+    logic [FP_BITS-1:0] fp;
+    int                 bit_index;
+    bit                 admit;
+    bit                 counted;
+    bit                 listed;
+    bit                 read_listed;
+    bit                 can_insert;
+    int                 threshold;
+    logic [BM_BITS-1:0] bitmap;
+  } spec_t;
+
+  typedef struct {
+    item_t            item;
+    logic             listed;
+    logic             can_insert;
+    logic [CNT_W-1:0] threshold;
+    int               tag;
+    sk_expect_t       expect_s9;
+  } stage_t;
+
+  typedef struct {
+    sk_outcome_e outcome;
+    logic        insert_req;
+    logic        retry;
+    logic        wrote;
+    logic        sw_done;
+    sw_resp_t    sw_resp;
+  } seen_t;
+
+  typedef struct {
+    int bubble_pct;
+    int window_permille;
+    int scan_pct;
+    int sw_pct;
+    int set_span;
+    int fp_span;
+    int admit_pct;
+    int listed_pct;
+    int insert_pct;
+  } phase_t;
+
+  logic                    clk;
+  logic                    rst_n = 1'b0;
+  int                      cycle;
+
+  item_t                   s5;
+  item_t                   s6;
+  item_t                   s7;
+  item_t                   s8;
+  logic        [CNT_W-1:0] s8_threshold;
+  logic                    s8_listed;
+  logic                    s8_can_insert;
+  sw_cmd_t                 sw_cmd;
+  sk_outcome_e             s8_outcome;
+  logic                    s8_insert_req;
+  logic                    s8_retry;
+  logic                    s9_sw_done;
+  sw_resp_t                s9_sw_resp;
+
+  shm_sketch dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_s5           (s5),
+      .i_s6           (s6),
+      .i_s7           (s7),
+      .i_s8           (s8),
+      .i_s8_threshold (s8_threshold),
+      .i_sw_cmd       (sw_cmd),
+      .i_s8_listed    (s8_listed),
+      .i_s8_can_insert(s8_can_insert),
+      .o_s8_outcome   (s8_outcome),
+      .o_s8_insert_req(s8_insert_req),
+      .o_s8_retry     (s8_retry),
+      .o_s9_sw_done   (s9_sw_done),
+      .o_s9_sw_resp   (s9_sw_resp)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("0 passed, 1 failed");
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  sketch_model model = new();
+  stage_t pipe[STAGES];
+  seen_t seen[int];
+  int next_tag = 0;
+  int case_hits[CASE_COUNT];
+  int hop_hits[HOPS+1];
+  int passed = 0;
+  int failed = 0;
+  longint unsigned rng = 64'h5348_4d53_4b45_5443;
+
+  // state sampled at s0
+  // the pass ages follow the scanner rules instead of random flags, because random flags can
+  // make two fresh slots of one set hold the same fingerprint
+  logic [STAMP_BITS-1:0] epoch = '0;
+  int sweep_pos = 0;
+  int cur_age = 0;
+  int prev_age = 0;
+  logic [SEQ_W-1:0] seq = '0;
+  int sw_free_cycle = 0;
+  bit hold_ages = 0;
+  phase_t phase;
+  int threshold = THRESHOLD_RESET;
+
+  // random numbers
+  function automatic int unsigned draw(int unsigned range);
+    rng ^= rng << 13;
+    rng ^= rng >> 7;
+    rng ^= rng << 17;
+    return int'(64'(rng[47:16]) % 64'(range));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return draw(100) < pct;
+  endfunction
+
+  function automatic logic [BM_BITS-1:0] random_bitmap();
+    logic [BM_BITS-1:0] bits;
+    int pick;
+    for (int i = 0; i < BM_BITS; i++) begin
+      bits[i] = 1'(draw(2));
+    end
+    pick = int'(draw(4));
+    case (pick)
+      0: return '0;
+      1: return '1;
+      2: return bits & {BM_BITS / 16{16'h0101}};
+      default: return bits;
+    endcase
+  endfunction
+
+  function automatic int random_bit();
+    if (BIT_POOL_SIZE >= BM_BITS) return int'(draw(BM_BITS));
+    if (draw(4) == 0) return BM_BITS - 1 - int'(draw(4));
+    return int'(draw(BIT_POOL_SIZE - 4));
+  endfunction
+
+  // checks
+  function automatic void report(bit ok, string text);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= REPORT_LIMIT) $display("FAIL cycle %0d: %s", cycle, text);
+    end
+  endfunction
+
+  function automatic void check_s9();
+    sk_expect_t e;
+    logic wr_en;
+    logic [SK_SET_W-1:0] wr_set;
+    sk_row_t wr_row;
+    bit ok;
+    int tag;
+    string got;
+    string want;
+
+    e = pipe[9].expect_s9;
+    tag = pipe[9].tag;
+    wr_en = dut.u_ram.i_wr_en;
+    wr_set = dut.u_ram.i_wr_addr;
+    wr_row = dut.u_ram.i_wr_data;
+
+    // table write
+    if (pipe[9].item.valid) begin
+      if (wr_en) ok = e.write_may && (wr_set == e.set) && same_state(wr_row, e.row);
+      else ok = !e.write_must;
+      got  = row_text(wr_row);
+      want = row_text(e.row);
+      report(ok, $sformatf(
+             "tag %0d kind %0d write %0d set %0d%s, expected must %0d may %0d set %0d%s",
+             tag,
+             pipe[9].item.ctx.kind,
+             wr_en,
+             wr_set,
+             got,
+             e.write_must,
+             e.write_may,
+             e.set,
+             want
+             ));
+      if (seen.exists(tag)) seen[tag].wrote = wr_en;
+    end else if (wr_en) begin
+      report(0, "write without an item at s9");
+    end
+
+    // table read at s5, only for items that need the row
+    ok = (dut.u_ram.i_rd_en == (pipe[5].item.valid && pipe[5].item.sk_read)) &&
+        (!dut.u_ram.i_rd_en || (dut.u_ram.i_rd_addr == pipe[5].item.hash.sk_set));
+    if (pipe[5].item.valid || dut.u_ram.i_rd_en) begin
+      report(ok, $sformatf(
+             "tag %0d read %0d set %0d, expected read %0d set %0d",
+             pipe[5].tag,
+             dut.u_ram.i_rd_en,
+             dut.u_ram.i_rd_addr,
+             pipe[5].item.sk_read,
+             pipe[5].item.hash.sk_set
+             ));
+    end
+
+    // software response
+    if (e.sw_done || s9_sw_done) begin
+      ok = (s9_sw_done == e.sw_done) && (s9_sw_resp == e.sw_resp);
+      report(ok, $sformatf(
+             "tag %0d sw done %0d resp %p, expected %0d %p",
+             tag,
+             s9_sw_done,
+             s9_sw_resp,
+             e.sw_done,
+             e.sw_resp
+             ));
+      if (seen.exists(tag)) begin
+        seen[tag].sw_done = s9_sw_done;
+        seen[tag].sw_resp = s9_sw_resp;
+      end
+    end
+  endfunction
+
+  // older items that wrote the set of the item at s8, by distance
+  function automatic void cover_hops();
+    int sharing = 0;
+    if (!pipe[8].item.valid || !pipe[8].item.sk_read) return;
+    for (int d = 1; d <= HOPS; d++) begin
+      if (pipe[8+d].item.valid && pipe[8+d].expect_s9.write_must &&
+          (pipe[8+d].expect_s9.set == pipe[8].item.hash.sk_set)) begin
+        hop_hits[d]++;
+        sharing++;
+      end
+    end
+    if (sharing > 1) hop_hits[0]++;
+  endfunction
+
+  function automatic void check_coverage();
+    for (int c = 1; c < CASE_COUNT; c++) begin
+      $display("case %-20s %0d", sk_case_e'(c), case_hits[c]);
+      report(case_hits[c] > 0, $sformatf("case %s never taken", sk_case_e'(c)));
+    end
+    for (int d = 0; d <= HOPS; d++) begin
+      if (d == 0) $display("older writes to the same set, several: %0d", hop_hits[d]);
+      else $display("older write to the same set at distance %0d: %0d", d, hop_hits[d]);
+      report(hop_hits[d] > 0, $sformatf("no older write at distance %0d", d));
+    end
+  endfunction
+
+  function automatic void check_s8();
+    sk_expect_t e;
+    bit ok;
+    seen_t s;
+
+    e = model.step(pipe[8].item, pipe[8].listed, pipe[8].can_insert, pipe[8].threshold, sw_cmd);
+    pipe[8].expect_s9 = e;
+    foreach (e.cases[i]) case_hits[e.cases[i]]++;
+    cover_hops();
+    ok = (s8_outcome == e.outcome) && (s8_insert_req == e.insert_req) && (s8_retry == e.retry);
+    if (pipe[8].item.valid) begin
+      report(ok, $sformatf(
+             "tag %0d kind %0d set %0d fp %08x bit %0d outcome %s req %0d retry %0d, expected %s %0d %0d",
+             pipe[8].tag,
+             pipe[8].item.ctx.kind,
+             pipe[8].item.hash.sk_set,
+             pipe[8].item.hash.fp,
+             pipe[8].item.hash.bit_index,
+             s8_outcome.name(),
+             s8_insert_req,
+             s8_retry,
+             e.outcome.name(),
+             e.insert_req,
+             e.retry
+             ));
+      s.outcome = s8_outcome;
+      s.insert_req = s8_insert_req;
+      s.retry = s8_retry;
+      s.wrote = 0;
+      s.sw_done = 0;
+      s.sw_resp = '0;
+      seen[pipe[8].tag] = s;
+    end else if (!ok) begin
+      report(0, "outcome without an item at s8");
+    end
+  endfunction
+
+  // stimulus
+  function automatic stage_t make_stage(spec_t sp);
+    stage_t st;
+    st.item = '0;
+    st.listed = 1'b0;
+    st.can_insert = 1'b0;
+    st.threshold = '0;
+    st.tag = next_tag;
+    st.expect_s9 = model.step('0, 0, 0, '0, '0);
+    next_tag++;
+
+    if (sp.window_end) begin
+      epoch++;
+      if ((cur_age < 255) && !hold_ages) cur_age++;
+      if ((prev_age < 255) && !hold_ages) prev_age++;
+    end
+    if (sp.bubble) return st;
+
+    st.item.valid = 1'b1;
+    st.item.ctx.kind = sp.kind;
+    st.item.ctx.ms = MS_BITS'(cycle);
+    st.item.ctx.epoch = epoch;
+    st.item.ctx.bank = 1'(draw(2));
+    st.item.ctx.sweep_pos = SK_SET_W'(sweep_pos);
+    st.item.ctx.cur_pass_old = cur_age >= 128;
+    st.item.ctx.prev_pass_old = prev_age >= 128;
+    st.item.ctx.seq = seq;
+    st.item.key = {32'(draw(32'hffff_ffff)), 32'(draw(32'hffff_ffff))};
+    st.item.hash.bl_set = BL_SET_W'(draw(BL_SETS));
+    st.listed = sp.listed;
+    st.can_insert = sp.can_insert;
+    st.threshold = CNT_W'(sp.threshold);
+
+    case (sp.kind)
+      ITEM_HDR: begin
+        st.item.counted = sp.counted;
+        st.item.hash.sk_set = SK_SET_W'(sp.set);
+        st.item.hash.fp = sp.fp;
+        st.item.hash.bit_index = BM_IDX_W'(sp.bit_index);
+        st.item.hash.admit = sp.admit;
+        st.item.sk_read = sp.counted && (!sp.listed || sp.read_listed);
+        seq++;
+      end
+      ITEM_SW: begin
+        st.item.hash.sk_set = SK_SET_W'(sp.set);
+        st.item.hash.fp = sp.fp;
+        st.item.hash.bit_index = BM_IDX_W'(sp.bit_index);
+        st.item.hash.admit = sp.admit;
+        st.item.sk_read = sp.op inside {OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ};
+        sw_cmd.op = sp.op;
+        sw_cmd.key = st.item.key;
+        sw_cmd.arg = 32'(draw(32'hffff_ffff));
+        sw_cmd.bitmap = sp.bitmap;
+        sw_free_cycle = cycle + STAGES + 1;
+      end
+      ITEM_SCAN: begin
+        st.item.ctx.scan_sk = 1'b1;
+        st.item.ctx.scan_bl = 1'(draw(2));
+        st.item.ctx.maint_sk_set = SK_SET_W'(sweep_pos);
+        st.item.ctx.maint_bl_set = BL_SET_W'(draw(BL_SETS));
+        st.item.hash.sk_set = SK_SET_W'(sweep_pos);
+        st.item.hash.bl_set = st.item.ctx.maint_bl_set;
+        st.item.sk_read = 1'b1;
+        if (sweep_pos == SK_SETS - 1) begin
+          sweep_pos = 0;
+          prev_age  = cur_age;
+          cur_age   = 0;
+        end else begin
+          sweep_pos++;
+        end
+      end
+      default: begin
+        st.item.ctx.scan_sk = 1'b1;
+        st.item.ctx.scan_bl = sp.set < BL_SETS;
+        st.item.ctx.maint_sk_set = SK_SET_W'(sp.set);
+        st.item.ctx.maint_bl_set = BL_SET_W'(sp.set);
+        st.item.hash.sk_set = SK_SET_W'(sp.set);
+        st.item.hash.bl_set = BL_SET_W'(sp.set);
+        st.item.sk_read = 1'b0;
+      end
+    endcase
+    return st;
+  endfunction
+
+  function automatic spec_t bubble();
+    spec_t sp;
+    sp.bubble = 1;
+    sp.window_end = 0;
+    sp.kind = ITEM_HDR;
+    sp.op = OP_NONE;
+    sp.set = 0;
+    sp.fp = '0;
+    sp.bit_index = 0;
+    sp.admit = 0;
+    sp.counted = 0;
+    sp.listed = 0;
+    sp.read_listed = 0;
+    sp.can_insert = 0;
+    sp.threshold = 0;
+    sp.bitmap = '0;
+    return sp;
+  endfunction
+
+  function automatic spec_t header(int set, logic [FP_BITS-1:0] fp, int bit_index, int limit);
+    spec_t sp = bubble();
+    sp.bubble = 0;
+    sp.kind = ITEM_HDR;
+    sp.set = set;
+    sp.fp = fp;
+    sp.bit_index = bit_index;
+    sp.counted = 1;
+    sp.can_insert = 1;
+    sp.threshold = limit;
+    return sp;
+  endfunction
+
+  function automatic spec_t software(sw_op_e op, int set, logic [FP_BITS-1:0] fp,
+                                     logic [BM_BITS-1:0] bitmap);
+    spec_t sp = bubble();
+    sp.bubble = 0;
+    sp.kind = ITEM_SW;
+    sp.op = op;
+    sp.set = set;
+    sp.fp = fp;
+    sp.bitmap = bitmap;
+    sp.listed = 1'(draw(2));
+    sp.can_insert = 1'(draw(2));
+    return sp;
+  endfunction
+
+  function automatic spec_t random_spec();
+    spec_t sp;
+    int pick;
+
+    if (chance(phase.bubble_pct)) begin
+      sp = bubble();
+    end else begin
+      pick = int'(draw(100));
+      if (pick < phase.scan_pct) begin
+        sp = bubble();
+        sp.bubble = 0;
+        sp.kind = ITEM_SCAN;
+        sp.listed = 1'(draw(2));
+        sp.can_insert = 1'(draw(2));
+      end else if ((pick < phase.scan_pct + phase.sw_pct) && (cycle >= sw_free_cycle)) begin
+        sp = software(
+            sw_op_e'(1 + draw(
+                6
+            )),
+            SET_POOL[draw(
+                phase.set_span
+            )],
+            FP_POOL[draw(
+                phase.fp_span
+            )],
+            random_bitmap()
+        );
+        sp.bit_index = random_bit();
+        sp.admit = 1'(draw(2));
+      end else begin
+        sp = header(SET_POOL[draw(phase.set_span)], FP_POOL[draw(phase.fp_span)], random_bit(),
+                    threshold);
+        sp.admit = chance(phase.admit_pct);
+        sp.counted = draw(16) != 0;
+        sp.listed = chance(phase.listed_pct);
+        sp.read_listed = 1'(draw(2));
+        sp.can_insert = chance(phase.insert_pct);
+      end
+    end
+    sp.window_end = draw(1000) < phase.window_permille;
+    return sp;
+  endfunction
+
+  function automatic phase_t random_phase(bit starve);
+    phase_t ph;
+    ph.bubble_pct = (draw(3) == 0) ? 0 : int'(draw(40));
+    ph.window_permille = (draw(3) == 0) ? FAST_WINDOWS : int'(draw(SLOW_WINDOWS));
+    ph.scan_pct = (draw(3) == 0) ? 40 : int'(draw(10));
+    ph.sw_pct = int'(draw(8));
+    ph.set_span = 1 + int'(draw(8));
+    ph.fp_span = 1 + int'(draw(5));
+    ph.admit_pct = (draw(2) == 0) ? 12 : 50;
+    ph.listed_pct = int'(draw(15));
+    ph.insert_pct = int'(draw(101));
+    if (starve) begin
+      ph.window_permille = 300;
+      ph.scan_pct = 0;
+    end
+    return ph;
+  endfunction
+
+  // one cycle: shift, inject, drive and check
+  task automatic step(spec_t sp, bit wait_edge = 1);
+    if (wait_edge) @(negedge clk);
+    for (int k = STAGES - 1; k > 0; k--) begin
+      pipe[k] = pipe[k-1];
+    end
+    pipe[0] = make_stage(sp);
+    if ((cycle >= sw_free_cycle) && !(!sp.bubble && (sp.kind == ITEM_SW))) begin
+      sw_cmd.op = sw_op_e'(draw(8));
+      sw_cmd.key = {32'(draw(32'hffff_ffff)), 32'(draw(32'hffff_ffff))};
+      sw_cmd.arg = 32'(draw(32'hffff_ffff));
+      sw_cmd.bitmap = random_bitmap();
+    end
+    s5 = pipe[5].item;
+    s6 = pipe[6].item;
+    s7 = pipe[7].item;
+    s8 = pipe[8].item;
+    s8_threshold = pipe[8].threshold;
+    s8_listed = pipe[8].listed;
+    s8_can_insert = pipe[8].can_insert;
+    #0.5;
+    check_s9();
+    check_s8();
+  endtask
+
+  task automatic drain();
+    repeat (DRAIN_CYCLES) step(bubble());
+  endtask
+
+  // reset with items in flight, then the initialization sweep
+  task automatic restart(int cycles = 3);
+
+    // items in flight stay on the ports for the first reset cycle, as the pipeline registers
+    // clear only at its end
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      for (int k = 0; k < STAGES; k++) begin
+        pipe[k] = make_stage(bubble());
+      end
+      s5 = '0;
+      s6 = '0;
+      s7 = '0;
+      s8 = '0;
+    end
+    model.reset();
+    epoch = '0;
+    sweep_pos = 0;
+    cur_age = 0;
+    prev_age = 0;
+    seq = '0;
+    sw_free_cycle = 0;
+
+    // the first initialization item enters in the first cycle out of reset
+    rst_n = 1'b1;
+    for (int s = 0; s < SK_SETS; s++) begin
+      spec_t sp = bubble();
+      sp.bubble = 0;
+      sp.kind = ITEM_INIT;
+      sp.set = s;
+      sp.listed = 1'(draw(2));
+      step(sp, s != 0);
+    end
+  endtask
+
+  // a software op waits until the one before it has left s9
+  task automatic run_list(spec_t list[$], output int tags[$]);
+    tags.delete();
+    foreach (list[i]) begin
+      if (!list[i].bubble && (list[i].kind == ITEM_SW)) begin
+        while (cycle < sw_free_cycle) step(bubble());
+      end
+      tags.push_back(next_tag);
+      step(list[i]);
+    end
+    drain();
+  endtask
+
+  // directed expectations
+  function automatic void expect_outcome(int tag, sk_outcome_e outcome, bit insert_req, bit retry,
+                                         string name);
+    bit ok = seen.exists(
+        tag
+    ) && (seen[tag].outcome == outcome) && (seen[tag].insert_req == insert_req) &&
+        (seen[tag].retry == retry);
+    report(ok, $sformatf(
+           "%s: tag %0d expected %s req %0d retry %0d", name, tag, outcome.name(), insert_req, retry
+           ));
+  endfunction
+
+  function automatic void expect_writes(int first, int last, int count, string name);
+    int total = 0;
+    for (int t = first; t <= last; t++) begin
+      if (seen.exists(t) && seen[t].wrote) total++;
+    end
+    report(total == count, $sformatf(
+           "%s: %0d writes from tag %0d to %0d, expected %0d", name, total, first, last, count));
+  endfunction
+
+  function automatic void expect_read(int tag, sw_result_e result, int way, int count, bit reported,
+                                      logic [BM_BITS-1:0] bitmap, string name);
+    bit ok = seen.exists(tag) && seen[tag].sw_done && (seen[tag].sw_resp.result == result);
+    if (ok && (result == RES_OK)) begin
+      ok = (seen[tag].sw_resp.way == 2'(way)) && (seen[tag].sw_resp.count == CNT_W'(count)) &&
+          (seen[tag].sw_resp.reported == reported) && (seen[tag].sw_resp.bitmap == bitmap) &&
+          (seen[tag].sw_resp.stamp == epoch);
+    end
+    report(ok, $sformatf(
+           "%s: read tag %0d expected result %0d way %0d count %0d", name, tag, result, way, count
+           ));
+  endfunction
+
+  function automatic logic [BM_BITS-1:0] bits_from(int low, int high);
+    logic [BM_BITS-1:0] bits = '0;
+    for (int i = low; i <= high; i++) begin
+      bits[i] = 1'b1;
+    end
+    return bits;
+  endfunction
+
+  // one source every cycle on one set across a window end
+  task automatic directed_rollover();
+    spec_t list[$];
+    int tags[$];
+    localparam logic [FP_BITS-1:0] KEY = 32'h0bad_cafe;
+
+    restart();
+    for (int i = 0; i < 12; i++) begin
+      list.push_back(header(1, KEY, i, 7));
+      if (i == 6) list[i].window_end = 1;
+    end
+    list.push_back(software(OP_SK_READ, 1, KEY, '0));
+    run_list(list, tags);
+    for (int i = 0; i < 12; i++) expect_outcome(tags[i], SK_COUNTED, 0, 0, "rollover");
+    expect_writes(tags[0], tags[11], 12, "rollover");
+    expect_read(tags[12], RES_OK, 0, 6, 0, bits_from(6, 11), "rollover");
+
+    // crossing in the last cycle before the window end
+    list.delete();
+    for (int i = 0; i < 11; i++) begin
+      list.push_back(header(2, KEY, i, 6));
+      list[i].can_insert = 0;
+      if (i == 6) list[i].window_end = 1;
+    end
+    list.push_back(software(OP_SK_READ, 2, KEY, '0));
+    run_list(list, tags);
+    for (int i = 0; i < 5; i++) expect_outcome(tags[i], SK_COUNTED, 0, 0, "rollover crossing");
+    expect_outcome(tags[5], SK_CROSSING, 1, 0, "rollover crossing");
+    for (int i = 6; i < 11; i++) expect_outcome(tags[i], SK_COUNTED, 0, 0, "rollover crossing");
+    expect_read(tags[11], RES_OK, 0, 5, 0, bits_from(6, 10), "rollover crossing");
+  endtask
+
+  // crossing followed at once by the same source
+  task automatic directed_crossing();
+    spec_t list[$];
+    int tags[$];
+    localparam logic [FP_BITS-1:0] KEY = 32'h1234_5678;
+
+    restart();
+    for (int i = 0; i < 3; i++) list.push_back(header(3, KEY, i, 3));
+    list.push_back(header(3, KEY, 3, 3));
+    list[3].listed = 1;
+    list[3].read_listed = 1;
+    list.push_back(header(3, KEY, 4, 3));
+    list.push_back(software(OP_SK_READ, 3, KEY, '0));
+    run_list(list, tags);
+    expect_outcome(tags[0], SK_COUNTED, 0, 0, "crossing");
+    expect_outcome(tags[1], SK_COUNTED, 0, 0, "crossing");
+    expect_outcome(tags[2], SK_CROSSING, 1, 0, "crossing");
+    expect_outcome(tags[3], SK_SKIPPED, 0, 0, "crossing");
+    expect_outcome(tags[4], SK_COUNTED, 0, 0, "crossing");
+    expect_writes(tags[0], tags[2], 3, "crossing");
+    expect_writes(tags[3], tags[3], 0, "crossing");
+    expect_read(tags[5], RES_OK, 0, 1, 0, bits_from(4, 4), "crossing");
+  endtask
+
+  // refused crossing, then refused and successful retries
+  task automatic directed_retry();
+    spec_t list[$];
+    int tags[$];
+    localparam logic [FP_BITS-1:0] KEY = 32'h9234_5678;
+
+    restart();
+    for (int i = 0; i < 3; i++) list.push_back(header(0, KEY, i, 3));
+    list[2].can_insert = 0;
+    list.push_back(header(0, KEY, 3, 3));
+    list[3].can_insert = 0;
+    list.push_back(header(0, KEY, 5, 3));
+    list[4].can_insert = 0;
+    list.push_back(software(OP_SK_READ, 0, KEY, '0));
+    list.push_back(header(0, KEY, 6, 3));
+    list.push_back(header(0, KEY, 7, 3));
+    list.push_back(software(OP_SK_READ, 0, KEY, '0));
+    run_list(list, tags);
+    expect_outcome(tags[2], SK_CROSSING, 1, 0, "retry");
+    expect_outcome(tags[3], SK_REPORTED, 1, 1, "retry");
+    expect_outcome(tags[4], SK_REPORTED, 1, 1, "retry");
+    expect_writes(tags[3], tags[4], 0, "retry refused");
+    expect_read(tags[5], RES_OK, 0, 3, 1, bits_from(0, 2), "retry");
+    expect_outcome(tags[6], SK_REPORTED, 1, 1, "retry");
+    expect_writes(tags[6], tags[6], 1, "retry success");
+    expect_outcome(tags[7], SK_COUNTED, 0, 0, "retry");
+    expect_read(tags[8], RES_OK, 0, 1, 0, bits_from(7, 7), "retry");
+  endtask
+
+  // a bit that is already set writes nothing
+  task automatic directed_bit_set();
+    spec_t list[$];
+    int tags[$];
+    localparam logic [FP_BITS-1:0] KEY = 32'h0000_0000;
+
+    restart();
+    for (int i = 0; i < 6; i++) list.push_back(header(1, KEY, 5, BM_BITS));
+    for (int i = 0; i < 3; i++) begin
+      list.push_back(bubble());
+      list.push_back(header(1, KEY, 5, BM_BITS));
+    end
+    list.push_back(software(OP_SK_READ, 1, KEY, '0));
+    run_list(list, tags);
+    for (int i = 0; i < 12; i++) begin
+      if (!list[i].bubble) expect_outcome(tags[i], SK_COUNTED, 0, 0, "bit set");
+    end
+    expect_writes(tags[0], tags[11], 1, "bit set");
+    expect_read(tags[12], RES_OK, 0, 1, 0, bits_from(5, 5), "bit set");
+  endtask
+
+  // about one miss in eight into a full set is admitted
+  task automatic directed_admission();
+    spec_t list[$];
+    int tags[$];
+    localparam logic [FP_BITS-1:0] KEY_A = 32'haaaa_0001;
+    localparam logic [FP_BITS-1:0] KEY_B = 32'hbbbb_0002;
+    localparam logic [FP_BITS-1:0] KEY_C = 32'hcccc_0003;
+    localparam logic [FP_BITS-1:0] KEY_D = 32'hdddd_0004;
+
+    restart();
+    for (int i = 0; i < 3; i++) list.push_back(header(2, KEY_A, i, BM_BITS));
+    for (int i = 0; i < 2; i++) list.push_back(header(2, KEY_B, i, BM_BITS));
+    for (int i = 0; i < 16; i++) begin
+      list.push_back(header(2, KEY_C, 9, BM_BITS));
+      list[5+i].admit = (i % 8) == 7;
+    end
+    list.push_back(software(OP_SK_READ, 2, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_B, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_C, '0));
+    run_list(list, tags);
+    for (int i = 0; i < 7; i++) expect_outcome(tags[5+i], SK_UNTRACKED, 0, 0, "admission");
+    for (int i = 7; i < 16; i++) expect_outcome(tags[5+i], SK_COUNTED, 0, 0, "admission");
+    expect_writes(tags[5], tags[20], 1, "admission");
+    expect_read(tags[21], RES_OK, 0, 3, 0, bits_from(0, 2), "admission");
+    expect_read(tags[22], RES_NOT_FOUND, 0, 0, 0, '0, "admission");
+    expect_read(tags[23], RES_OK, 1, 1, 0, bits_from(9, 9), "admission");
+
+    // equal counts replace way 0
+    list.delete();
+    list.push_back(header(2, KEY_C, 10, BM_BITS));
+    list.push_back(header(2, KEY_C, 11, BM_BITS));
+    list.push_back(header(2, KEY_D, 0, BM_BITS));
+    list[2].admit = 1;
+    list.push_back(software(OP_SK_READ, 2, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_D, '0));
+    run_list(list, tags);
+    expect_outcome(tags[2], SK_COUNTED, 0, 0, "admission tie");
+    expect_read(tags[3], RES_NOT_FOUND, 0, 0, 0, '0, "admission tie");
+    expect_read(tags[4], RES_OK, 0, 1, 0, bits_from(0, 0), "admission tie");
+  endtask
+
+  // scan ops on overdue sets and on old slots
+  task automatic directed_scan();
+    spec_t list[$];
+    int tags[$];
+    spec_t scan;
+    localparam logic [FP_BITS-1:0] KEY_A = 32'h5ca0_0001;
+    localparam logic [FP_BITS-1:0] KEY_B = 32'h5ca0_0002;
+
+    scan = bubble();
+    scan.bubble = 0;
+    scan.kind = ITEM_SCAN;
+
+    restart();
+    list.push_back(header(0, KEY_A, 1, BM_BITS));
+    for (int i = 0; i < 130; i++) begin
+      list.push_back(bubble());
+      list[$].window_end = 1;
+    end
+    list.push_back(header(1, KEY_B, 2, BM_BITS));
+    for (int i = 0; i < 4; i++) list.push_back(scan);
+    list.push_back(software(OP_SK_READ, 1, KEY_B, '0));
+    run_list(list, tags);
+    expect_outcome(tags[131], SK_COUNTED, 0, 0, "scan overdue");
+    expect_writes(tags[131], tags[131], 1, "scan overdue");
+    for (int i = 0; i < 4; i++) begin
+      expect_writes(tags[132+i], tags[132+i], (i < 2) ? 1 : 0, "scan overdue");
+    end
+    expect_read(tags[136], RES_NOT_FOUND, 0, 0, 0, '0, "scan overdue");
+
+    // ages held at zero so that only the stamp age can clear a slot
+    restart();
+    hold_ages = 1;
+    list.delete();
+    list.push_back(header(0, KEY_A, 1, BM_BITS));
+    for (int i = 0; i < 120; i++) begin
+      list.push_back(bubble());
+      list[$].window_end = 1;
+    end
+    list.push_back(header(1, KEY_B, 2, BM_BITS));
+    for (int i = 0; i < 8; i++) begin
+      list.push_back(bubble());
+      list[$].window_end = 1;
+    end
+    for (int i = 0; i < 2; i++) list.push_back(scan);
+    list.push_back(software(OP_SK_READ, 1, KEY_B, '0));
+    run_list(list, tags);
+    hold_ages = 0;
+    expect_writes(tags[130], tags[130], 1, "scan age");
+    expect_writes(tags[131], tags[131], 0, "scan age");
+  endtask
+
+  // random items in phases, with resets of one to three cycles in mid-traffic
+  task automatic random_run();
+    bit starve;
+    restart();
+    for (int c = 0; c < RANDOM_CYCLES; c++) begin
+      if ((c % PHASE_CYCLES) == 0) begin
+        starve = (STARVE_LAST_PHASE != 0) ? (c >= RANDOM_CYCLES - PHASE_CYCLES) : (draw(4) == 0);
+        phase = random_phase(starve);
+        threshold = THRESHOLDS[draw(8)];
+      end
+      if (chance(1)) threshold = THRESHOLDS[draw(8)];
+      if ((c % (RANDOM_CYCLES / 5)) == 0) begin
+        if (c != 0) restart((c <= 2 * (RANDOM_CYCLES / 5)) ? 1 : c / (RANDOM_CYCLES / 5) - 1);
+      end
+      step(random_spec());
+    end
+    drain();
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", rng));
+    if (rng == 0) rng = 1;
+    for (int k = 0; k < STAGES; k++) begin
+      pipe[k] = make_stage(bubble());
+    end
+    sw_cmd = '0;
+    s8_threshold = '0;
+    s8_listed = 1'b0;
+    s8_can_insert = 1'b0;
+
+    directed_rollover();
+    directed_crossing();
+    directed_retry();
+    directed_bit_set();
+    directed_admission();
+    directed_scan();
+    random_run();
+
+    check_coverage();
+    report(model.undefined_reads == 0, $sformatf(
+           "%0d reads of rows before initialization", model.undefined_reads));
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "sketch mismatches");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,271 @@
+package tb_sketch_pkg;
+  import shm_pkg::*;
+
+  // cases the model took, for coverage
+  typedef enum int {
+    CASE_NONE,
+    CASE_SKIPPED,
+    CASE_HIT_NEW_BIT,
+    CASE_HIT_BIT_SET,
+    CASE_HIT_REPORTED,
+    CASE_ALLOC_STALE,
+    CASE_ALLOC_ADMITTED,
+    CASE_UNTRACKED,
+    CASE_CROSS_INSERTED,
+    CASE_CROSS_REFUSED,
+    CASE_RETRY_INSERTED,
+    CASE_RETRY_REFUSED,
+    CASE_OVERDUE_HEADER,
+    CASE_SW_INSERT_HIT,
+    CASE_SW_INSERT_MISS,
+    CASE_SW_DELETE_HIT,
+    CASE_SW_DELETE_MISS,
+    CASE_SW_READ_HIT,
+    CASE_SW_READ_MISS,
+    CASE_SW_BLACKLIST,
+    CASE_SCAN_CLEARED,
+    CASE_SCAN_UNCHANGED,
+    CASE_SCAN_OVERDUE,
+    CASE_INIT,
+    CASE_COUNT
+  } sk_case_e;
+
+  typedef struct {
+    sk_case_e            cases[$];
+    sk_outcome_e         outcome;
+    logic                insert_req;
+    logic                retry;
+    logic                sw_done;
+    sw_resp_t            sw_resp;
+    logic                write_must;
+    logic                write_may;
+    logic [SK_SET_W-1:0] set;
+    sk_row_t             row;
+  } sk_expect_t;
+
+  // invalid slots read as empty, so only valid slots must agree in full
+  function automatic bit same_state(sk_row_t a, sk_row_t b);
+    for (int w = 0; w < SK_WAYS; w++) begin
+      if (a[w].valid != b[w].valid) return 0;
+      if (a[w].valid && (a[w] != b[w])) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic string row_text(sk_row_t r);
+    string text = "";
+    for (int w = 0; w < SK_WAYS; w++) begin
+      text = {
+        text,
+        $sformatf(
+            " w%0d[v%0d r%0d s%02x fp%08x bm%0x]",
+            w,
+            r[w].valid,
+            r[w].reported,
+            r[w].stamp,
+            r[w].fp,
+            r[w].bitmap
+        )
+      };
+    end
+    return text;
+  endfunction
+
+  /* verilator lint_off DECLFILENAME */  // the model class belongs to the testbench package
+  class sketch_model;
+    /* verilator lint_on DECLFILENAME */
+    sk_row_t rows[SK_SETS];
+    bit defined[SK_SETS];
+    int undefined_reads;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int s = 0; s < SK_SETS; s++) begin
+        defined[s] = 0;
+        rows[s] = '0;
+      end
+      undefined_reads = 0;
+    endfunction
+
+    // lowest way that is not fresh, else the way with fewer ones, way 0 on a tie
+    local function int victim(sk_row_t r, bit fresh[SK_WAYS]);
+      for (int w = 0; w < SK_WAYS; w++) begin
+        if (!fresh[w]) return w;
+      end
+      return ($countones(r[1].bitmap) < $countones(r[0].bitmap)) ? 1 : 0;
+    endfunction
+
+    /* verilator lint_off UNUSEDSIGNAL */  // items and commands carry fields of other units
+    function sk_expect_t step(item_t item, logic listed, logic can_insert,
+                              logic [CNT_W-1:0] threshold, sw_cmd_t cmd);
+      sk_expect_t e;
+      sk_row_t r;
+      sk_row_t prior;
+      sk_slot_t fresh_slot;
+      bit fresh[SK_WAYS];
+      bit overdue;
+      logic [SK_SET_W-1:0] set;
+      int hit_way;
+      int way;
+      int count;
+      bit crossing;
+
+      e.cases = {};
+      e.outcome = SK_SKIPPED;
+      e.insert_req = 0;
+      e.retry = 0;
+      e.sw_done = 0;
+      e.sw_resp = '0;
+      e.write_must = 0;
+      e.write_may = 0;
+      e.set = item.hash.sk_set;
+      e.row = '0;
+      if (!item.valid) return e;
+
+      set = item.hash.sk_set;
+      if (!defined[set] && item.sk_read) undefined_reads++;
+      r = rows[set];
+      prior = r;
+
+      // freshness and hit
+      if (item.hash.sk_set < item.ctx.sweep_pos) overdue = item.ctx.cur_pass_old;
+      else overdue = item.ctx.prev_pass_old;
+      hit_way = -1;
+      for (int w = 0; w < SK_WAYS; w++) begin
+        fresh[w] = r[w].valid && (r[w].stamp == item.ctx.epoch) && !overdue;
+        if (fresh[w] && (r[w].fp == item.hash.fp) && (hit_way < 0)) hit_way = w;
+      end
+
+      fresh_slot.valid = 1;
+      fresh_slot.reported = 0;
+      fresh_slot.stamp = item.ctx.epoch;
+      fresh_slot.fp = item.hash.fp;
+      fresh_slot.bitmap = '0;
+
+      case (item.ctx.kind)
+        ITEM_INIT: begin
+          e.cases.push_back(CASE_INIT);
+          r = '0;
+          e.write_must = 1;
+        end
+
+        ITEM_SCAN: begin
+          if (item.ctx.scan_sk) begin
+            if (overdue) e.cases.push_back(CASE_SCAN_OVERDUE);
+            for (int w = 0; w < SK_WAYS; w++) begin
+              if (r[w].valid && (overdue || (8'(item.ctx.epoch - r[w].stamp) >= 8'd128))) begin
+                r[w].valid = 0;
+              end
+            end
+          end
+        end
+
+        ITEM_SW: begin
+          e.cases.push_back(CASE_SW_BLACKLIST);
+          if (cmd.op inside {OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ}) begin
+            e.cases[0] = sk_case_e'(int'(CASE_SW_INSERT_HIT) + 2 * (int'(cmd.op) - int'(OP_SK_INSERT)) +
+                                    ((hit_way >= 0) ? 0 : 1));
+            e.sw_done = 1;
+            e.sw_resp.set = 16'(item.hash.sk_set);
+            e.sw_resp.result = (hit_way >= 0) ? RES_OK : RES_NOT_FOUND;
+          end
+          case (cmd.op)
+            OP_SK_INSERT: begin
+              e.sw_resp.result = RES_OK;
+              e.write_may = 1;
+              if (hit_way >= 0) begin
+                r[hit_way].bitmap   = cmd.bitmap;
+                r[hit_way].reported = 0;
+              end else begin
+                way = victim(r, fresh);
+                r[way] = fresh_slot;
+                r[way].bitmap = cmd.bitmap;
+              end
+            end
+            OP_SK_DELETE: begin
+              if (hit_way >= 0) r[hit_way].valid = 0;
+            end
+            OP_SK_READ: begin
+              if (hit_way >= 0) begin
+                e.sw_resp.way = 2'(hit_way);
+                e.sw_resp.count = CNT_W'($countones(r[hit_way].bitmap));
+                e.sw_resp.reported = r[hit_way].reported;
+                e.sw_resp.stamp = r[hit_way].stamp;
+                e.sw_resp.bitmap = r[hit_way].bitmap;
+              end
+            end
+            default: ;
+          endcase
+        end
+
+        default: begin
+          e.cases.push_back(CASE_SKIPPED);
+          if (item.counted && !listed) begin
+            e.cases.delete();
+            if (overdue) e.cases.push_back(CASE_OVERDUE_HEADER);
+            if ((hit_way >= 0) && r[hit_way].reported) begin
+              e.cases.push_back(CASE_HIT_REPORTED);
+              e.cases.push_back(can_insert ? CASE_RETRY_INSERTED : CASE_RETRY_REFUSED);
+              e.outcome = SK_REPORTED;
+              e.insert_req = 1;
+              e.retry = 1;
+              if (can_insert) begin
+                r[hit_way].valid = 0;
+                e.write_may = 1;
+              end
+            end else begin
+              way = hit_way;
+              if (way < 0) begin
+                for (int w = SK_WAYS - 1; w >= 0; w--) begin
+                  if (!fresh[w]) way = w;
+                end
+                if ((way < 0) && item.hash.admit) way = victim(r, fresh);
+                if (way >= 0) r[way] = fresh_slot;
+              end
+              if (way < 0) begin
+                e.cases.push_back(CASE_UNTRACKED);
+                e.outcome = SK_UNTRACKED;
+              end else begin
+                if (hit_way >= 0) begin
+                  e.cases.push_back(
+                      r[way].bitmap[item.hash.bit_index] ? CASE_HIT_BIT_SET : CASE_HIT_NEW_BIT);
+                end else begin
+                  e.cases.push_back(fresh[way] ? CASE_ALLOC_ADMITTED : CASE_ALLOC_STALE);
+                end
+                // every tracked header writes its slot unless its bit was already set
+                e.write_may = (hit_way < 0) || !r[way].bitmap[item.hash.bit_index];
+                r[way].bitmap[item.hash.bit_index] = 1'b1;
+                count = $countones(r[way].bitmap);
+                crossing = count >= int'(threshold);
+                e.outcome = crossing ? SK_CROSSING : SK_COUNTED;
+                e.insert_req = crossing;
+                e.write_may = e.write_may || crossing;
+                if (crossing)
+                  e.cases.push_back(can_insert ? CASE_CROSS_INSERTED : CASE_CROSS_REFUSED);
+                if (crossing && can_insert) r[way].valid = 0;
+                if (crossing && !can_insert) r[way].reported = 1;
+              end
+            end
+          end
+        end
+      endcase
+
+      if (item.ctx.kind != ITEM_INIT) begin
+        e.write_must = !same_state(prior, r);
+      end
+      if ((item.ctx.kind == ITEM_SCAN) && item.ctx.scan_sk) begin
+        e.cases.push_back(e.write_must ? CASE_SCAN_CLEARED : CASE_SCAN_UNCHANGED);
+      end
+      e.write_may = e.write_may || e.write_must;
+      e.row = r;
+      rows[set] = r;
+      if (item.ctx.kind == ITEM_INIT) defined[set] = 1;
+      return e;
+    endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
+  endclass
+
+endpackage
