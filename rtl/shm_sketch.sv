@@ -288,10 +288,12 @@ module shm_sketch
       sw_resp_nxt.result = hit_any ? RES_OK : RES_NOT_FOUND;
       if (i_sw_cmd.op == OP_SK_INSERT) begin
         sw_resp_nxt.result = RES_OK;
+        sw_resp_nxt.way = 2'(way);
         wr_en_nxt = 1'b1;
         wr_nxt.row[way] = sw_slot;
         wr_nxt.counts[way] = s8_sw_count_r;
       end else if (i_sw_cmd.op == OP_SK_DELETE) begin
+        sw_resp_nxt.way = hit_any ? 2'(way) : 2'd0;
         wr_en_nxt = hit_any;
         wr_nxt.row[way] = freed_slot;
       end else if (hit_any) begin

@@ -177,16 +177,21 @@ package tb_sketch_pkg;
               e.sw_resp.result = RES_OK;
               e.write_may = 1;
               if (hit_way >= 0) begin
-                r[hit_way].bitmap   = cmd.bitmap;
+                r[hit_way].bitmap = cmd.bitmap;
                 r[hit_way].reported = 0;
+                e.sw_resp.way = 2'(hit_way);
               end else begin
                 way = victim(r, fresh);
                 r[way] = fresh_slot;
                 r[way].bitmap = cmd.bitmap;
+                e.sw_resp.way = 2'(way);
               end
             end
             OP_SK_DELETE: begin
-              if (hit_way >= 0) r[hit_way].valid = 0;
+              if (hit_way >= 0) begin
+                r[hit_way].valid = 0;
+                e.sw_resp.way = 2'(hit_way);
+              end
             end
             OP_SK_READ: begin
               if (hit_way >= 0) begin
