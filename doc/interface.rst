@@ -402,8 +402,8 @@ zero. ``awprot`` and ``arprot`` are ignored.
      - ``OP_ARG``
      - RW
      - 0
-     - Blacklist insert duration in milliseconds (0 uses ``BLOCK_MS`` of the
-       active bank)
+     - Blacklist insert duration in milliseconds, 0 to 2^31 - 1 (0 uses
+       ``BLOCK_MS`` of the active bank)
    * - 0x08C
      - ``OP_CMD``
      - RW

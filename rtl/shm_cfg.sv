@@ -360,6 +360,7 @@ module shm_cfg
       end
       ADDR_OP_ARG: begin
         write_target = TARGET_OP_ARG;
+        write_error  = wdata[DATA_W-1];
       end
       ADDR_OP_CMD: begin
         write_target = TARGET_OP_CMD;

@@ -111,6 +111,7 @@
 #define SHM_BLOCK_MS_MAX              0x7FFFFFFFu
 #define SHM_SCAN_INTERVAL_MIN         4u
 #define SHM_SCAN_INTERVAL_MAX         2048u
+#define SHM_OP_ARG_MAX                0x7FFFFFFFu
 
 /* BSALT_GEN and EPOCH */
 #define SHM_BSALT_GEN_MASK            0x0000000Fu

@@ -302,6 +302,9 @@ class CycleModel:
         elif name == "THRESHOLD":
             if not 1 <= data <= prof.bm_bits:
                 return 2, None
+        elif name == "OP_ARG":
+            if data >> 31:
+                return 2, None
         elif name == "BLOCK_MS":
             if not 1 <= data <= 0x7FFFFFFF:
                 return 2, None

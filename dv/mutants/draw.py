@@ -8,17 +8,18 @@ import subprocess
 import sys
 
 UNITS = {
-    "rtl/shm_key.sv": "top:stream",
-    "rtl/shm_hash.sv": "top:stream",
+    "rtl/shm_key.sv": "top:all",
+    "rtl/shm_hash.sv": "top:all",
     "rtl/shm_ram_1r1w.sv": "unit:ram",
     "rtl/shm_ram_1rw.sv": "unit:ram",
-    "rtl/shm_fifo.sv": "top:verdict_backpressure",
+    "rtl/shm_rf_1r1w.sv": "unit:ram",
+    "rtl/shm_fifo.sv": "top:all",
     "rtl/shm_sketch.sv": "unit:sketch",
     "rtl/shm_bl.sv": "unit:bl",
-    "rtl/shm_age.sv": "top:random_mixed",
-    "rtl/shm_cfg.sv": "top:registers",
-    "rtl/shm_evt.sv": "top:event_loss",
-    "rtl/shm_top.sv": "top:stream",
+    "rtl/shm_age.sv": "top:all",
+    "rtl/shm_cfg.sv": "top:all",
+    "rtl/shm_evt.sv": "top:all",
+    "rtl/shm_top.sv": "top:all",
 }
 
 # fixed operator list, tried in this order on the drawn line
@@ -40,7 +41,7 @@ CONTROL = re.compile(
     r"valid|ready|_en\b|enable|state|pending|busy|hold|done|take|inject|tick|stall|push|pop|"
     r"full|empty|req|hit|live|fresh|cross|listed|overdue|due|gap|commit|flip|accept|wr_|rd_")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|logic|typedef|import|module|end|"
-                  r"assert|assume|cover|\.|\)|\(|function|return)")
+                  r"assert|assume|cover|\.|\)|\(|function|return|for\b)")
 
 
 def candidates(path):

@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+"""Apply each row of the mutant table to a copy of the tree and run its test."""
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+UNIT_RUNS = {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"], "bl": ["bl_full", "bl_formal"]}
+
+
+def load(table):
+    lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    start = int(row["line"]) - 1
+    # the line is found by its text, nearest to its drawn number
+    order = sorted(range(len(lines)), key=lambda i: abs(i - start))
+    for index in order:
+        if lines[index].strip() == row["old"]:
+            indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+            lines[index] = indent + row["new"] + "\n"
+            path.write_text("".join(lines))
+            return True
+    return False
+
+
+def run(command, cwd, log):
+    with open(log, "w") as handle:
+        return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=3600).returncode
+
+
+def judge(row, work):
+    tree = work / row["id"]
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for part in ("rtl", "dv", "Makefile"):
+        source = ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, tree / part, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, tree / part)
+    if not apply(row, tree):
+        return "line gone"
+
+    kind, name = row["test"].split(":")
+    if kind == "unit":
+        for unit in UNIT_RUNS[name]:
+            run(["make", "BUILD=build", f"unit-{unit}"], tree, tree / f"unit_{unit}.log")
+            result = (tree / "build" / "unit" / unit / "result.txt").read_text()
+            if "build error" in result:
+                return "does not build"
+            if result.startswith("FAIL"):
+                return "killed"
+        return "survived"
+
+    if run(["make", "BUILD=build", "tb"], tree, tree / "build.log") != 0:
+        return "does not build"
+    code = run([sys.executable, "dv/run_tests.py", "--jobs", "2"], tree, tree / "tests.log")
+    return "killed" if code != 0 else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
+    parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--jobs", type=int, default=3)
+    args = parser.parse_args()
+
+    rows = [row for row in load(pathlib.Path(args.table)) if not args.only or row["id"] in args.only]
+    work = pathlib.Path(args.work)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: judge(row, work), rows))
+
+    killed = survived = 0
+    with open(work / "results.tsv", "w") as handle:
+        for row, outcome in zip(rows, outcomes):
+            print(f"{row['id']}\t{row['file']}\t{row['test']}\t{outcome}", flush=True)
+            handle.write(f"{row['id']}\t{outcome}\n")
+            killed += outcome == "killed"
+            survived += outcome == "survived"
+    dropped = len(rows) - killed - survived
+    print(f"mutants not run (line gone or not built): {dropped}")
+    print(f"{killed} passed, {survived} failed")
+    return 1 if survived else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
