@@ -43,9 +43,9 @@ def judge(row, work):
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
     for part in ("rtl", "dv", "Makefile"):
-        source = ROOT / part
+        source = work / "base" / part
         if source.is_dir():
-            shutil.copytree(source, tree / part, ignore=shutil.ignore_patterns("__pycache__"))
+            shutil.copytree(source, tree / part)
         else:
             shutil.copy(source, tree / part)
     if not apply(row, tree):
@@ -78,6 +78,15 @@ def main():
 
     rows = [row for row in load(pathlib.Path(args.table)) if not args.only or row["id"] in args.only]
     work = pathlib.Path(args.work)
+
+    # every mutant starts from the committed tree, not from edits in progress
+    base = work / "base"
+    if base.exists():
+        shutil.rmtree(base)
+    base.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "Makefile"], cwd=ROOT,
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(base)], input=archive, check=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: judge(row, work), rows))
 
