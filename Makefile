@@ -36,6 +36,7 @@ elab:
 include dv/tb/tb.mk
 include dv/unit/unit.mk
 include dv/cov/cov.mk
+include syn/synth.mk
 
 test: unit-results tb
 	python3 dv/run_tests.py --unit-results $(BUILD)/unit/results.txt
