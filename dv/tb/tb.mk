@@ -11,10 +11,13 @@ TB_VERILATE := verilator --binary --timing --assert -Wall --x-initial unique -O3
 tb: $(TB_BUILD)/tb/Vtb_top $(TB_BUILD)/tb_formal/Vtb_top
 
 $(TB_BUILD)/tb/Vtb_top: $(TB_SOURCES)
+	@mkdir -p $(dir $@)
 	$(TB_VERILATE) -Mdir $(TB_BUILD)/tb -o Vtb_top
 
 $(TB_BUILD)/tb_formal/Vtb_top: $(TB_SOURCES)
+	@mkdir -p $(dir $@)
 	$(TB_VERILATE) +define+SHM_SIZE_FORMAL -Mdir $(TB_BUILD)/tb_formal -o Vtb_top
 
 $(TB_BUILD)/tb_layout/Vtb_top: $(TB_SOURCES)
+	@mkdir -p $(dir $@)
 	$(TB_VERILATE) +define+SHM_SIZE_LAYOUT -Mdir $(TB_BUILD)/tb_layout -o Vtb_top
