@@ -42,7 +42,7 @@ def judge(row, work):
     if tree.exists():
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
-    for part in ("rtl", "dv", "Makefile"):
+    for part in ("rtl", "dv", "syn", "Makefile"):
         source = work / "base" / part
         if source.is_dir():
             shutil.copytree(source, tree / part)
@@ -55,7 +55,10 @@ def judge(row, work):
     if kind == "unit":
         for unit in UNIT_RUNS[name]:
             run(["make", "BUILD=build", f"unit-{unit}"], tree, tree / f"unit_{unit}.log")
-            result = (tree / "build" / "unit" / unit / "result.txt").read_text()
+            result_file = tree / "build" / "unit" / unit / "result.txt"
+            if not result_file.exists():
+                return "not run"
+            result = result_file.read_text()
             if "build error" in result:
                 return "does not build"
             if result.startswith("FAIL"):
@@ -84,7 +87,7 @@ def main():
     if base.exists():
         shutil.rmtree(base)
     base.mkdir(parents=True)
-    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "Makefile"], cwd=ROOT,
+    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "syn", "Makefile"], cwd=ROOT,
                              capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(base)], input=archive, check=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
