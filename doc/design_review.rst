@@ -131,9 +131,10 @@ to the test plan in the verification document.
        listed under its /32 key passes under its /24 key although its entry
        has time left.
      - serious
-     - None yet. A fix needs a second blacklist lookup per header. Listed
-       among the known issues.
-     - Not covered
+     - Every header also looks up its other key, the key under the other
+       prefix mode of its family, in a second copy of the blacklist that
+       takes every write. Inserts use the current key only.
+     - ``mode_change_listed``
    * - R5
      - Scan releases fill the event FIFO up to the room rule, and a header
        accepted right after an op finds no room for its insert record.

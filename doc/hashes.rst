@@ -47,6 +47,11 @@ The IPv4 tags (16'h0001 and 16'h0002) lie in the reserved ::/8 range, so an
 IPv4 key never equals the key of an IPv6 /64 prefix in use. The fold is not
 salted, because a blacklist entry must keep its key across windows.
 
+The other key of a header is the key of the same family under the other mode
+of that family, as given by the same table: the /24 key in /32 mode, the /32
+key in /24 mode, the fold in /64 mode and the /64 key in fold mode. Its
+blacklist set is computed like the key's, with the blacklist salt.
+
 Counted field
 -------------
 

@@ -21,8 +21,8 @@ The model lives in ``dv/model`` and needs Python 3.11, NumPy and galois.
    * - ``shm_params.py``
      - Size profiles (full, layout, formal) and constants of ``shm_pkg``
    * - ``shm_hash.py``
-     - Keys, counted fields and the salted remainders, with byte tables built
-       by bit-serial division over GF(2)
+     - Keys and other keys, counted fields and the salted remainders, with
+       byte tables built by bit-serial division over GF(2)
    * - ``gf2.py``
      - Long division, the byte tables and the bit-matrix form of a remainder
    * - ``shm_model.py``
@@ -50,16 +50,20 @@ descriptor acceptance by the ready rule (hold flag, verdict FIFO count and
 descriptors in flight), a pending software op under the event room rule, and
 due scan ops with the 4-cycle gap and the sketch-only fallback. Each item
 takes its context at S0 (millisecond time, epoch, bank, window salt select,
-blacklist salt generation, sweep pointer and pass age flags), its key and
-software operands at S1, and its hashes at S2 with the window salt named by
-its select and the blacklist salt in force in that cycle. Its table decisions
-are made at S8 against the blacklist salt generation of that cycle, its
-records enter the event FIFO at the end of S9 with free entries counted at the
-start of the cycle, its software result is visible from S10, and its verdict
-reaches the port or the verdict FIFO at S11. The scheduler also keeps the
-millisecond clock and its step rule, window ends, window salt staging,
+blacklist salt generation, sweep pointer and pass age flags), its key, other
+key and software operands at S1, and its hashes at S2 with the window salt
+named by its select and the blacklist salt in force in that cycle. Its table
+decisions are made at S8 against the blacklist salt generation of that cycle,
+its records enter the event FIFO at the end of S9 with free entries counted at
+the start of the cycle, its software result is visible from S10, and its
+verdict reaches the port or the verdict FIFO at S11. The scheduler also keeps
+the millisecond clock and its step rule, window ends, window salt staging,
 commit application, the scan timer and due counter, the pass ages and every
 register.
+
+A header's other key gets only a blacklist set, which the model looks up in
+the blacklisted decision at S8 together with the key. The early lookup at S4
+changes no handshake, so the model does not represent it.
 
 Register reads return the value held in the cycle the read is taken. The
 specification names the event that counts ``CNT_HEADERS``, the action and
@@ -138,6 +142,10 @@ an error when any of these fails:
 * the salted chains (rotation, salt, remainder, index width) of every profile
   agree with a galois recomputation on random keys, fields and salts,
 * the IPv6 fold key agrees with galois,
+* in every profile, the key and the other key of both families under both
+  prefix modes agree with keys built directly from the address bits (the fold
+  by galois), and the blacklist set of the other key agrees with a galois
+  recomputation of its salted remainder,
 * the worked examples of the Hashes document are reproduced,
 * the sweep of 10.0.0.0 to 10.0.0.127 sets 128 distinct bits under each of the
   16 field rotations.
@@ -454,6 +462,18 @@ misses it.
        next cycle the source and a sibling in its /24 count from 1 under the
        /24 key, cross at the eighth header and are then listed with the drop
        action.
+   * - ``mode_change_listed``
+     - full
+     - Four key mode commits with a block time of 6 ms. A source listed under
+       its IPv4 /32 key stays listed under /24 keys until the tick that
+       reaches its expiry and is counted after it, while a sibling in its /24
+       is counted. A /24 entry made by a crossing in the commit cycle lists
+       every host of the /24 under /32 keys from the next cycle. An IPv6 /64
+       entry lists every host of the /64 under fold keys, and a fold entry
+       made in the commit cycle lists its source under /64 keys but not a
+       sibling in its /64. Headers after a commit carry the new bank's
+       action, and no key of the new mode is inserted, so only the other key
+       can list them. The scanner releases all four entries.
    * - ``sw_delete_in_flight``
      - full
      - A software delete takes the cycle right behind the crossing header of

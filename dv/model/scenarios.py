@@ -1519,6 +1519,141 @@ def mode_change_mid_scan(b, old_threshold=20, new_threshold=8):
     b.checks.append(check)
 
 
+def listed_across_commit(b, start, scanner, old, new, actions, at_flip, blocked, free, threshold, block_ms):
+    """One key mode change with a live entry of the old key, which must list through the other key."""
+    old_action, action = actions
+    dsts = scanner.distinct_dsts(threshold)
+    if not at_flip:
+        for index in range(threshold):
+            b.header(start + index, scanner.desc(dsts[index]))
+        crossing = start + threshold - 1
+        commit = b.configure(at=crossing + 20, mode=mode_word(**new, action=action))
+    else:
+        commit = b.configure(at=start + threshold, mode=mode_word(**new, action=action))
+    probe = b.probe(commit + 100 + 40 * block_ms)
+    applied = [cycle for cycle in probe.trace["commit"] if cycle > commit]
+    b.check(applied, "key mode commit not applied")
+    flip = applied[0]
+    b.check(flip in probe.trace["window_end"], "key mode commit did not start a window")
+
+    if at_flip:
+        # the crossing header is the last one of the old bank
+        crossing = flip
+        for index in range(threshold):
+            b.header(flip - threshold + 1 + index, scanner.desc(dsts[index]))
+    expiry = ms_before(probe, crossing) + block_ms
+    expiry_tick = probe.trace["tick"][expiry - 1]
+    b.check(expiry_tick - flip >= 40, "entry expires too close to the commit")
+
+    expected = {crossing: (RSN_CROSSING, old_action)}
+    if not at_flip:
+        for at in (flip - 1, flip):
+            b.header(at, scanner.desc(b.random_addr(scanner.ipv4)))
+            expected[at] = (RSN_LISTED, old_action)
+    # listed group and free siblings
+    group = [scanner] + blocked
+    timed = []
+    cycle = flip + 1
+    for _ in range(2):
+        for src in group:
+            b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+            expected[cycle] = (RSN_LISTED, action)
+            timed.append(cycle)
+            cycle += 1
+    for src in free:
+        for _ in range(3):
+            b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+            expected[cycle] = (RSN_COUNTED, 0)
+            cycle += 1
+    middle = (cycle + expiry_tick) // 2
+    for index, src in enumerate(group):
+        b.header(middle + index, src.desc(b.random_addr(src.ipv4)))
+        expected[middle + index] = (RSN_LISTED, action)
+        timed.append(middle + index)
+
+    # both sides of the expiry tick
+    cycle = expiry_tick - len(group) + 1
+    for src in group:
+        b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+        expected[cycle] = (RSN_LISTED, action)
+        timed.append(cycle)
+        cycle += 1
+    for _ in range(2):
+        for src in group:
+            b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+            expected[cycle] = (RSN_COUNTED, 0)
+            timed.append(cycle)
+            cycle += 1
+
+    old_key = scanner.key(**old)
+    for src in blocked + [scanner]:
+        b.check(b.hasher.other_key(src.desc(0), new.get("v4_prefix24", 0), new.get("v6_fold128", 0)) == old_key,
+                "blocked source has another other key")
+    for src in free:
+        b.check(src.key(**new) != old_key and src.key(**old) != old_key, "free sibling shares the listed key")
+
+    def check(result):
+        b.check(flip in result.trace["commit"] and flip in result.trace["window_end"], "commit moved")
+        b.check(result.trace["tick"][expiry - 1] == expiry_tick, "expiry tick moved")
+        inserts = [value for value in records(result, REC_INSERT) if record_key(value) == old_key]
+        b.check(len(inserts) == 1 and record_fields(inserts[0])["expiry"] == expiry, "insert of the old key")
+        new_keys = {src.key(**new) for src in group} - {old_key}
+        b.check(not any(record_key(value) in new_keys for value in records(result, REC_INSERT)),
+                "a new-mode key was inserted, so the other key is not what lists")
+        for at in timed:
+            b.check((ms_before(result, at) < expiry) == (expected[at][0] == RSN_LISTED),
+                    f"header in cycle {at} on the wrong side of the expiry")
+        for at, (reason, act) in sorted(expected.items()):
+            verdict = verdict_at(result, at)
+            b.check(reason_of(verdict) == reason and verdict & 3 == act,
+                    f"header in cycle {at}: reason {reason_of(verdict)} action {verdict & 3},"
+                    f" expected {reason} and {act}")
+    b.checks.append(check)
+    return expiry_tick
+
+
+def mode_change_listed(b, threshold=8, block_ms=6):
+    b.note("entries listed under one key mode keep blocking through the other key after a key mode commit")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, block_ms=block_ms, scan_interval=4, mode=mode_word(action=2))
+    v4_32, v4_24 = {"v4_prefix24": 0}, {"v4_prefix24": 1}
+    v6_64, v6_fold = {"v6_fold128": 0}, {"v6_fold128": 1}
+
+    def sibling(src, bits):
+        return Source(b, src.addr ^ b.rng.randrange(1, 1 << bits), src.ipv4, b.rng.getrandbits(136))
+
+    # /32 entry seen through /24 keys
+    first = b.source()
+    end = listed_across_commit(b, b.done + 10, first, v4_32, v4_24, (2, 3), False, [], [sibling(first, 8)],
+                               threshold, block_ms)
+
+    # /24 entry made in the commit cycle
+    second = b.source()
+    end = listed_across_commit(b, end + 40, second, v4_24, v4_32, (3, 2), True,
+                               [sibling(second, 8), sibling(second, 8)], [], threshold, block_ms)
+
+    # /64 entry seen through fold keys
+    third = b.source(ipv4=False)
+    end = listed_across_commit(b, end + 40, third, v6_64, v6_fold, (2, 3), False, [sibling(third, 64)], [],
+                               threshold, block_ms)
+
+    # fold entry made in the commit cycle
+    fourth = b.source(ipv4=False)
+    end = listed_across_commit(b, end + 40, fourth, v6_fold, v6_64, (3, 2), True, [], [sibling(fourth, 64)],
+                               threshold, block_ms)
+
+    # release of every entry
+    b.reads(["CNT_INSERT", "CNT_RELEASE", "BL_OCCUPANCY", "CNT_EVT_LOSS"], end + 4 * b.prof.bl_sets + 400)
+
+    def check(result):
+        keys = [record_key(value) for value in records(result, REC_INSERT)]
+        b.check(keys == [first.key(**v4_32), second.key(**v4_24), third.key(**v6_64), fourth.key(**v6_fold)],
+                "insert records")
+        b.check(insert_release_pairs(result), "insert without exactly one release")
+    b.checks.append(check)
+
+
 def sw_delete_in_flight(b, threshold=8):
     b.note("a software delete right behind and right before the crossing insert of its key")
     b.time(0, TIME_BASE_NS, 3)
@@ -1673,6 +1808,7 @@ GENERATORS = {
     "expiry_edge": expiry_edge,
     "rapid_field_commits": rapid_field_commits,
     "mode_change_mid_scan": mode_change_mid_scan,
+    "mode_change_listed": mode_change_listed,
     "sw_delete_in_flight": sw_delete_in_flight,
     "reset_first_cycle": reset_first_cycle,
 }

@@ -93,6 +93,28 @@ def run(vectors=2000, quiet=False, seed=2024):
         fold = galois_remainder(src, POLYS["P5"]) << 32 | galois_remainder(src, POLYS["P6"])
         expect(hasher.key(desc, 0, 1) == fold, "IPv6 fold key")
 
+    # key and other key of every family and mode, and the other key's blacklist set
+    for prof in PROFILES.values():
+        local = Hasher(prof)
+        for _ in range(max(50, vectors // 20)):
+            ipv4 = rng.random() < 0.5
+            src = rng.getrandbits(128)
+            desc = make_desc(src, rng.getrandbits(128), ipv4, junk=rng.getrandbits(136))
+            if ipv4:
+                addr = src & 0xFFFFFFFF
+                keys = (0x0001 << 48 | addr, 0x0002 << 48 | addr >> 8)
+            else:
+                keys = (src >> 64, galois_remainder(src, POLYS["P5"]) << 32 | galois_remainder(src, POLYS["P6"]))
+            bsalt = rng.getrandbits(64)
+            for mode in (0, 1):
+                v4_prefix24, v6_fold128 = (mode, rng.getrandbits(1)) if ipv4 else (rng.getrandbits(1), mode)
+                expect(local.key(desc, v4_prefix24, v6_fold128) == keys[mode], "key by mode")
+                other = local.other_key(desc, v4_prefix24, v6_fold128)
+                expect(other == keys[1 - mode], "other key by mode")
+                other_set = galois_salted(keys[1 - mode], bsalt, POLYS["P4"]) % prof.bl_sets
+                expect(local.blacklist_index(other, bsalt) == other_set, "blacklist set of the other key")
+        say(f"{prof.name}: keys, other keys and their blacklist sets agree with galois")
+
     # worked examples
     for key, field, wsalt, bsalt, sk_set, fp, h, bl_set in EXAMPLES:
         expect(hasher.sketch_index(key, wsalt) == (sk_set, fp), f"example key {key:#x}: set or fingerprint")

@@ -395,6 +395,7 @@ class CycleModel:
             desc = item.desc
             cfg = item.cfg
             item.key = self.hasher.key(desc, cfg.v4_prefix24, cfg.v6_fold128)
+            item.other_key = self.hasher.other_key(desc, cfg.v4_prefix24, cfg.v6_fold128)
             field = cfg.field
             proto = (desc >> 296) & 0xFF
             item.counted = field not in (FIELD_PORT, FIELD_PAIR) or proto in PORT_PROTOCOLS
@@ -409,6 +410,7 @@ class CycleModel:
         item.sk_set, item.fp = hasher.sketch_index(item.key, wsalt)
         if item.kind == "hdr":
             item.bit, item.admit = hasher.bit_index(item.desc, item.cfg.field, wsalt)
+            item.bl_other_set = hasher.blacklist_index(item.other_key, self.bsalt)
         item.bl_set = hasher.blacklist_index(item.key, self.bsalt)
 
     # main loop

@@ -69,6 +69,11 @@ class Hasher:
             return self.r_upper(src << 32) << 32 | self.r_lower(src << 32)
         return src >> 64
 
+    def other_key(self, desc, v4_prefix24, v6_fold128):
+        if (desc >> 256) & 1:
+            return self.key(desc, 1 - v4_prefix24, v6_fold128)
+        return self.key(desc, v4_prefix24, 1 - v6_fold128)
+
     @staticmethod
     def field(desc, mode):
         dst = (desc >> 128) & ((1 << 128) - 1)

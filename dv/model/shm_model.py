@@ -36,7 +36,7 @@ class Item:
     __slots__ = (
         "kind", "cycle", "ms", "epoch", "bank", "cfg", "wsel", "gen", "sweep_pos", "cur_old", "prev_old",
         "seq", "desc", "op", "op_key", "op_arg", "op_bitmap", "scan_bl", "bl_ptr", "init_row",
-        "key", "counted", "sk_set", "fp", "bit", "admit", "bl_set", "worst",
+        "key", "other_key", "counted", "sk_set", "fp", "bit", "admit", "bl_set", "bl_other_set", "worst",
         "reason", "block", "records", "result", "sk_write", "occupancy_delta", "verdict",
     )
 
@@ -115,11 +115,16 @@ class Tables:
             recs.append(record_word(REC_OVERFLOW, CAUSE_OVF_FULL, 0, bl_set, key, expiry))
         return RES_FULL, 0
 
-    def listed(self, item):
-        for entry in self.bl[item.bl_set]:
-            if entry[VALID] and entry[KEY] == item.key and live(entry[EXPIRY], item.ms):
+    def holds_live(self, bl_set, key, ms):
+        for entry in self.bl[bl_set]:
+            if entry[VALID] and entry[KEY] == key and live(entry[EXPIRY], ms):
                 return True
         return False
+
+    # the other key only looks up, so an entry made under the previous key mode keeps blocking
+    def listed(self, item):
+        return (self.holds_live(item.bl_set, item.key, item.ms)
+                or self.holds_live(item.bl_other_set, item.other_key, item.ms))
 
     # headers
 
