@@ -37,6 +37,7 @@ include dv/tb/tb.mk
 include dv/unit/unit.mk
 include dv/cov/cov.mk
 include syn/synth.mk
+include formal/formal.mk
 
 test: unit-results tb
 	python3 dv/run_tests.py --unit-results $(BUILD)/unit/results.txt

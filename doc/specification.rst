@@ -50,13 +50,14 @@ An item accepted or injected in cycle t is in stage Sk in cycle t + k.
      - Blacklist read issue
    * - S4
      - Blacklist row with forwarding, early lookup that decides whether the
-       sketch is read
+       sketch is read. Sketch live-copy lookup for every counted header,
+       sketch software op and sketch scan op, before that decision is known.
    * - S5
-     - Sketch live-copy lookup
+     - Sketch copy select registered
    * - S6
-     - Sketch macro read
+     - Sketch macro read, only for items that read the sketch
    * - S7
-     - Sketch row with forwarding from items two to four ahead, ones-count of
+     - Sketch row with forwarding from items two to five ahead, ones-count of
        each way
    * - S8
      - Last-hop forwarding of both tables from the item one ahead, exact
@@ -84,11 +85,12 @@ written whole.
 Both tables sit behind ``shm_ram_1r1w``, which builds a one-read one-write
 memory from two single-port copies and a live-copy table. A read in cycle c
 of the blacklist returns data in cycle c + 1 and reflects every write issued
-up to cycle c - 1. A read in cycle c of the sketch returns data in cycle
-c + 2, reflects every write issued up to cycle c - 1, may reflect the write
-issued in cycle c, and never reflects a later one. The forwarding of both
-tables is built against these two statements. RAM contents are undefined
-after power-up and after reset.
+up to cycle c - 1. A sketch read looked up in cycle c is read from its copy
+in cycle c + 2 and returns data in cycle c + 3. It reflects every write
+issued up to cycle c - 1, may or may not reflect writes issued in cycles c
+and c + 1, and never reflects a write issued in cycle c + 2 or later. The
+forwarding of both tables is built against these two statements. RAM contents
+are undefined after power-up and after reset.
 
 Keys and hashes
 ---------------
@@ -100,6 +102,13 @@ addresses, the four salted remainders and their constants are given in the
 Hashes document. In port and pair modes a header whose protocol is not TCP
 (6), UDP (17), SCTP (132) or UDP-Lite (136) is not counted. It still gets the
 blacklist check.
+
+Every header also has an other key, the key its source would have under the
+other prefix mode of its family: the /24 key in /32 mode and the /32 key in
+/24 mode, the /128 fold in /64 mode and the /64 key in fold mode. The other
+key is hashed to a blacklist set with the same blacklist salt. It only looks
+up the blacklist, so a source listed before a key-mode change stays listed
+under its old key until that entry expires.
 
 The window salt of an item is the one of its own epoch (see Time base and
 windows). The blacklist salt is the one in force in cycle t + 2 for an item
@@ -142,7 +151,7 @@ written again by an allocation.
 
 Forwarding gives every item the row written by each older item. At S7 the row
 from the RAM is replaced by the youngest matching written row of the items
-two, three and four ahead, and the ones-count of each way is computed from
+two to five ahead, and the ones-count of each way is computed from
 the result. At S8 the row of the item one ahead replaces it when the sets
 match, and its counts come with it, so S8 holds only the increment and the
 threshold compare. The freshness check applies to forwarded rows as to RAM
@@ -153,14 +162,20 @@ Blacklist
 
 An entry is live for an item when it is valid and the signed 32-bit
 difference of its expiry and the item's millisecond time is positive. A
-header is blacklisted when its set holds a live entry with its key. A
-blacklisted header gets the block action and neither reads nor writes the
-sketch. An expired entry that has not been released yet blocks nothing.
+header is blacklisted when its set holds a live entry with its key, or the set
+of its other key holds a live entry with the other key. A blacklisted header
+gets the block action and neither reads nor writes the sketch. An expired
+entry that has not been released yet blocks nothing. Inserts, deletes, reads
+and releases use the key alone.
+
+A header reads two blacklist rows at S3, one for each key. The second read
+uses a second copy of the table that takes every write exactly as the first,
+so both rows see the same forwarding described below.
 
 Every blacklist change is decided at S8 and written at S9. Each item carries
-its blacklist row from S4 to S8, and each decision at S8 updates the carried
-row of every younger item with the same set, so every item sees the exact
-sequential state at S8. Its verdict, its sketch write and any insert it makes
+its blacklist rows from S4 to S8, and each decision at S8 updates every
+carried row of every younger item with the same set, so every item sees the
+exact sequential state at S8. Its verdict, its sketch write and any insert it makes
 use that state. A header behind a crossing header of the same source is
 therefore blocked, although its own read ran before the insert existed.
 

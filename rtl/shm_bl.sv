@@ -100,6 +100,8 @@ module shm_bl
   bl_row_t ram_rd_data;
   logic ram_rd_en;
   logic ram_wr_en;
+  bl_row_t other_rd_data;
+  logic other_rd_en;
 
   logic s9_wr_nxt;
   logic s9_wr_r;
@@ -123,6 +125,23 @@ module shm_bl
   bl_row_t s7_row_r;
   bl_row_t s8_row_r;
 
+  logic s3_hdr;
+  logic s4_hdr;
+  logic s5_hdr;
+  logic s6_hdr;
+  logic s7_hdr;
+  bl_row_t s4_other_row;
+  logic s4_key_listed;
+  logic s4_other_listed;
+  bl_row_t s5_other_nxt;
+  bl_row_t s6_other_nxt;
+  bl_row_t s7_other_nxt;
+  bl_row_t s8_other_nxt;
+  bl_row_t s5_other_r;
+  bl_row_t s6_other_r;
+  bl_row_t s7_other_r;
+  bl_row_t s8_other_r;
+
   // blacklist table
   // both enables are held off in reset, because the item and write flops keep their power-up
   // values until the first reset edge
@@ -134,13 +153,35 @@ module shm_bl
       .WIDTH        (BL_ROW_W),
       .LIVE_IN_FLOPS(1'b1)
   ) u_ram (
-      .i_clk    (i_clk),
-      .i_rd_en  (ram_rd_en),
-      .i_rd_addr(i_s3.hash.bl_set),
-      .o_rd_data(ram_rd_data),
-      .i_wr_en  (ram_wr_en),
-      .i_wr_addr(s9_set_r),
-      .i_wr_data(s9_row_r)
+      .i_clk      (i_clk),
+      .i_rd_en    (ram_rd_en),
+      .i_rd_addr  (i_s3.hash.bl_set),
+      .i_rd_access(1'b1),
+      .o_rd_data  (ram_rd_data),
+      .i_wr_en    (ram_wr_en),
+      .i_wr_addr  (s9_set_r),
+      .i_wr_data  (s9_row_r)
+  );
+
+  // copy for the other key
+  // it takes exactly the writes of u_ram, so both copies hold the same rows and the other row
+  // obeys the same forwarding. only headers read it.
+  assign s3_hdr = i_s3.valid && (i_s3.ctx.kind == ITEM_HDR);
+  assign other_rd_en = i_rst_n && s3_hdr;
+
+  shm_ram_1r1w #(
+      .DEPTH        (BL_SETS),
+      .WIDTH        (BL_ROW_W),
+      .LIVE_IN_FLOPS(1'b1)
+  ) u_ram_other (
+      .i_clk      (i_clk),
+      .i_rd_en    (other_rd_en),
+      .i_rd_addr  (i_s3.hash.bl_other_set),
+      .i_rd_access(1'b1),
+      .o_rd_data  (other_rd_data),
+      .i_wr_en    (ram_wr_en),
+      .i_wr_addr  (s9_set_r),
+      .i_wr_data  (s9_row_r)
   );
 
   // forwarding distances
@@ -158,9 +199,20 @@ module shm_bl
       s9_row_r
   );
 
-  assign o_s4_listed = i_s4.valid && (i_s4.ctx.kind == ITEM_HDR) && row_has_live_key(
-      s4_row, i_s4.key, i_s4.ctx.ms
+  assign s4_other_row = forward(
+      forward(
+          other_rd_data, i_s4.hash.bl_other_set, s10_wr_r, s10_set_r, s10_row_r
+      ),
+      i_s4.hash.bl_other_set,
+      s9_wr_r,
+      s9_set_r,
+      s9_row_r
   );
+
+  assign s4_hdr = i_s4.valid && (i_s4.ctx.kind == ITEM_HDR);
+  assign s4_key_listed = row_has_live_key(s4_row, i_s4.key, i_s4.ctx.ms);
+  assign s4_other_listed = row_has_live_key(s4_other_row, i_s4.other_key, i_s4.ctx.ms);
+  assign o_s4_listed = s4_hdr && (s4_key_listed || s4_other_listed);
 
   // carried rows
   assign s4_reads = reads_row(i_s4, i_sw_cmd.op);
@@ -185,6 +237,31 @@ module shm_bl
     end
     if (s7_reads) begin
       s8_row_r <= s8_row_nxt;
+    end
+  end
+
+  // carried other rows, headers only
+  assign s5_hdr = i_s5.valid && (i_s5.ctx.kind == ITEM_HDR);
+  assign s6_hdr = i_s6.valid && (i_s6.ctx.kind == ITEM_HDR);
+  assign s7_hdr = i_s7.valid && (i_s7.ctx.kind == ITEM_HDR);
+
+  assign s5_other_nxt = s4_other_row;
+  assign s6_other_nxt = forward(s5_other_r, i_s5.hash.bl_other_set, s9_wr_r, s9_set_r, s9_row_r);
+  assign s7_other_nxt = forward(s6_other_r, i_s6.hash.bl_other_set, s9_wr_r, s9_set_r, s9_row_r);
+  assign s8_other_nxt = forward(s7_other_r, i_s7.hash.bl_other_set, s9_wr_r, s9_set_r, s9_row_r);
+
+  always_ff @(posedge i_clk) begin
+    if (s4_hdr) begin
+      s5_other_r <= s5_other_nxt;
+    end
+    if (s5_hdr) begin
+      s6_other_r <= s6_other_nxt;
+    end
+    if (s6_hdr) begin
+      s7_other_r <= s7_other_nxt;
+    end
+    if (s7_hdr) begin
+      s8_other_r <= s8_other_nxt;
     end
   end
 
@@ -258,6 +335,26 @@ module shm_bl
   assign any_free = |free_ways;
   assign any_expired = |expired_ways;
 
+  // other key at s8
+  // the other key only lists the header and never takes a decision or a write. its hit flags are
+  // formed on both rows before the select, as for the key.
+  way_mask_t carried_other_hit;
+  way_mask_t forward_other_hit;
+  logic other_forward;
+  logic other_listed;
+
+  always_comb begin
+    for (int w = 0; w < BL_WAYS; w++) begin
+      carried_other_hit[w] = s8_other_r[w].valid && (s8_other_r[w].key == i_s8.other_key) &&
+          expiry_live(s8_other_r[w].expiry, i_s8.ctx.ms);
+      forward_other_hit[w] = forward_valid[w] && (s9_row_r[w].key == i_s8.other_key) &&
+          forward_live[w];
+    end
+  end
+
+  assign other_forward = s9_wr_r && (s9_set_r == i_s8.hash.bl_other_set);
+  assign other_listed  = other_forward ? (|forward_other_hit) : (|carried_other_hit);
+
   // insert decision
   logic gen_current;
   logic can_store;
@@ -286,7 +383,7 @@ module shm_bl
 
   assign target_release = key_expired || !any_free;
 
-  assign o_s8_listed = s8_hdr && key_listed;
+  assign o_s8_listed = s8_hdr && (key_listed || other_listed);
   assign o_s8_can_insert = s8_hdr && can_store;
   assign hdr_insert = s8_hdr && i_s8_insert_req;
   assign o_s8_insert_done = hdr_insert && can_store;
@@ -505,6 +602,16 @@ module shm_bl
   assign o_occupancy = occupancy_r;
 
 `ifndef SYNTHESIS
+  logic same_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      same_set_r <= 1'b0;
+    end else begin
+      same_set_r <= ram_rd_en && other_rd_en && (i_s3.hash.bl_set == i_s3.hash.bl_other_set);
+    end
+  end
+
   function automatic logic row_keys_unique(bl_row_t row);
     logic unique_keys;
     unique_keys = 1'b1;
@@ -518,6 +625,9 @@ module shm_bl
     return unique_keys;
   endfunction
 
+  a_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   same_set_r |-> (other_rd_data == ram_rd_data));
   a_row_keys_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s9_wr_r |-> row_keys_unique(s9_row_r));
   a_occupancy_range :

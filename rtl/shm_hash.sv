@@ -3,6 +3,7 @@ module shm_hash
   import shm_hash_pkg::*;
 (
     input  logic  [KEY_BITS-1:0] i_key,
+    input  logic  [KEY_BITS-1:0] i_other_key,
     input  logic  [ FIELD_W-1:0] i_field,
     input  logic  [  SALT_W-1:0] i_wsalt,
     input  logic  [  SALT_W-1:0] i_bsalt,
@@ -68,16 +69,19 @@ module shm_hash
 
   logic [        ROT_ENTRIES-1:0][KEY_BITS-1:0] key_options;
   logic [        ROT_ENTRIES-1:0][ FIELD_W-1:0] field_options;
+  logic [           KEY_BITS-1:0]               other_rotated;
   logic [          ROT_SEL_W-1:0]               window_key_sel;
   logic [          ROT_SEL_W-1:0]               blacklist_key_sel;
   logic [          ROT_SEL_W-1:0]               field_sel;
   logic [           KEY_BITS-1:0]               salted_key;
   logic [           KEY_BITS-1:0]               salted_blacklist_key;
+  logic [           KEY_BITS-1:0]               salted_other_key;
   logic [            FIELD_W-1:0]               salted_field;
   logic [           SK_SET_W-1:0]               sk_set_rem;
   logic [              REM_W-1:0]               fp_rem;
   logic [BM_IDX_W+ADMIT_BITS-1:0]               bit_rem;
   logic [           BL_SET_W-1:0]               bl_set_rem;
+  logic [           BL_SET_W-1:0]               bl_other_set_rem;
 
   // salt rotations
   always_comb begin
@@ -95,18 +99,31 @@ module shm_hash
   assign salted_field         = field_options[field_sel] ^ FIELD_W'(i_wsalt);
   assign salted_blacklist_key = key_options[blacklist_key_sel] ^ i_bsalt;
 
+  always_comb begin
+    other_rotated = '0;
+    for (int s = 0; s < ROT_ENTRIES; s++) begin
+      if (blacklist_key_sel == ROT_SEL_W'(s)) begin
+        other_rotated = rotate_key(i_other_key, KEY_ROT[s]);
+      end
+    end
+  end
+
+  assign salted_other_key    = other_rotated ^ i_bsalt;
+
   // remainders
-  assign sk_set_rem           = SK_SET_W'(remainder(SK_SET_MATRIX, FIELD_W'(salted_key)));
-  assign fp_rem               = remainder(FP_MATRIX, FIELD_W'(salted_key));
-  assign bit_rem              = (BM_IDX_W + ADMIT_BITS)'(remainder(BM_BIT_MATRIX, salted_field));
-  assign bl_set_rem           = BL_SET_W'(remainder(BL_SET_MATRIX, FIELD_W'(salted_blacklist_key)));
+  assign sk_set_rem          = SK_SET_W'(remainder(SK_SET_MATRIX, FIELD_W'(salted_key)));
+  assign fp_rem              = remainder(FP_MATRIX, FIELD_W'(salted_key));
+  assign bit_rem             = (BM_IDX_W + ADMIT_BITS)'(remainder(BM_BIT_MATRIX, salted_field));
+  assign bl_set_rem          = BL_SET_W'(remainder(BL_SET_MATRIX, FIELD_W'(salted_blacklist_key)));
+  assign bl_other_set_rem    = BL_SET_W'(remainder(BL_SET_MATRIX, FIELD_W'(salted_other_key)));
 
   // results
-  assign o_hash.sk_set        = sk_set_rem;
-  assign o_hash.fp            = fp_rem[FP_BITS-1:0];
-  assign o_hash.bit_index     = bit_rem[BM_IDX_W-1:0];
-  assign o_hash.admit         = (bit_rem[BM_IDX_W+:ADMIT_BITS] == '0);
-  assign o_hash.bl_set        = bl_set_rem & BL_SET_MASK;
+  assign o_hash.sk_set       = sk_set_rem;
+  assign o_hash.fp           = fp_rem[FP_BITS-1:0];
+  assign o_hash.bit_index    = bit_rem[BM_IDX_W-1:0];
+  assign o_hash.admit        = (bit_rem[BM_IDX_W+:ADMIT_BITS] == '0);
+  assign o_hash.bl_set       = bl_set_rem & BL_SET_MASK;
+  assign o_hash.bl_other_set = bl_other_set_rem & BL_SET_MASK;
 
 `ifndef SYNTHESIS
   always_comb begin

@@ -9,6 +9,7 @@ module shm_key
     input  logic                       i_v6_fold128,
     input  field_mode_e                i_field,
     output logic        [KEY_BITS-1:0] o_key,
+    output logic        [KEY_BITS-1:0] o_other_key,
     output logic        [ FIELD_W-1:0] o_field,
     output logic                       o_counted
 );
@@ -56,7 +57,12 @@ module shm_key
   logic [  ADDR_W-1:0] dst_addr;
   logic [  PORT_W-1:0] dst_port;
   logic [KEY_BITS-1:0] v4_key;
+  logic [KEY_BITS-1:0] v4_other_key;
   logic [KEY_BITS-1:0] v6_key;
+  logic [KEY_BITS-1:0] v6_other_key;
+  logic [KEY_BITS-1:0] v4_key_32;
+  logic [KEY_BITS-1:0] v4_key_24;
+  logic [KEY_BITS-1:0] v6_key_64;
   logic [KEY_BITS-1:0] fold_key;
   logic                has_ports;
 
@@ -67,20 +73,25 @@ module shm_key
   // ipv6 /128 fold
   assign fold_key = {remainder(FOLD_UPPER_MATRIX, src), remainder(FOLD_LOWER_MATRIX, src)};
 
-  // source key
+  // source keys under both prefix modes
   always_comb begin
-    v4_key = '0;
-    if (i_v4_prefix24) begin
-      v4_key[KEY_BITS-1-:TAG_W] = KEY_TAG_V4_24;
-      v4_key[V4_PREFIX_W-1:0]   = src[V4_ADDR_W-1:V4_HOST_W];
-    end else begin
-      v4_key[KEY_BITS-1-:TAG_W] = KEY_TAG_V4_32;
-      v4_key[V4_ADDR_W-1:0]     = src[V4_ADDR_W-1:0];
-    end
+    v4_key_32                    = '0;
+    v4_key_32[KEY_BITS-1-:TAG_W] = KEY_TAG_V4_32;
+    v4_key_32[V4_ADDR_W-1:0]     = src[V4_ADDR_W-1:0];
+    v4_key_24                    = '0;
+    v4_key_24[KEY_BITS-1-:TAG_W] = KEY_TAG_V4_24;
+    v4_key_24[V4_PREFIX_W-1:0]   = src[V4_ADDR_W-1:V4_HOST_W];
   end
 
-  assign v6_key = i_v6_fold128 ? fold_key : src[ADDR_W-1-:V6_PREFIX_W];
-  assign o_key  = i_desc.ipv4 ? v4_key : v6_key;
+  assign v6_key_64    = src[ADDR_W-1-:V6_PREFIX_W];
+  assign v4_key       = i_v4_prefix24 ? v4_key_24 : v4_key_32;
+  assign v4_other_key = i_v4_prefix24 ? v4_key_32 : v4_key_24;
+  assign v6_key       = i_v6_fold128 ? fold_key : v6_key_64;
+  assign v6_other_key = i_v6_fold128 ? v6_key_64 : fold_key;
+
+  // the other key only looks up entries stored before a key-mode change
+  assign o_key        = i_desc.ipv4 ? v4_key : v6_key;
+  assign o_other_key  = i_desc.ipv4 ? v4_other_key : v6_other_key;
 
   // counted field
   always_comb begin

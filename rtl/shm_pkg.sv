@@ -246,6 +246,7 @@ package shm_pkg;
     logic [BM_IDX_W-1:0]   bit_index;
     logic                  admit;
     logic [BL_SET_W-1:0]   bl_set;
+    logic [BL_SET_W-1:0]   bl_other_set;
   } hash_t;
 
   // item as carried by the pipeline registers of shm_top
@@ -253,6 +254,7 @@ package shm_pkg;
     logic                valid;
     item_ctx_t           ctx;
     logic [KEY_BITS-1:0] key;
+    logic [KEY_BITS-1:0] other_key;
     logic                counted;
     hash_t               hash;
     logic                sk_read;

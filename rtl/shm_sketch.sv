@@ -4,6 +4,7 @@ module shm_sketch
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // items carry fields that other units use
+    input  item_t                   i_s4,
     input  item_t                   i_s5,
     input  item_t                   i_s6,
     input  item_t                   i_s7,
@@ -22,8 +23,8 @@ module shm_sketch
     output sw_resp_t                o_s9_sw_resp
 );
 
-  // written rows of the items at s9, s10 and s11
-  localparam int HOPS = 3;
+  // written rows of the items at s9 to s12
+  localparam int HOPS = 4;
   localparam logic [STAMP_BITS-1:0] AGE_LIMIT = STAMP_BITS'(STAMP_AGE_LIMIT);
 
   typedef struct packed {
@@ -53,7 +54,8 @@ module shm_sketch
     return (op == OP_SK_INSERT) || (op == OP_SK_DELETE) || (op == OP_SK_READ);
   endfunction
 
-  logic                                       rd_en;
+  logic                                       lookup;
+  logic                                       access;
   logic        [SK_ROW_W-1:0]                 rd_data;
   sk_row_t                                    rd_row;
 
@@ -112,20 +114,32 @@ module shm_sketch
   sw_resp_t                                   sw_resp_r;
 
   // table
-  assign rd_en = i_s5.valid && i_s5.sk_read;
+  // the blacklist decides sk_read of a header only at s4, so every counted header looks up its
+  // live copy there and the items that turn out not to read skip the macro access at s6
+  always_comb begin
+    case (i_s4.ctx.kind)
+      ITEM_HDR:  lookup = i_s4.valid && i_s4.counted;
+      ITEM_SW:   lookup = i_s4.valid && is_sketch_op(i_sw_cmd.op);
+      ITEM_SCAN: lookup = i_s4.valid && i_s4.ctx.scan_sk;
+      default:   lookup = 1'b0;
+    endcase
+  end
+
+  assign access = i_s6.valid && i_s6.sk_read;
 
   shm_ram_1r1w #(
       .DEPTH        (SK_SETS),
       .WIDTH        (SK_ROW_W),
       .LIVE_IN_FLOPS(1'b0)
   ) u_ram (
-      .i_clk    (i_clk),
-      .i_rd_en  (rd_en),
-      .i_rd_addr(i_s5.hash.sk_set),
-      .o_rd_data(rd_data),
-      .i_wr_en  (wr_en_r[0]),
-      .i_wr_addr(wr_r[0].set),
-      .i_wr_data(SK_ROW_W'(wr_r[0].row))
+      .i_clk      (i_clk),
+      .i_rd_en    (lookup),
+      .i_rd_addr  (i_s4.hash.sk_set),
+      .i_rd_access(access),
+      .o_rd_data  (rd_data),
+      .i_wr_en    (wr_en_r[0]),
+      .i_wr_addr  (wr_r[0].set),
+      .i_wr_data  (SK_ROW_W'(wr_r[0].row))
   );
 
   assign rd_row = sk_row_t'(rd_data);
@@ -368,11 +382,11 @@ module shm_sketch
 
 `ifndef SYNTHESIS
   logic wr_twin;
-  logic s6_read;
+  logic s5_read;
   logic s7_read;
   logic s8_sw;
 
-  assign s6_read = i_s6.valid && i_s6.sk_read;
+  assign s5_read = i_s5.valid && i_s5.sk_read;
   assign s7_read = i_s7.valid && i_s7.sk_read;
   assign s8_sw = i_s8.valid && (i_s8.ctx.kind == ITEM_SW);
 
@@ -406,11 +420,14 @@ module shm_sketch
     wr_en_nxt && (i_s8.ctx.kind != ITEM_INIT) |-> i_s8.sk_read);
 
   // read data lines up with the items that asked for it
+  a_read_s5 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s5_read |-> $past(lookup));
+
   a_read_s6 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_read |-> $past(rd_en));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(lookup, 2));
 
   a_read_s7 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s7_read |-> $past(s6_read));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s7_read |-> $past(access));
 
   a_sw_done_sketch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s9_sw_done |-> $past(s8_sw));

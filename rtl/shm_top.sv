@@ -1,110 +1,111 @@
 module shm_top
   import shm_pkg::*;
 (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  // descriptors
-  input  logic                 i_s_axis_desc_tvalid,
-  output logic                 o_s_axis_desc_tready,
-  input  logic [   DESC_W-1:0] i_s_axis_desc_tdata,
-  // time base
-  input  logic [         63:0] i_time_ns,
-  // verdicts
-  output logic                 o_m_axis_verdict_tvalid,
-  input  logic                 i_m_axis_verdict_tready,
-  output logic [VERDICT_W-1:0] o_m_axis_verdict_tdata,
-  // events
-  output logic                 o_m_axis_event_tvalid,
-  input  logic                 i_m_axis_event_tready,
-  output logic [  EVENT_W-1:0] o_m_axis_event_tdata,
-  // registers
-  input  logic                 i_s_axi_cfg_awvalid,
-  output logic                 o_s_axi_cfg_awready,
-  input  logic [         11:0] i_s_axi_cfg_awaddr,
-  input  logic [          2:0] i_s_axi_cfg_awprot,
-  input  logic                 i_s_axi_cfg_wvalid,
-  output logic                 o_s_axi_cfg_wready,
-  input  logic [         31:0] i_s_axi_cfg_wdata,
-  input  logic [          3:0] i_s_axi_cfg_wstrb,
-  output logic                 o_s_axi_cfg_bvalid,
-  input  logic                 i_s_axi_cfg_bready,
-  output logic [          1:0] o_s_axi_cfg_bresp,
-  input  logic                 i_s_axi_cfg_arvalid,
-  output logic                 o_s_axi_cfg_arready,
-  input  logic [         11:0] i_s_axi_cfg_araddr,
-  input  logic [          2:0] i_s_axi_cfg_arprot,
-  output logic                 o_s_axi_cfg_rvalid,
-  input  logic                 i_s_axi_cfg_rready,
-  output logic [         31:0] o_s_axi_cfg_rdata,
-  output logic [          1:0] o_s_axi_cfg_rresp
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    // descriptors
+    input  logic                 i_s_axis_desc_tvalid,
+    output logic                 o_s_axis_desc_tready,
+    input  logic [   DESC_W-1:0] i_s_axis_desc_tdata,
+    // time base
+    input  logic [         63:0] i_time_ns,
+    // verdicts
+    output logic                 o_m_axis_verdict_tvalid,
+    input  logic                 i_m_axis_verdict_tready,
+    output logic [VERDICT_W-1:0] o_m_axis_verdict_tdata,
+    // events
+    output logic                 o_m_axis_event_tvalid,
+    input  logic                 i_m_axis_event_tready,
+    output logic [  EVENT_W-1:0] o_m_axis_event_tdata,
+    // registers
+    input  logic                 i_s_axi_cfg_awvalid,
+    output logic                 o_s_axi_cfg_awready,
+    input  logic [         11:0] i_s_axi_cfg_awaddr,
+    input  logic [          2:0] i_s_axi_cfg_awprot,
+    input  logic                 i_s_axi_cfg_wvalid,
+    output logic                 o_s_axi_cfg_wready,
+    input  logic [         31:0] i_s_axi_cfg_wdata,
+    input  logic [          3:0] i_s_axi_cfg_wstrb,
+    output logic                 o_s_axi_cfg_bvalid,
+    input  logic                 i_s_axi_cfg_bready,
+    output logic [          1:0] o_s_axi_cfg_bresp,
+    input  logic                 i_s_axi_cfg_arvalid,
+    output logic                 o_s_axi_cfg_arready,
+    input  logic [         11:0] i_s_axi_cfg_araddr,
+    input  logic [          2:0] i_s_axi_cfg_arprot,
+    output logic                 o_s_axi_cfg_rvalid,
+    input  logic                 i_s_axi_cfg_rready,
+    output logic [         31:0] o_s_axi_cfg_rdata,
+    output logic [          1:0] o_s_axi_cfg_rresp
 );
 
   localparam int VCOUNT_W = $clog2(VFIFO_DEPTH + 1);
   localparam int INFLIGHT_W = $clog2(PIPE_LAST + 1);
 
   // unit connections
-  cfg_bank_t   [        1:0]       bank_cfg;
-  logic                            active_bank;
-  logic        [        1:0]       bank_inflight;
-  logic                            mode_flip;
-  logic        [        1:0][SALT_W-1:0] wsalt;
-  logic                            wsalt_sel;
-  logic        [ SALT_W-1:0]       bsalt;
-  logic        [BSALT_GEN_W-1:0]   bsalt_gen;
-  logic                            sw_pending;
-  sw_cmd_t                         sw_cmd;
-  logic                            sw_take;
-  logic                            sw_done;
-  sw_resp_t                        sw_resp;
+  cfg_bank_t   [              1:0]             bank_cfg;
+  logic                                        active_bank;
+  logic        [              1:0]             bank_inflight;
+  logic                                        mode_flip;
+  logic        [              1:0][SALT_W-1:0] wsalt;
+  logic                                        wsalt_sel;
+  logic        [       SALT_W-1:0]             bsalt;
+  logic        [  BSALT_GEN_W-1:0]             bsalt_gen;
+  logic                                        sw_pending;
+  sw_cmd_t                                     sw_cmd;
+  logic                                        sw_take;
+  logic                                        sw_done;
+  sw_resp_t                                    sw_resp;
 
-  logic                            init_done;
-  logic                            inject;
-  item_ctx_t                       age_ctx;
-  logic                            ms_tick;
-  logic                            window_end;
-  logic        [MS_BITS-1:0]       ms_now;
-  logic        [       15:0]       epoch_now;
-  logic                            scan_wait;
-  logic                            time_step;
-  logic                            overdue;
+  logic                                        init_done;
+  logic                                        inject;
+  item_ctx_t                                   age_ctx;
+  logic                                        ms_tick;
+  logic                                        window_end;
+  logic        [      MS_BITS-1:0]             ms_now;
+  logic        [             15:0]             epoch_now;
+  logic                                        scan_wait;
+  logic                                        time_step;
+  logic                                        overdue;
 
-  logic        [KEY_BITS-1:0]      key_out;
-  logic        [ FIELD_W-1:0]      field_out;
-  logic                            counted_out;
-  hash_t                           hash_out;
+  logic        [     KEY_BITS-1:0]             key_out;
+  logic        [     KEY_BITS-1:0]             other_key_out;
+  logic        [      FIELD_W-1:0]             field_out;
+  logic                                        counted_out;
+  hash_t                                       hash_out;
 
-  logic                            s4_listed;
-  logic                            s8_listed;
-  logic                            s8_can_insert;
-  logic                            s8_insert_req;
-  logic                            s8_retry;
-  logic                            s8_insert_done;
-  sk_outcome_e                     s8_outcome;
-  record_t     [RECS_PER_ITEM-1:0] s9_rec;
-  logic        [RECS_PER_ITEM-1:0] s9_rec_valid;
-  logic                            bl_sw_done;
-  sw_resp_t                        bl_sw_resp;
-  logic                            sk_sw_done;
-  sw_resp_t                        sk_sw_resp;
-  logic        [       12:0]       bl_occupancy;
+  logic                                        s4_listed;
+  logic                                        s8_listed;
+  logic                                        s8_can_insert;
+  logic                                        s8_insert_req;
+  logic                                        s8_retry;
+  logic                                        s8_insert_done;
+  sk_outcome_e                                 s8_outcome;
+  record_t     [RECS_PER_ITEM-1:0]             s9_rec;
+  logic        [RECS_PER_ITEM-1:0]             s9_rec_valid;
+  logic                                        bl_sw_done;
+  sw_resp_t                                    bl_sw_resp;
+  logic                                        sk_sw_done;
+  sw_resp_t                                    sk_sw_resp;
+  logic        [             12:0]             bl_occupancy;
 
-  logic        [        6:0]       evt_count;
-  logic                            event_tvalid;
-  logic                            axi_awready;
-  logic                            axi_wready;
-  logic                            axi_bvalid;
-  logic                            axi_arready;
-  logic                            axi_rvalid;
-  logic        [        2:0]       evt_lost;
+  logic        [              6:0]             evt_count;
+  logic                                        event_tvalid;
+  logic                                        axi_awready;
+  logic                                        axi_wready;
+  logic                                        axi_bvalid;
+  logic                                        axi_arready;
+  logic                                        axi_rvalid;
+  logic        [              2:0]             evt_lost;
 
   // pipeline registers
-  logic        [PIPE_LAST:1]       valid_r;
-  item_t                           pipe_r     [1:PIPE_LAST];
-  item_t                           s0_item;
-  item_t                           stage      [1:PIPE_LAST];
-  item_t                           stage_in   [1:PIPE_LAST];
-  desc_t                           desc_r;
-  logic        [ FIELD_W-1:0]      field_r;
+  logic        [      PIPE_LAST:1]             valid_r;
+  item_t                                       pipe_r         [1:PIPE_LAST];
+  item_t                                       s0_item;
+  item_t                                       stage          [1:PIPE_LAST];
+  item_t                                       stage_in       [1:PIPE_LAST];
+  desc_t                                       desc_r;
+  logic        [      FIELD_W-1:0]             field_r;
 
   // outcome carried from S8 to the verdict
   typedef struct packed {
@@ -113,26 +114,26 @@ module shm_top
     sk_outcome_e outcome;
   } outcome_t;
 
-  outcome_t                        outcome_s9_r;
-  outcome_t                        outcome_s10_r;
-  verdict_t                        verdict_s10;
-  verdict_t                        verdict_s11_r;
+  outcome_t                  outcome_s9_r;
+  outcome_t                  outcome_s10_r;
+  verdict_t                  verdict_s10;
+  verdict_t                  verdict_s11_r;
 
   // input and verdict flow control
-  logic                            hdr_accept;
-  logic        [   SEQ_W-1:0]      seq_r;
-  logic                            hold_r;
-  logic                            hold_nxt;
-  logic        [INFLIGHT_W-1:0]    hdr_inflight;
-  logic                            vfifo_push;
-  logic                            vfifo_pop;
-  logic        [VERDICT_W-1:0]     vfifo_head;
-  logic                            vfifo_empty;
-  logic                            vfifo_full;
-  logic        [ VCOUNT_W-1:0]     vfifo_count;
-  logic                            s11_verdict_valid;
-  logic                            verdict_stall;
-  logic                            bl_delete_inflight;
+  logic                      hdr_accept;
+  logic     [     SEQ_W-1:0] seq_r;
+  logic                      hold_r;
+  logic                      hold_nxt;
+  logic     [INFLIGHT_W-1:0] hdr_inflight;
+  logic                      vfifo_push;
+  logic                      vfifo_pop;
+  logic     [ VERDICT_W-1:0] vfifo_head;
+  logic                      vfifo_empty;
+  logic                      vfifo_full;
+  logic     [  VCOUNT_W-1:0] vfifo_count;
+  logic                      s11_verdict_valid;
+  logic                      verdict_stall;
+  logic                      bl_delete_inflight;
 
   // accept
   assign hdr_accept = i_s_axis_desc_tvalid && o_s_axis_desc_tready;
@@ -183,13 +184,14 @@ module shm_top
 
   // s1 key
   shm_key u_key (
-    .i_desc       (desc_r),
-    .i_v4_prefix24(bank_cfg[stage[1].ctx.bank].v4_prefix24),
-    .i_v6_fold128 (bank_cfg[stage[1].ctx.bank].v6_fold128),
-    .i_field      (bank_cfg[stage[1].ctx.bank].field),
-    .o_key        (key_out),
-    .o_field      (field_out),
-    .o_counted    (counted_out)
+      .i_desc       (desc_r),
+      .i_v4_prefix24(bank_cfg[stage[1].ctx.bank].v4_prefix24),
+      .i_v6_fold128 (bank_cfg[stage[1].ctx.bank].v6_fold128),
+      .i_field      (bank_cfg[stage[1].ctx.bank].field),
+      .o_key        (key_out),
+      .o_other_key  (other_key_out),
+      .o_field      (field_out),
+      .o_counted    (counted_out)
   );
 
   always_ff @(posedge i_clk) begin
@@ -200,11 +202,12 @@ module shm_top
 
   // s2 hashes
   shm_hash u_hash (
-    .i_key  (stage[2].key),
-    .i_field(field_r),
-    .i_wsalt(wsalt[stage[2].ctx.wsalt_sel]),
-    .i_bsalt(bsalt),
-    .o_hash (hash_out)
+      .i_key(stage[2].key),
+      .i_other_key(stage[2].other_key),
+      .i_field(field_r),
+      .i_wsalt(wsalt[stage[2].ctx.wsalt_sel]),
+      .i_bsalt(bsalt),
+      .o_hash(hash_out)
   );
 
   // s4 sketch read decision
@@ -230,8 +233,9 @@ module shm_top
 
     case (stage[1].ctx.kind)
       ITEM_HDR: begin
-        stage_in[2].key     = key_out;
-        stage_in[2].counted = counted_out;
+        stage_in[2].key       = key_out;
+        stage_in[2].other_key = other_key_out;
+        stage_in[2].counted   = counted_out;
       end
       ITEM_SW: stage_in[2].key = sw_cmd.key;
       default: ;
@@ -246,10 +250,10 @@ module shm_top
     end
 
     case (stage[4].ctx.kind)
-      ITEM_HDR: stage_in[5].sk_read = stage[4].counted && !(s4_listed && !bl_delete_inflight);
-      ITEM_SW:  stage_in[5].sk_read = sketch_op(sw_cmd.op);
+      ITEM_HDR:  stage_in[5].sk_read = stage[4].counted && !(s4_listed && !bl_delete_inflight);
+      ITEM_SW:   stage_in[5].sk_read = sketch_op(sw_cmd.op);
       ITEM_SCAN: stage_in[5].sk_read = stage[4].ctx.scan_sk;
-      default:  stage_in[5].sk_read = 1'b0;
+      default:   stage_in[5].sk_read = 1'b0;
     endcase
   end
 
@@ -282,53 +286,54 @@ module shm_top
   end
 
   // tables
-  logic [31:0]      s8_block_ms;
+  logic [     31:0] s8_block_ms;
   logic [CNT_W-1:0] s8_threshold;
 
   assign s8_block_ms  = bank_cfg[stage[8].ctx.bank].block_ms;
   assign s8_threshold = bank_cfg[stage[8].ctx.bank].threshold[CNT_W-1:0];
 
   shm_bl u_bl (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_s3            (stage[3]),
-    .i_s4            (stage[4]),
-    .i_s5            (stage[5]),
-    .i_s6            (stage[6]),
-    .i_s7            (stage[7]),
-    .i_s8            (stage[8]),
-    .i_s8_block_ms   (s8_block_ms),
-    .i_sw_cmd        (sw_cmd),
-    .i_bsalt_gen     (bsalt_gen),
-    .o_s4_listed     (s4_listed),
-    .o_s8_listed     (s8_listed),
-    .o_s8_can_insert (s8_can_insert),
-    .i_s8_insert_req (s8_insert_req),
-    .i_s8_retry      (s8_retry),
-    .o_s8_insert_done(s8_insert_done),
-    .o_s9_rec        (s9_rec),
-    .o_s9_rec_valid  (s9_rec_valid),
-    .o_s9_sw_done    (bl_sw_done),
-    .o_s9_sw_resp    (bl_sw_resp),
-    .o_occupancy     (bl_occupancy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_s3            (stage[3]),
+      .i_s4            (stage[4]),
+      .i_s5            (stage[5]),
+      .i_s6            (stage[6]),
+      .i_s7            (stage[7]),
+      .i_s8            (stage[8]),
+      .i_s8_block_ms   (s8_block_ms),
+      .i_sw_cmd        (sw_cmd),
+      .i_bsalt_gen     (bsalt_gen),
+      .o_s4_listed     (s4_listed),
+      .o_s8_listed     (s8_listed),
+      .o_s8_can_insert (s8_can_insert),
+      .i_s8_insert_req (s8_insert_req),
+      .i_s8_retry      (s8_retry),
+      .o_s8_insert_done(s8_insert_done),
+      .o_s9_rec        (s9_rec),
+      .o_s9_rec_valid  (s9_rec_valid),
+      .o_s9_sw_done    (bl_sw_done),
+      .o_s9_sw_resp    (bl_sw_resp),
+      .o_occupancy     (bl_occupancy)
   );
 
   shm_sketch u_sketch (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_s5           (stage[5]),
-    .i_s6           (stage[6]),
-    .i_s7           (stage[7]),
-    .i_s8           (stage[8]),
-    .i_s8_threshold (s8_threshold),
-    .i_sw_cmd       (sw_cmd),
-    .i_s8_listed    (s8_listed),
-    .i_s8_can_insert(s8_can_insert),
-    .o_s8_outcome   (s8_outcome),
-    .o_s8_insert_req(s8_insert_req),
-    .o_s8_retry     (s8_retry),
-    .o_s9_sw_done   (sk_sw_done),
-    .o_s9_sw_resp   (sk_sw_resp)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_s4           (stage[4]),
+      .i_s5           (stage[5]),
+      .i_s6           (stage[6]),
+      .i_s7           (stage[7]),
+      .i_s8           (stage[8]),
+      .i_s8_threshold (s8_threshold),
+      .i_sw_cmd       (sw_cmd),
+      .i_s8_listed    (s8_listed),
+      .i_s8_can_insert(s8_can_insert),
+      .o_s8_outcome   (s8_outcome),
+      .o_s8_insert_req(s8_insert_req),
+      .o_s8_retry     (s8_retry),
+      .o_s9_sw_done   (sk_sw_done),
+      .o_s9_sw_resp   (sk_sw_resp)
   );
 
   assign sw_done = bl_sw_done || sk_sw_done;
@@ -349,10 +354,10 @@ module shm_top
   // s10 verdict encode
   always_comb begin
     action_e block_action;
-    block_action         = bank_cfg[stage[10].ctx.bank].action;
-    verdict_s10.seq      = stage[10].ctx.seq;
-    verdict_s10.action   = ACT_PASS;
-    verdict_s10.reason   = RSN_COUNTED;
+    block_action       = bank_cfg[stage[10].ctx.bank].action;
+    verdict_s10.seq    = stage[10].ctx.seq;
+    verdict_s10.action = ACT_PASS;
+    verdict_s10.reason = RSN_COUNTED;
     if (outcome_s10_r.listed) begin
       verdict_s10.action = block_action;
       verdict_s10.reason = RSN_LISTED;
@@ -386,22 +391,22 @@ module shm_top
   assign vfifo_pop = !vfifo_empty && i_m_axis_verdict_tready;
 
   shm_fifo #(
-    .DEPTH(VFIFO_DEPTH),
-    .WIDTH(VERDICT_W)
+      .DEPTH(VFIFO_DEPTH),
+      .WIDTH(VERDICT_W)
   ) u_vfifo (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_push     (vfifo_push),
-    .i_push_data(verdict_s11_r),
-    .i_pop      (vfifo_pop),
-    .o_head     (vfifo_head),
-    .o_empty    (vfifo_empty),
-    .o_full     (vfifo_full),
-    .o_count    (vfifo_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (vfifo_push),
+      .i_push_data(verdict_s11_r),
+      .i_pop      (vfifo_pop),
+      .o_head     (vfifo_head),
+      .o_empty    (vfifo_empty),
+      .o_full     (vfifo_full),
+      .o_count    (vfifo_count)
   );
 
   assign o_m_axis_verdict_tvalid = i_rst_n && (vfifo_empty ? s11_verdict_valid : 1'b1);
-  assign o_m_axis_verdict_tdata  = vfifo_empty ? verdict_s11_r : vfifo_head;
+  assign o_m_axis_verdict_tdata = vfifo_empty ? verdict_s11_r : vfifo_head;
 
   // hold the input closed after a stall until the fifo drains
   assign verdict_stall = o_m_axis_verdict_tvalid && !i_m_axis_verdict_tready;
@@ -417,15 +422,15 @@ module shm_top
 
   // events
   shm_evt u_evt (
-    .i_clk                (i_clk),
-    .i_rst_n              (i_rst_n),
-    .i_rec                (s9_rec),
-    .i_rec_valid          (s9_rec_valid),
-    .o_m_axis_event_tvalid(event_tvalid),
-    .i_m_axis_event_tready(i_m_axis_event_tready),
-    .o_m_axis_event_tdata (o_m_axis_event_tdata),
-    .o_count              (evt_count),
-    .o_lost               (evt_lost)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_rec                (s9_rec),
+      .i_rec_valid          (s9_rec_valid),
+      .o_m_axis_event_tvalid(event_tvalid),
+      .i_m_axis_event_tready(i_m_axis_event_tready),
+      .o_m_axis_event_tdata (o_m_axis_event_tdata),
+      .o_count              (evt_count),
+      .o_lost               (evt_lost)
   );
 
   assign o_m_axis_event_tvalid = i_rst_n && event_tvalid;
@@ -433,80 +438,80 @@ module shm_top
   // time base and slot arbitration
 
   shm_age u_age (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_time_ns      (i_time_ns),
-    .i_hdr_accept   (hdr_accept),
-    .i_window_ms    (bank_cfg[active_bank].window_ms),
-    .i_scan_interval(bank_cfg[active_bank].scan_interval),
-    .i_mode_flip    (mode_flip),
-    .i_sw_pending   (sw_pending),
-    .i_sw_op        (sw_cmd.op),
-    .i_evt_count    (evt_count),
-    .o_init_done    (init_done),
-    .o_inject       (inject),
-    .o_ctx          (age_ctx),
-    .o_sw_take      (sw_take),
-    .o_ms_tick      (ms_tick),
-    .o_window_end   (window_end),
-    .o_ms           (ms_now),
-    .o_epoch        (epoch_now),
-    .o_scan_wait    (scan_wait),
-    .o_time_step    (time_step),
-    .o_overdue      (overdue)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time_ns      (i_time_ns),
+      .i_hdr_accept   (hdr_accept),
+      .i_window_ms    (bank_cfg[active_bank].window_ms),
+      .i_scan_interval(bank_cfg[active_bank].scan_interval),
+      .i_mode_flip    (mode_flip),
+      .i_sw_pending   (sw_pending),
+      .i_sw_op        (sw_cmd.op),
+      .i_evt_count    (evt_count),
+      .o_init_done    (init_done),
+      .o_inject       (inject),
+      .o_ctx          (age_ctx),
+      .o_sw_take      (sw_take),
+      .o_ms_tick      (ms_tick),
+      .o_window_end   (window_end),
+      .o_ms           (ms_now),
+      .o_epoch        (epoch_now),
+      .o_scan_wait    (scan_wait),
+      .o_time_step    (time_step),
+      .o_overdue      (overdue)
   );
 
   // registers
   shm_cfg u_cfg (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_s_axi_cfg_awvalid(i_s_axi_cfg_awvalid),
-    .o_s_axi_cfg_awready(axi_awready),
-    .i_s_axi_cfg_awaddr (i_s_axi_cfg_awaddr),
-    .i_s_axi_cfg_awprot (i_s_axi_cfg_awprot),
-    .i_s_axi_cfg_wvalid (i_s_axi_cfg_wvalid),
-    .o_s_axi_cfg_wready (axi_wready),
-    .i_s_axi_cfg_wdata  (i_s_axi_cfg_wdata),
-    .i_s_axi_cfg_wstrb  (i_s_axi_cfg_wstrb),
-    .o_s_axi_cfg_bvalid (axi_bvalid),
-    .i_s_axi_cfg_bready (i_s_axi_cfg_bready),
-    .o_s_axi_cfg_bresp  (o_s_axi_cfg_bresp),
-    .i_s_axi_cfg_arvalid(i_s_axi_cfg_arvalid),
-    .o_s_axi_cfg_arready(axi_arready),
-    .i_s_axi_cfg_araddr (i_s_axi_cfg_araddr),
-    .i_s_axi_cfg_arprot (i_s_axi_cfg_arprot),
-    .o_s_axi_cfg_rvalid (axi_rvalid),
-    .i_s_axi_cfg_rready (i_s_axi_cfg_rready),
-    .o_s_axi_cfg_rdata  (o_s_axi_cfg_rdata),
-    .o_s_axi_cfg_rresp  (o_s_axi_cfg_rresp),
-    .o_bank_cfg         (bank_cfg),
-    .o_bank             (active_bank),
-    .i_bank_inflight    (bank_inflight),
-    .i_ms_tick          (ms_tick),
-    .o_mode_flip        (mode_flip),
-    .i_window_end       (window_end),
-    .o_wsalt            (wsalt),
-    .o_wsalt_sel        (wsalt_sel),
-    .o_bsalt            (bsalt),
-    .o_bsalt_gen        (bsalt_gen),
-    .o_sw_pending       (sw_pending),
-    .o_sw_cmd           (sw_cmd),
-    .i_sw_take          (sw_take),
-    .i_sw_done          (sw_done),
-    .i_sw_resp          (sw_resp),
-    .i_init_done        (init_done),
-    .i_hdr_accept       (hdr_accept),
-    .i_verdict_valid    (stage[10].valid && (stage[10].ctx.kind == ITEM_HDR)),
-    .i_verdict_action   (verdict_s10.action),
-    .i_rec              (s9_rec),
-    .i_rec_valid        (s9_rec_valid),
-    .i_evt_lost         (evt_lost),
-    .i_scan_wait        (scan_wait),
-    .i_time_step        (time_step),
-    .i_overdue          (overdue),
-    .i_bl_occupancy     (bl_occupancy),
-    .i_ms               (ms_now),
-    .i_epoch            (epoch_now)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_s_axi_cfg_awvalid(i_s_axi_cfg_awvalid),
+      .o_s_axi_cfg_awready(axi_awready),
+      .i_s_axi_cfg_awaddr (i_s_axi_cfg_awaddr),
+      .i_s_axi_cfg_awprot (i_s_axi_cfg_awprot),
+      .i_s_axi_cfg_wvalid (i_s_axi_cfg_wvalid),
+      .o_s_axi_cfg_wready (axi_wready),
+      .i_s_axi_cfg_wdata  (i_s_axi_cfg_wdata),
+      .i_s_axi_cfg_wstrb  (i_s_axi_cfg_wstrb),
+      .o_s_axi_cfg_bvalid (axi_bvalid),
+      .i_s_axi_cfg_bready (i_s_axi_cfg_bready),
+      .o_s_axi_cfg_bresp  (o_s_axi_cfg_bresp),
+      .i_s_axi_cfg_arvalid(i_s_axi_cfg_arvalid),
+      .o_s_axi_cfg_arready(axi_arready),
+      .i_s_axi_cfg_araddr (i_s_axi_cfg_araddr),
+      .i_s_axi_cfg_arprot (i_s_axi_cfg_arprot),
+      .o_s_axi_cfg_rvalid (axi_rvalid),
+      .i_s_axi_cfg_rready (i_s_axi_cfg_rready),
+      .o_s_axi_cfg_rdata  (o_s_axi_cfg_rdata),
+      .o_s_axi_cfg_rresp  (o_s_axi_cfg_rresp),
+      .o_bank_cfg         (bank_cfg),
+      .o_bank             (active_bank),
+      .i_bank_inflight    (bank_inflight),
+      .i_ms_tick          (ms_tick),
+      .o_mode_flip        (mode_flip),
+      .i_window_end       (window_end),
+      .o_wsalt            (wsalt),
+      .o_wsalt_sel        (wsalt_sel),
+      .o_bsalt            (bsalt),
+      .o_bsalt_gen        (bsalt_gen),
+      .o_sw_pending       (sw_pending),
+      .o_sw_cmd           (sw_cmd),
+      .i_sw_take          (sw_take),
+      .i_sw_done          (sw_done),
+      .i_sw_resp          (sw_resp),
+      .i_init_done        (init_done),
+      .i_hdr_accept       (hdr_accept),
+      .i_verdict_valid    (stage[10].valid && (stage[10].ctx.kind == ITEM_HDR)),
+      .i_verdict_action   (verdict_s10.action),
+      .i_rec              (s9_rec),
+      .i_rec_valid        (s9_rec_valid),
+      .i_evt_lost         (evt_lost),
+      .i_scan_wait        (scan_wait),
+      .i_time_step        (time_step),
+      .i_overdue          (overdue),
+      .i_bl_occupancy     (bl_occupancy),
+      .i_ms               (ms_now),
+      .i_epoch            (epoch_now)
   );
 
   assign o_s_axi_cfg_awready = i_rst_n && axi_awready;
@@ -519,10 +524,10 @@ module shm_top
   // verdict order and latency bookkeeping
   logic [SEQ_W-1:0] out_seq;
   logic [SEQ_W-1:0] expected_seq_r;
-  logic [31:0]      cycle_r;
-  logic [31:0]      stall_count_r;
-  logic [31:0]      accept_cycle  [2**SEQ_W];
-  logic [31:0]      accept_stalls [2**SEQ_W];
+  logic [     31:0] cycle_r;
+  logic [     31:0] stall_count_r;
+  logic [     31:0] accept_cycle   [2**SEQ_W];
+  logic [     31:0] accept_stalls  [2**SEQ_W];
 
   assign out_seq = o_m_axis_verdict_tdata[VERDICT_W-1-:SEQ_W];
 
@@ -559,7 +564,9 @@ module shm_top
 
   verdict_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    verdict_stall |=> o_m_axis_verdict_tvalid && $stable(o_m_axis_verdict_tdata));
+    verdict_stall |=> o_m_axis_verdict_tvalid && $stable(
+      o_m_axis_verdict_tdata
+  ));
 
   vfifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vfifo_push |-> !vfifo_full || vfifo_pop);

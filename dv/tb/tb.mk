@@ -1,5 +1,5 @@
 TB_BUILD := $(or $(BUILD),build)
-TB_SOURCES := $(wildcard rtl/*.sv rtl/models/*.sv dv/tb/*.sv) rtl/shm.f rtl/shm_models.f dv/tb/tb.f
+TB_SOURCES := $(wildcard rtl/*.sv rtl/models/*.sv dv/tb/*.sv) formal/shm_shadow.sv formal/shm_props.sv rtl/shm.f rtl/shm_models.f dv/tb/tb.f
 
 # -CFLAGS comes after verilator's own -Os, so the C++ is built at -O2
 TB_VERILATE := verilator --binary --timing --assert -Wall --x-initial unique -O3 -CFLAGS -O2 \

@@ -87,8 +87,11 @@ module tb_bl;
   int unsigned pool_set[$];
   logic [63:0] last_key;
   int unsigned last_set;
+  logic [63:0] last_other_key;
+  int unsigned last_other_set;
   logic [63:0] directed_key[DIRECTED_KEYS];
   int unsigned directed_set;
+  int unsigned directed_far_set;
 
   // coverage
   int unsigned cover_bypass;
@@ -101,6 +104,11 @@ module tb_bl;
   int unsigned cover_scan_multi;
   int unsigned cover_sw_result[5];
   int unsigned cover_back_to_back;
+  int unsigned cover_other_listed;
+  int unsigned cover_other_bypass;
+  int unsigned cover_other_s4;
+  int unsigned cover_other_same_set;
+  int unsigned cover_other_own_set;
 
   // checks
   function automatic void pass_check();
@@ -119,11 +127,13 @@ module tb_bl;
       return "bubble";
     end
     return $sformatf(
-        "%s kind %0d key %h set %0d ms %h gen %0d op %0d",
+        "%s kind %0d key %h set %0d other %h set %0d ms %h gen %0d op %0d",
         t.name,
         t.item.ctx.kind,
         t.item.key,
         t.item.hash.bl_set,
+        t.item.other_key,
+        t.item.hash.bl_other_set,
         t.item.ctx.ms,
         t.item.ctx.bsalt_gen,
         t.cmd.op
@@ -168,13 +178,24 @@ module tb_bl;
     return 32'(41 + rng.below(160));
   endfunction
 
-  function automatic bl_txn make_header(logic [63:0] key, int unsigned set);
+  // other key fields of maintenance and software items are noise that must be ignored
+  function automatic void other_noise(bl_txn t);
+    int unsigned index;
+    index = rng.below(pool_size);
+    t.item.other_key = rng.percent(50) ? pool_key[index] : rng.next();
+    t.item.hash.bl_other_set = set_index(rng.percent(50) ? pool_set[index] : rng.below(BL_SETS));
+  endfunction
+
+  function automatic bl_txn make_header(logic [63:0] key, int unsigned set, logic [63:0] other_key,
+                                        int unsigned other_set);
     bl_txn t;
     t = new_item(ITEM_HDR);
     t.name = "header";
     t.item.key = key;
+    t.item.other_key = other_key;
     t.item.counted = rng.percent(90);
     t.item.hash.bl_set = set_index(set);
+    t.item.hash.bl_other_set = set_index(other_set);
     t.item.sk_read = rng.percent(50);
     return t;
   endfunction
@@ -190,6 +211,7 @@ module tb_bl;
     t.cmd.key = key;
     t.cmd.arg = arg;
     t.cmd.bitmap = BM_BITS'(rng.next());
+    other_noise(t);
     return t;
   endfunction
 
@@ -204,6 +226,7 @@ module tb_bl;
     t.item.hash = '0;
     t.item.hash.bl_set = set_index(set);
     t.item.hash.sk_set = t.item.ctx.maint_sk_set;
+    other_noise(t);
     return t;
   endfunction
 
@@ -218,13 +241,25 @@ module tb_bl;
     t.item.hash = '0;
     t.item.hash.bl_set = t.item.ctx.maint_bl_set;
     t.item.hash.sk_set = t.item.ctx.maint_sk_set;
+    other_noise(t);
     return t;
   endfunction
 
   // random stimulus
+  // the other key comes from the pool too, so that it meets entries inserted as keys
   function automatic bl_txn random_header();
     int unsigned index;
-    if (!rng.percent(50) || last_key == '0) begin
+    logic [63:0] key;
+    int unsigned set;
+    if (last_key != '0 && rng.percent(10)) begin
+      // the last source again after a key-mode change
+      key = last_other_key;
+      set = last_other_set;
+      last_other_key = last_key;
+      last_other_set = last_set;
+      last_key = key;
+      last_set = set;
+    end else if (!rng.percent(50) || last_key == '0) begin
       if (rng.percent(5)) begin
         last_key = rng.next();
         last_set = rng.below(BL_SETS);
@@ -233,8 +268,16 @@ module tb_bl;
         last_key = pool_key[index];
         last_set = pool_set[index];
       end
+      if (rng.percent(80)) begin
+        index = rng.below(pool_size);
+        last_other_key = pool_key[index];
+        last_other_set = pool_set[index];
+      end else begin
+        last_other_key = rng.next();
+        last_other_set = rng.below(BL_SETS);
+      end
     end
-    return make_header(last_key, last_set);
+    return make_header(last_key, last_set, last_other_key, last_other_set);
   endfunction
 
   function automatic bl_txn random_sw();
@@ -354,7 +397,7 @@ module tb_bl;
       return;
     end
     if (!t.req_forced) begin
-      listed = model.has_live_key(int'(t.item.hash.bl_set), t.item.key, t.item.ctx.ms);
+      listed = model.header_listed(t);
       t.insert_req = rng.percent(listed ? 3 : 35);
       t.retry = rng.percent(30);
     end
@@ -487,6 +530,20 @@ module tb_bl;
     if (e.sw_done) begin
       cover_sw_result[e.sw_resp.result]++;
     end
+    if (t.is_kind(ITEM_HDR) && e.other_listed && !e.key_listed) begin
+      cover_other_listed++;
+      if (t.s4_seen && !t.s4_listed) begin
+        cover_other_bypass++;
+      end
+      if (t.s4_listed) begin
+        cover_other_s4++;
+      end
+      if (t.item.hash.bl_other_set == t.item.hash.bl_set) begin
+        cover_other_same_set++;
+      end else begin
+        cover_other_own_set++;
+      end
+    end
     if (t.is_kind(
             ITEM_HDR
         ) && e.listed && pipe[9] != null && pipe[9].is_kind(
@@ -507,8 +564,15 @@ module tb_bl;
 
     t = pipe[4];
     if (t != null && t.is_kind(ITEM_HDR)) begin
-      t.s4_seen = 1'b1;
+      t.s4_seen   = 1'b1;
       t.s4_listed = s4_listed;
+      if (t.exp_s4_listed >= 0) begin
+        if (s4_listed !== t.exp_s4_listed[0]) begin
+          fail_check($sformatf("s4 listed=%0b for %s", s4_listed, describe(t)));
+        end else begin
+          pass_check();
+        end
+      end
       t.delete_ahead = 1'b0;
       for (int k = 5; k <= 8; k++) begin
         if (pipe[k] != null && pipe[k].is_kind(ITEM_SW) && pipe[k].cmd.op == OP_BL_DELETE) begin
@@ -652,9 +716,10 @@ module tb_bl;
     directed.push_back(t);
   endfunction
 
+  // the other key of a directed header is never inserted unless a case says so
   function automatic bl_txn d_hdr(int key, bit req, bit retry, int listed, int done, int records);
     bl_txn t;
-    t = make_header(directed_key[key], directed_set);
+    t = make_header(directed_key[key], directed_set, ~directed_key[key], directed_set);
     t.name = $sformatf("hdr k%0d", key);
     t.block_ms = 32'd50;
     t.req_forced = 1'b1;
@@ -663,6 +728,21 @@ module tb_bl;
     t.exp_listed = listed;
     t.exp_done = done;
     t.exp_records = records;
+    return t;
+  endfunction
+
+  // a header keyed in the far set, with a directed key as its other key
+  function automatic bl_txn d_pair(int key, int other, int unsigned other_set, int listed,
+                                   int early_listed);
+    bl_txn t;
+    t = make_header(directed_key[key], directed_far_set, directed_key[other], other_set);
+    t.name = $sformatf("hdr k%0d other k%0d", key, other);
+    t.block_ms = 32'd50;
+    t.req_forced = 1'b1;
+    t.exp_listed = listed;
+    t.exp_s4_listed = early_listed;
+    t.exp_done = 0;
+    t.exp_records = 0;
     return t;
   endfunction
 
@@ -808,6 +888,43 @@ module tb_bl;
     push(d_sw(OP_BL_READ, 2, 0, int'(RES_OK), 0));
     push(d_sw(OP_SK_READ, 2, 0, -1, 0));
     d_flush();
+
+    // key-mode change: k1 listed, headers keyed k2 carry k1 as their other key
+    t = d_hdr(1, 1'b1, 1'b0, 0, 1, 1);
+    t.gap = 12;
+    push(t);
+    for (int i = 0; i < 7; i++) begin
+      push(d_pair(2, 1, directed_set, 1, -1));
+    end
+    push(d_hdr(1, 1'b0, 1'b0, 1, 0, 0));
+    push(d_pair(2, 3, directed_set, 0, -1));
+    if (BL_SETS > 1) begin
+      push(d_pair(2, 1, directed_far_set, 0, 0));
+    end
+    t = d_pair(2, 1, directed_set, 1, 1);
+    t.gap = 12;
+    t.ms_step = 49;
+    push(t);
+    t = d_pair(2, 1, directed_set, 0, 0);
+    t.ms_step = 1;
+    push(t);
+    t = d_pair(2, 1, directed_set, 0, 0);
+    t.gap = 12;
+    push(t);
+
+    // the same through a software refresh and delete of k1
+    push(d_sw(OP_BL_INSERT, 1, 100, int'(RES_OK), 2));
+    for (int i = 0; i < 3; i++) begin
+      push(d_pair(2, 1, directed_set, 1, -1));
+    end
+    push(d_sw(OP_BL_DELETE, 1, 0, int'(RES_OK), 1));
+    for (int i = 0; i < 5; i++) begin
+      push(d_pair(2, 1, directed_set, 0, -1));
+    end
+    t = d_pair(2, 1, directed_set, 0, 0);
+    t.gap = 12;
+    push(t);
+    d_flush();
   endfunction
 
   function automatic void build_pool();
@@ -829,6 +946,7 @@ module tb_bl;
       pool_set.push_back(sets[i%set_count]);
     end
     directed_set = (BL_SETS > 1) ? BL_SETS / 2 + 5 : 0;
+    directed_far_set = 0;
     for (int i = 0; i < DIRECTED_KEYS; i++) begin
       directed_key[i] = 64'hD1AC_0000_0000_0000 | 64'(i);
     end
@@ -853,6 +971,13 @@ module tb_bl;
     cover_goal("quiet refusal", cover_quiet_refusal);
     cover_goal("scan multi release", cover_scan_multi);
     cover_goal("back to back insert", cover_back_to_back);
+    cover_goal("listed by other key", cover_other_listed);
+    cover_goal("other key bypass at s8", cover_other_bypass);
+    cover_goal("other key at s4", cover_other_s4);
+    cover_goal("other key same set", cover_other_same_set);
+    if (BL_SETS > 1) begin
+      cover_goal("other key own set", cover_other_own_set);
+    end
     cover_goal("result ok", cover_sw_result[RES_OK]);
     cover_goal("result not found", cover_sw_result[RES_NOT_FOUND]);
     cover_goal("result exists", cover_sw_result[RES_EXISTS]);
@@ -896,6 +1021,8 @@ module tb_bl;
     bubble_percent = 20;
     last_key = '0;
     last_set = 0;
+    last_other_key = '0;
+    last_other_set = 0;
     cover_bypass = 0;
     cover_delete_exempt = 0;
     cover_refresh = 0;
@@ -905,6 +1032,11 @@ module tb_bl;
     cover_quiet_refusal = 0;
     cover_scan_multi = 0;
     cover_back_to_back = 0;
+    cover_other_listed = 0;
+    cover_other_bypass = 0;
+    cover_other_s4 = 0;
+    cover_other_same_set = 0;
+    cover_other_own_set = 0;
     foreach (cover_sw_result[i]) cover_sw_result[i] = 0;
     s8_insert_req = 1'b0;
     s8_retry = 1'b0;

@@ -60,6 +60,7 @@ package tb_bl_pkg;
 
     // expectations written by hand, -1 when not given
     int exp_listed;
+    int exp_s4_listed;
     int exp_done;
     int exp_records;
     int exp_result;
@@ -81,6 +82,7 @@ package tb_bl_pkg;
       gen_bump = 1'b0;
       name = "";
       exp_listed = -1;
+      exp_s4_listed = -1;
       exp_done = -1;
       exp_records = -1;
       exp_result = -1;
@@ -101,6 +103,8 @@ package tb_bl_pkg;
 
   class bl_expect;
     bit listed;
+    bit key_listed;
+    bit other_listed;
     bit can_insert;
     bit insert_done;
     record_t records[$];
@@ -110,6 +114,8 @@ package tb_bl_pkg;
 
     function new();
       listed = 1'b0;
+      key_listed = 1'b0;
+      other_listed = 1'b0;
       can_insert = 1'b0;
       insert_done = 1'b0;
       sw_done = 1'b0;
@@ -171,6 +177,12 @@ package tb_bl_pkg;
         end
       end
       return 1'b0;
+    endfunction
+
+    // a header is listed under its key or under the key of the other prefix mode
+    function bit header_listed(bl_txn t);
+      return has_live_key(int'(t.item.hash.bl_set), t.item.key, t.item.ctx.ms) ||
+          has_live_key(int'(t.item.hash.bl_other_set), t.item.other_key, t.item.ctx.ms);
     endfunction
 
     function plan_e plan(int set, logic [63:0] key, logic [31:0] now, bit gen_ok, output int way);
@@ -335,7 +347,9 @@ package tb_bl_pkg;
             end
           end
           ITEM_HDR: begin
-            e.listed = has_live_key(set, t.item.key, now);
+            e.key_listed = has_live_key(set, t.item.key, now);
+            e.other_listed = has_live_key(int'(t.item.hash.bl_other_set), t.item.other_key, now);
+            e.listed = e.key_listed || e.other_listed;
             outcome = plan(set, t.item.key, now, gen_ok, way);
             e.can_insert = outcome inside {PLAN_REFRESH, PLAN_FREE, PLAN_REPLACE};
             if (insert_req) begin

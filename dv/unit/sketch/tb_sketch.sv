@@ -2,8 +2,8 @@ module tb_sketch;
   import shm_pkg::*;
   import tb_sketch_pkg::*;
 
-  localparam int STAGES = 13;
-  localparam int HOPS = 4;
+  localparam int STAGES = 14;
+  localparam int HOPS = 5;
   localparam int DRAIN_CYCLES = 12;
   localparam int PHASE_CYCLES = 2500;
   localparam int REPORT_LIMIT = 20;
@@ -84,6 +84,7 @@ module tb_sketch;
   logic                    rst_n = 1'b0;
   int                      cycle;
 
+  item_t                   s4;
   item_t                   s5;
   item_t                   s6;
   item_t                   s7;
@@ -101,6 +102,7 @@ module tb_sketch;
   shm_sketch dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_s4           (s4),
       .i_s5           (s5),
       .i_s6           (s6),
       .i_s7           (s7),
@@ -201,6 +203,7 @@ module tb_sketch;
     logic [SK_SET_W-1:0] wr_set;
     sk_row_t wr_row;
     bit ok;
+    bit lookup;
     int tag;
     string got;
     string want;
@@ -234,17 +237,31 @@ module tb_sketch;
       report(0, "write without an item at s9");
     end
 
-    // table read at s5, only for items that need the row
-    ok = (dut.u_ram.i_rd_en == (pipe[5].item.valid && pipe[5].item.sk_read)) &&
-        (!dut.u_ram.i_rd_en || (dut.u_ram.i_rd_addr == pipe[5].item.hash.sk_set));
-    if (pipe[5].item.valid || dut.u_ram.i_rd_en) begin
+    // live-copy lookup at s4 for every item that may read the row
+    lookup = pipe[4].item.valid && ((pipe[4].item.ctx.kind == ITEM_HDR) ? pipe[4].item.counted :
+        (pipe[4].item.ctx.kind == ITEM_SW) ? pipe[4].item.sk_read :
+        (pipe[4].item.ctx.kind == ITEM_SCAN) ? pipe[4].item.ctx.scan_sk : 1'b0);
+    ok = (dut.u_ram.i_rd_en == lookup) &&
+        (!lookup || (dut.u_ram.i_rd_addr == pipe[4].item.hash.sk_set));
+    if (pipe[4].item.valid || dut.u_ram.i_rd_en) begin
       report(ok, $sformatf(
-             "tag %0d read %0d set %0d, expected read %0d set %0d",
-             pipe[5].tag,
+             "tag %0d lookup %0d set %0d, expected lookup %0d set %0d",
+             pipe[4].tag,
              dut.u_ram.i_rd_en,
              dut.u_ram.i_rd_addr,
-             pipe[5].item.sk_read,
-             pipe[5].item.hash.sk_set
+             lookup,
+             pipe[4].item.hash.sk_set
+             ));
+    end
+
+    // macro access at s6, only for items that need the row
+    ok = dut.u_ram.i_rd_access == (pipe[6].item.valid && pipe[6].item.sk_read);
+    if (pipe[6].item.valid || dut.u_ram.i_rd_access) begin
+      report(ok, $sformatf(
+             "tag %0d access %0d, expected %0d",
+             pipe[6].tag,
+             dut.u_ram.i_rd_access,
+             pipe[6].item.sk_read
              ));
     end
 
@@ -533,6 +550,9 @@ module tb_sketch;
       sw_cmd.arg = 32'(draw(32'hffff_ffff));
       sw_cmd.bitmap = random_bitmap();
     end
+    // sk_read is decided only at the end of s4, so the unit gets its complement there
+    s4 = pipe[4].item;
+    s4.sk_read = !pipe[4].item.sk_read;
     s5 = pipe[5].item;
     s6 = pipe[6].item;
     s7 = pipe[7].item;
@@ -561,6 +581,7 @@ module tb_sketch;
       for (int k = 0; k < STAGES; k++) begin
         pipe[k] = make_stage(bubble());
       end
+      s4 = '0;
       s5 = '0;
       s6 = '0;
       s7 = '0;

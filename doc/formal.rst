@@ -1,0 +1,207 @@
+Formal verification
+===================
+
+The formal checks run SymbiYosys on the whole block at the formal size
+(``SHM_SIZE_FORMAL``): 4 sketch sets of 2 ways, 1 blacklist set of 4 ways and
+16-bit bitmaps. The harness ``shm_formal`` instantiates ``shm_top`` with every
+input free: descriptors, the time bus, both ready inputs and all AXI4-Lite
+channels. It reaches internal signals by hierarchical reference and changes
+no port or behaviour of the RTL. The table memories and every register
+without a reset start with arbitrary contents, so the initialization sweep
+(4 items) is part of every trace.
+
+A reference module, ``shm_shadow``, holds what a sequential machine would
+hold: a copy of each table written with every table write at S9, the count
+of verdicts sent, the number of headers still owed a verdict, the settings
+sampled at S0 for each stage, and the wait of every expired blacklist entry.
+The same module feeds both the one-expression assertions of the harness and
+the concurrent assertions of ``shm_props``, which is bound into ``shm_top``
+in the Verilator testbench.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Group
+     - Assertion
+     - Statement
+   * - forward
+     - ``f_sketch_row``
+     - An item that reads the sketch sees at S8 the row of its set that the
+       reference table holds, or the row being written at S9 when that write
+       is to its set.
+   * - forward
+     - ``f_sketch_counts``
+     - The ones-counts carried with that row equal the popcount of each
+       way's bitmap.
+   * - forward
+     - ``f_blacklist_row``
+     - An item that reads the blacklist (header, scan op with a blacklist
+       part, blacklist software op) sees at S8 the reference row of its set,
+       or the row being written at S9 to that set.
+   * - verdict
+     - ``f_verdict_seq``
+     - Every valid verdict carries a sequence number equal to the number of
+       verdicts already taken, modulo 1,024.
+   * - verdict
+     - ``f_verdict_header``
+     - No verdict is valid unless more headers were accepted than verdicts
+       taken.
+   * - blkey
+     - ``f_keys_unique``
+     - No blacklist row written at S9 holds one key in two valid ways.
+   * - expiry
+     - ``f_listed_live``
+     - A header is listed at S8 only when the reference row of its set holds
+       a valid entry of its key that is live at the header's own millisecond
+       time, or the reference row of its other key's set holds such an entry
+       of the other key.
+   * - expiry
+     - ``f_live_listed``
+     - Such a header is always listed, so the pending-insert bypass leaves no
+       gap.
+   * - expiry
+     - ``f_verdict_listed``
+     - A verdict with reason "listed" is formed at S10 only for a header
+       that met the condition of ``f_listed_live`` at S8.
+   * - release
+     - ``f_release_bound``
+     - An entry that reads as expired in the reference table in cycle e is
+       gone from it by cycle e + ``BL_SETS * (2 * SCAN_INTERVAL - 1) + 9``,
+       which is e + 16 at the formal size with a scan interval of 4.
+   * - commit
+     - ``f_flip_idle``
+     - The active bank never flips while an item of the inactive bank is in
+       flight.
+   * - commit
+     - ``f_action_bank``
+     - The block action of every header verdict at S10 equals the action of
+       the bank that was active when the header was accepted.
+   * - commit
+     - ``f_threshold_bank``
+     - The threshold used at S8 equals the threshold of the bank that was
+       active when the item entered S0.
+
+The release bound is derived from the scanner rules. A scan op falls due
+every ``SCAN_INTERVAL`` cycles and needs a free cycle at least 4 cycles
+after the previous scan op. When a free cycle comes at least once in every
+``SCAN_INTERVAL`` consecutive cycles, scan ops start at most
+``2 * SCAN_INTERVAL - 1`` cycles apart. The first one that starts after the
+entry expired does so within ``2 * SCAN_INTERVAL - 2`` cycles, and the
+reference table shows its write 10 cycles after its start. With more
+blacklist sets the sweep needs up to ``BL_SETS`` such ops to reach the set.
+
+Assumptions and abstractions
+----------------------------
+
+Every group assumes that reset is asserted in the first cycle only. No
+AXI4-Lite or AXI4-Stream protocol is assumed, so the registers and streams
+are checked against any input sequence. The RTL is read with ``SYNTHESIS``
+defined, which leaves out its own concurrent assertions because Yosys reads
+only one-expression assertions. They run in simulation.
+
+The release group also assumes the premise under which the specification
+states release within the scan period: the event ready input is held high
+and no run of accepted headers lasts a whole scan interval. The scan interval
+itself is free and can be changed by software commits.
+
+The scripts cut the outputs of ``shm_key`` and ``shm_hash`` (key, other
+key, counted flag and all hash results), so every header gets a free key and
+other key, sketch set, fingerprint, bitmap bit and admission bit, with both
+blacklist sets kept below ``BL_SETS``. The properties do not depend on the hash function, and the cut
+removes the XOR networks that the solvers cannot handle. A cut only adds
+behaviour, so a pass also holds for the real hashes, while a failure must be
+checked against them. Further cuts per group remove logic that the
+properties do not depend on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Group
+     - Signals cut to free values
+   * - forward, blkey, expiry
+     - Event FIFO count seen by the room rule, blacklist occupancy seen by
+       the blacklist salt check. Maintenance ops and salt changes can then
+       happen at any time.
+   * - verdict
+     - The same, plus the S4 and S8 table outcomes and the software op
+       completion. None of them reaches a sequence number.
+   * - release
+     - Insert request and retry flag from the sketch, so any header can
+       insert at S8.
+
+The software op completion is left intact in the table groups. A free
+completion lets a new command replace the operands of an op still in the
+pipeline, which the block never does, and gives false failures.
+
+The verdict group carries helper assertions that are checked with it: the
+number of headers owed a verdict equals the headers in the pipeline plus the
+verdict FIFO count, their sequence numbers are consecutive in both, and the
+FIFO pointers agree with the count. Every group checks that initialization
+has ended before the input opens.
+
+Results
+-------
+
+``make formal`` runs every group and fails when any of them fails, errs or
+times out. Each ``.sby`` file sets a timeout, so an undecided proof is a
+failure. A bounded check covers every input sequence of its depth, counted
+in cycles from the reset cycle. Initialization ends at cycle 16, a header
+accepted then reaches S8 at cycle 24 and its verdict leaves at cycle 27, so
+the bounded checks cover the first few items after initialization only. The
+run times below were measured with ``make -j`` on a shared host under heavy
+load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 18 54
+
+   * - Group
+     - Engine
+     - Depth
+     - Result
+   * - forward
+     - abc bmc3
+     - 30 cycles
+     - Pass, 286 s
+   * - verdict
+     - abc bmc3
+     - 40 cycles
+     - Pass, 194 s
+   * - blkey
+     - abc bmc3
+     - 30 cycles
+     - Pass, 139 s
+   * - expiry
+     - abc bmc3
+     - 28 cycles
+     - Pass, 151 s
+   * - release
+     - abc pdr
+     - unbounded
+     - Undecided at the 1,500 s timeout, so a failure. This run predates
+       the other-key lookup and was not repeated.
+   * - commit
+     - abc pdr
+     - unbounded
+     - Proved, 110 s
+
+Unbounded proofs were also tried and are not part of ``make formal``. The
+abc pdr engine did not converge within 20 minutes on the forward, verdict,
+blkey and expiry groups. A k-induction of the forward group with smtbmc
+(yices), helped by the assertion that the reference tables equal the table
+memories, passed its base case to depth 10 but had not finished the
+induction step after 30 minutes. A k-induction of the verdict group with the
+helpers above did not finish in 9 minutes. The release group needs traces of
+about 45 cycles before a violation can show (16 cycles of initialization, an
+insert, its expiry and the 16-cycle bound), which is beyond the bounded
+engines here, so it has no bounded result either.
+
+The release bound is not established. In the scanner rules a pending
+software op takes a free cycle before a due scan op, and the event room rule
+can leave out the blacklist part of a scan op. The premise limits neither, so
+the bound may not hold as stated. No counterexample was found.

@@ -1,0 +1,32 @@
+# bounded: 30 cycles from reset
+[options]
+mode bmc
+depth 30
+timeout 1200
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS -D SHM_SIZE_FORMAL -D CHECK_FORWARD --top shm_formal shm_pkg.sv shm_hash_pkg.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_key.sv shm_hash.sv shm_bl.sv shm_sketch.sv shm_age.sv shm_cfg.sv shm_evt.sv shm_top.sv shm_shadow.sv shm_formal.sv
+cutpoint w:u_dut.hash_out w:u_dut.key_out w:u_dut.other_key_out w:u_dut.counted_out
+cutpoint w:u_dut.evt_count w:u_dut.bl_occupancy
+prep -top shm_formal
+
+[files]
+../rtl/shm_pkg.sv
+../rtl/shm_hash_pkg.sv
+../rtl/shm_fifo.sv
+../rtl/shm_ram_1rw.sv
+../rtl/shm_rf_1r1w.sv
+../rtl/shm_ram_1r1w.sv
+../rtl/shm_key.sv
+../rtl/shm_hash.sv
+../rtl/shm_bl.sv
+../rtl/shm_sketch.sv
+../rtl/shm_age.sv
+../rtl/shm_cfg.sv
+../rtl/shm_evt.sv
+../rtl/shm_top.sv
+shm_shadow.sv
+shm_formal.sv

@@ -1,0 +1,32 @@
+# bounded to 40 cycles from reset: abc pdr did not converge within 1,500 s
+[options]
+mode bmc
+depth 40
+timeout 1500
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS -D SHM_SIZE_FORMAL -D CHECK_RELEASE --top shm_formal shm_pkg.sv shm_hash_pkg.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_key.sv shm_hash.sv shm_bl.sv shm_sketch.sv shm_age.sv shm_cfg.sv shm_evt.sv shm_top.sv shm_shadow.sv shm_formal.sv
+cutpoint w:u_dut.hash_out w:u_dut.key_out w:u_dut.other_key_out w:u_dut.counted_out
+cutpoint w:u_dut.s8_insert_req w:u_dut.s8_retry
+prep -top shm_formal
+
+[files]
+../rtl/shm_pkg.sv
+../rtl/shm_hash_pkg.sv
+../rtl/shm_fifo.sv
+../rtl/shm_ram_1rw.sv
+../rtl/shm_rf_1r1w.sv
+../rtl/shm_ram_1r1w.sv
+../rtl/shm_key.sv
+../rtl/shm_hash.sv
+../rtl/shm_bl.sv
+../rtl/shm_sketch.sv
+../rtl/shm_age.sv
+../rtl/shm_cfg.sv
+../rtl/shm_evt.sv
+../rtl/shm_top.sv
+shm_shadow.sv
+shm_formal.sv

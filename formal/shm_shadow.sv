@@ -1,0 +1,204 @@
+module shm_shadow
+  import shm_pkg::*;
+(
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  // verdict stream
+  input  logic                  i_hdr_accept,
+  input  logic                  i_verdict_valid,
+  input  logic                  i_verdict_ready,
+  // table writes at s9
+  input  logic                  i_sk_wr_en,
+  input  logic [SK_SET_W-1:0]   i_sk_wr_set,
+  input  sk_row_t               i_sk_wr_row,
+  input  logic                  i_bl_wr_en,
+  input  logic [BL_SET_W-1:0]   i_bl_wr_set,
+  input  bl_row_t               i_bl_wr_row,
+  // item at s8
+  input  logic                  i_s8_hdr,
+  input  logic [SK_SET_W-1:0]   i_s8_sk_set,
+  input  logic [BL_SET_W-1:0]   i_s8_bl_set,
+  input  logic [KEY_BITS-1:0]   i_s8_key,
+  input  logic [BL_SET_W-1:0]   i_s8_other_set,
+  input  logic [KEY_BITS-1:0]   i_s8_other_key,
+  input  logic [MS_BITS-1:0]    i_s8_ms,
+  // scanner premise
+  input  logic [MS_BITS-1:0]    i_ms,
+  input  logic [11:0]           i_scan_interval,
+  input  logic                  i_event_ready,
+  // configuration
+  input  logic                  i_bank,
+  input  logic [1:0]            i_bank_inflight,
+  input  action_e               i_action,
+  /* verilator lint_off UNUSEDSIGNAL */  // the ones-count uses the low bits only
+  input  logic [7:0]            i_threshold,
+  /* verilator lint_on UNUSEDSIGNAL */
+  // sequential state
+  output sk_row_t               o_sk_row,
+  output bl_row_t               o_bl_row,
+  output logic                  o_s8_live,
+  output logic                  o_s10_live,
+  // verdict order
+  output logic [SEQ_W-1:0]      o_sent_seq,
+  output logic [7:0]            o_owed,
+  // release bound
+  output logic                  o_premise,
+  output logic                  o_release_late,
+  // commit
+  output logic                  o_bank_flip_busy,
+  output action_e               o_s10_action,
+  output logic [CNT_W-1:0]      o_s8_threshold
+);
+
+  localparam int WAIT_W = 32;
+  localparam int RUN_W = 12;
+  localparam int ACTION_STAGE = 10;
+  localparam int THRESHOLD_STAGE = 8;
+
+  // tables as a sequential machine holds them
+  sk_row_t sk_table_r[SK_SETS];
+  bl_row_t bl_table_r[BL_SETS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_sk_wr_en) begin
+      sk_table_r[i_sk_wr_set] <= i_sk_wr_row;
+    end
+    if (i_bl_wr_en) begin
+      bl_table_r[i_bl_wr_set] <= i_bl_wr_row;
+    end
+  end
+
+  // the item one ahead is writing at s9 while this one is at s8
+  assign o_sk_row = (i_sk_wr_en && (i_sk_wr_set == i_s8_sk_set)) ? i_sk_wr_row :
+      sk_table_r[i_s8_sk_set];
+  assign o_bl_row = (i_bl_wr_en && (i_bl_wr_set == i_s8_bl_set)) ? i_bl_wr_row :
+      bl_table_r[i_s8_bl_set];
+
+  // live entry of the header key or of its other key
+  bl_row_t other_row;
+  logic s9_live_r;
+  logic s10_live_r;
+
+  assign other_row = (i_bl_wr_en && (i_bl_wr_set == i_s8_other_set)) ? i_bl_wr_row :
+      bl_table_r[i_s8_other_set];
+
+  always_comb begin
+    o_s8_live = 1'b0;
+    for (int w = 0; w < BL_WAYS; w++) begin
+      o_s8_live |= o_bl_row[w].valid && (o_bl_row[w].key == i_s8_key) &&
+          expiry_live(o_bl_row[w].expiry, i_s8_ms);
+      o_s8_live |= other_row[w].valid && (other_row[w].key == i_s8_other_key) &&
+          expiry_live(other_row[w].expiry, i_s8_ms);
+    end
+    o_s8_live &= i_s8_hdr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    s9_live_r  <= o_s8_live;
+    s10_live_r <= s9_live_r;
+  end
+
+  assign o_s10_live = s10_live_r;
+
+  // headers in and verdicts out
+  logic [SEQ_W-1:0] sent_r;
+  logic [7:0] owed_r;
+  logic verdict_take;
+
+  assign verdict_take = i_verdict_valid && i_verdict_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_r <= '0;
+      owed_r <= '0;
+    end else begin
+      sent_r <= sent_r + SEQ_W'(verdict_take);
+      owed_r <= owed_r + 8'(i_hdr_accept) - 8'(verdict_take);
+    end
+  end
+
+  assign o_sent_seq = sent_r;
+  assign o_owed = owed_r;
+
+  // free-cycle premise
+  // the premise holds while fewer than one scan interval of back-to-back headers has passed and
+  // the collector takes every record
+  logic [RUN_W-1:0] busy_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_hdr_accept) begin
+      busy_run_r <= '0;
+    end else if (busy_run_r != '1) begin
+      busy_run_r <= busy_run_r + RUN_W'(1);
+    end
+  end
+
+  assign o_premise = i_event_ready && ({1'b0, busy_run_r} < {1'b0, i_scan_interval});
+
+  // release bound
+  // an entry is released by the first blacklist scan of its set that starts after it expired.
+  // with the premise held, scan ops start at most 2 * interval - 1 cycles apart and the write
+  // lands 10 cycles after the start, so every entry waits at most
+  // BL_SETS * (2 * interval - 1) + 8 cycles past the first cycle it reads as expired.
+  logic [BL_SETS-1:0][BL_WAYS-1:0] expired;
+  logic [BL_SETS-1:0][BL_WAYS-1:0][WAIT_W-1:0] wait_r;
+  logic [BL_SETS-1:0][BL_WAYS-1:0] premise_r;
+  logic [BL_SETS-1:0][BL_WAYS-1:0][11:0] interval_r;
+  logic [BL_SETS-1:0][BL_WAYS-1:0][WAIT_W-1:0] bound;
+
+  always_comb begin
+    o_release_late = 1'b0;
+    for (int s = 0; s < BL_SETS; s++) begin
+      for (int w = 0; w < BL_WAYS; w++) begin
+        expired[s][w] = bl_table_r[s][w].valid && !expiry_live(bl_table_r[s][w].expiry, i_ms);
+        bound[s][w] = WAIT_W'(BL_SETS) * (WAIT_W'(2) * WAIT_W'(interval_r[s][w]) - WAIT_W'(1)) +
+            WAIT_W'(8);
+        o_release_late |= expired[s][w] && premise_r[s][w] && (wait_r[s][w] > bound[s][w]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < BL_SETS; s++) begin
+      for (int w = 0; w < BL_WAYS; w++) begin
+        if (!i_rst_n || !expired[s][w]) begin
+          wait_r[s][w] <= '0;
+          premise_r[s][w] <= 1'b1;
+          interval_r[s][w] <= i_scan_interval;
+        end else begin
+          if (wait_r[s][w] != '1) begin
+            wait_r[s][w] <= wait_r[s][w] + WAIT_W'(1);
+          end
+          premise_r[s][w] <= premise_r[s][w] && o_premise;
+          if (i_scan_interval > interval_r[s][w]) begin
+            interval_r[s][w] <= i_scan_interval;
+          end
+        end
+      end
+    end
+  end
+
+  // bank flips and the settings each item sampled at s0
+  logic bank_r;
+  logic [1:0] inflight_r;
+  logic started_r;
+  logic [ACTION_STAGE:1][1:0] action_r;
+  logic [THRESHOLD_STAGE:1][CNT_W-1:0] threshold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+    end else begin
+      started_r <= 1'b1;
+    end
+    bank_r <= i_bank;
+    inflight_r <= i_bank_inflight;
+    action_r <= {action_r[ACTION_STAGE-1:1], i_action};
+    threshold_r <= {threshold_r[THRESHOLD_STAGE-1:1], i_threshold[CNT_W-1:0]};
+  end
+
+  assign o_bank_flip_busy = started_r && (i_bank != bank_r) && inflight_r[!bank_r];
+  assign o_s10_action = action_e'(action_r[ACTION_STAGE]);
+  assign o_s8_threshold = threshold_r[THRESHOLD_STAGE];
+
+endmodule
