@@ -336,6 +336,10 @@ module shm_age
   endclocking
   default disable iff (!i_rst_n);
 
+  // the previous pass began before the current one
+  a_prev_pass_older :
+  assert property (prev_age_r >= cur_age_r);
+
   // control inputs known
   a_controls_known :
   assert property (!$isunknown({i_hdr_accept, i_sw_pending, i_mode_flip, i_time_ns}));

@@ -574,6 +574,19 @@ module shm_top
   no_accept_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s_axis_desc_tready |-> init_done);
 
+  // verdicts wait in the fifo only behind a stall, so the hold flag is set
+  backlog_holds_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !vfifo_empty |-> hold_r);
+
+  sketch_read_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage[5].valid && (stage[5].ctx.kind == ITEM_HDR) && stage[5].sk_read |-> stage[5].counted);
+
+  listed_skips_sketch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage[4].valid && (stage[4].ctx.kind == ITEM_HDR) && s4_listed && !bl_delete_inflight
+    |-> !stage_in[5].sk_read);
+
   one_item_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hdr_accept && inject));
 

@@ -93,17 +93,30 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: judge(row, work), rows))
 
-    killed = survived = 0
+    # a survivor shown to be equivalent may be waived, at most two
+    waivers = {}
+    for line in (ROOT / "dv" / "mutants" / "waivers.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, reason = line.split(None, 1)
+            waivers[name] = reason
+    if len(waivers) > 2:
+        print(f"{len(waivers)} waivers listed, at most two are allowed")
+        return 1
+
+    killed = failed = dropped = 0
     with open(work / "results.tsv", "w") as handle:
         for row, outcome in zip(rows, outcomes):
+            if outcome == "survived" and row["id"] in waivers:
+                outcome = f"survived, waived: {waivers[row['id']]}"
             print(f"{row['id']}\t{row['file']}\t{row['test']}\t{outcome}", flush=True)
             handle.write(f"{row['id']}\t{outcome}\n")
             killed += outcome == "killed"
-            survived += outcome == "survived"
-    dropped = len(rows) - killed - survived
-    print(f"mutants not run (line gone or not built): {dropped}")
-    print(f"{killed} passed, {survived} failed")
-    return 1 if survived else 0
+            dropped += outcome in ("line gone", "does not build")
+            failed += outcome in ("survived", "not run")
+    waived = len(rows) - killed - failed - dropped
+    print(f"rows left out (line gone or not built): {dropped}, waived as equivalent: {waived}")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
