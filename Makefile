@@ -7,14 +7,7 @@ MODELS   := $(shell cat rtl/shm_models.f)
 PROFILES := FULL LAYOUT FORMAL
 VLT_LINT := verilator --lint-only -Wall --top-module shm_top
 
-define_FULL   :=
-define_LAYOUT := +define+SHM_SIZE_LAYOUT
-define_FORMAL := +define+SHM_SIZE_FORMAL
-slang_FULL    :=
-slang_LAYOUT  := -D SHM_SIZE_LAYOUT
-slang_FORMAL  := -D SHM_SIZE_FORMAL
-
-.PHONY: all lint test elab accuracy clean
+.PHONY: all lint test elab accuracy mutants ci clean
 
 all: lint test elab
 
@@ -48,3 +41,15 @@ clean:
 # accuracy figures of the admission rule on the accuracy trace, every seed
 accuracy:
 	python3 dv/model/accuracy.py
+
+# one-line faults from the mutant table, each on a copy of the committed tree
+mutants:
+	python3 dv/mutants/run.py
+
+# everything CI runs, in this order
+ci:
+	$(MAKE) lint elab
+	$(MAKE) -j4 test
+	$(MAKE) coverage
+	$(MAKE) -j3 formal
+	$(MAKE) mutants

@@ -587,3 +587,24 @@ tracks every benign source, and this trace gives about 0.25. The model stays
 below that bound only because the admission rule leaves some sources
 untracked. About 66% of the sketch slots hold a valid slot at the end of the
 trace.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults. They are
+deliberate test bugs and never part of the product. ``dv/mutants/draw.py``
+drew them once across the units: it lists the lines that carry an operator
+from a fixed list (``==``, ``!=``, ``&&``, ``||``, ``>=``, ``<``, ``1'b1``,
+``1'b0``, ``+``, ``!``, ``&``), picks 15 control lines and 15 data lines with
+``shuf`` from a fixed random source, and writes the first operator of each
+line swapped. A line counts as control when it names a handshake, enable or
+state signal. The table was committed before any run. A row leaves it only
+when it no longer builds or its line is gone, and later draws only add rows.
+
+``make mutants`` (``dv/mutants/run.py``) copies the committed tree once per
+row, applies the fault, and runs the row's test: the unit testbench of the
+sketch, the blacklist or the RAM wrapper at both sizes, or every top-level
+scenario (``top:all``). A mutant is killed when its test fails, including by
+an assertion or the cycle watchdog. A build error or a wall-clock time-out is
+no kill. A survivor needs a new test, or an equivalence argument in
+``dv/mutants/waivers.txt``, where at most two rows may stand.
