@@ -9,6 +9,7 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+PARTS = ("rtl", "dv", "syn", "formal", "Makefile")
 UNIT_RUNS = {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"], "bl": ["bl_full", "bl_formal"]}
 
 
@@ -24,7 +25,7 @@ def apply(row, tree):
     # the line is found by its text, nearest to its drawn number
     order = sorted(range(len(lines)), key=lambda i: abs(i - start))
     for index in order:
-        if lines[index].strip() == row["old"]:
+        if lines[index].split() == row["old"].split():
             indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
             lines[index] = indent + row["new"] + "\n"
             path.write_text("".join(lines))
@@ -42,7 +43,7 @@ def judge(row, work):
     if tree.exists():
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
-    for part in ("rtl", "dv", "syn", "Makefile"):
+    for part in PARTS:
         source = work / "base" / part
         if source.is_dir():
             shutil.copytree(source, tree / part)
@@ -87,7 +88,7 @@ def main():
     if base.exists():
         shutil.rmtree(base)
     base.mkdir(parents=True)
-    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "syn", "Makefile"], cwd=ROOT,
+    archive = subprocess.run(["git", "archive", "HEAD", *PARTS], cwd=ROOT,
                              capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(base)], input=archive, check=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
