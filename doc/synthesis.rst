@@ -88,7 +88,7 @@ picoseconds.
      - ``BUFx2_ASAP7_75t_R``
      - a realistic input slew
    * - false path from ``i_rst_n``
-     - none
+     - every path
      - the reset is one unbuffered net to every flop until placement builds
        its tree, so only data pins are timed in synthesis
 
@@ -97,8 +97,8 @@ No other exception is set.
 Results
 -------
 
-The figures below were measured by ``make synth``. A run takes about 7
-minutes, most of it in ``abc``.
+The figures below were measured by ``make synth`` on the full-size design. A
+run takes about 7 minutes, most of it in ``abc``.
 
 .. list-table::
    :header-rows: 1
@@ -108,61 +108,48 @@ minutes, most of it in ``abc``.
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 116,854
-   * - flops
-     - 17,023
+     - 146,053
    * - macros
-     - 89 (72 ``fakeram7_2048x39``, 16 ``fakeram7_256x256``, 1
+     - 105 (72 ``fakeram7_2048x39``, 32 ``fakeram7_256x256``, 1
        ``fakeregfile_128x64``)
    * - area
-     - 301,322 µm² (285,783 µm² macros, 15,539 µm² standard cells)
+     - 348,992 µm²
    * - worst negative slack (setup)
-     - −962.2 ps
+     - 0.0 ps (no failing endpoint)
+   * - worst slack
+     - +1,027.5 ps
    * - total negative slack (setup)
-     - −299,418.7 ps
-   * - failing endpoints
-     - 414
-
-``make synth`` therefore fails at present.
+     - 0.0 ps
 
 Worst paths
 -----------
 
-Every failing endpoint is an address or chip-enable pin of a sketch table
-macro, and every failing path starts at the live-copy register file of the
-sketch table (``u_sketch.u_ram``, an ``shm_ram_1r1w`` with the live table in
-a ``fakeregfile_128x64``).
-
 .. list-table::
    :header-rows: 1
 
-   * - Endpoints
-     - Worst slack
+   * - Slack
      - Path
-   * - 396 ``addr_in`` pins
-     - −962.2 ps
-     - live row read (218 ps clock to output), live bit select
-       (``copy_rd_sel``), write copy select (``copy_wr_sel``), address
-       multiplexer of each copy (``g_copy[k].addr``) into 36 macros
-   * - 18 ``ce_in`` pins
-     - −115.2 ps
-     - the same select into the bank enables (``bank_ce``)
+   * - +1,027.5 ps
+     - ``i_time_ns`` through the millisecond compare of ``shm_age`` into
+       ``ms_r``, the boundary, the epoch, and the bank and salt registers of
+       ``shm_cfg`` that change at a millisecond tick
+   * - +1,336 ps
+     - the S9 sketch write register through the S8 decision into the
+       blacklist record register
+   * - +1,393 ps
+     - the sketch copy read at S7 through the popcount into the S8 counts
+   * - +1,978 ps
+     - the sketch macro ``ce_in`` pins
 
-The select is ready after 446 ps. The rest of the path is two unbuffered
-nets, one with 70 loads (1,072 ps) and one with 36 macro pins (1,180 ps at a
-2.5 ns slew), because ``abc`` does not buffer nets that end on macro pins.
-Placement will buffer these nets, but the late select still has to reach
-more than 800 macro pins in the same cycle. The fix belongs in ``shm_ram_1r1w``: the
-live bit is looked up one cycle earlier and the copy select is registered,
-with one copy of the register per macro bank, so that the macro pins are
-driven from flops. A write in the lookup cycle to the same row is taken
-into the registered select from registered operands.
-
-The next group passes with 1,008 ps of slack. It runs from ``i_time_ns``
-through the millisecond compare in ``shm_age`` into ``ms_r``,
-``boundary_r``, the epoch, and the bank and salt registers of ``shm_cfg``
-that change at a millisecond tick. No endpoint of the S8 decision in
-``shm_sketch`` or ``shm_bl`` has less than 1,200 ps of slack.
+An earlier run failed by 962 ps on 414 sketch macro pins. The live bit of the
+sketch table came out of its register file and selected, in the same cycle,
+the copy read and the copy written through the address multiplexers of 36
+macros per copy. The sketch read now takes three cycles: the live bit is
+looked up at S4, the copy select is registered per macro bank and copy, and
+the macros are read at S6 with every pin driven from flops. A second run then
+found one gate driving all 64 data pins of the live register file, which
+masking the write data removed. The two blacklist copies of the other-key
+lookup add 16 ``fakeram7_256x256`` macros.
 
 Limits
 ------

@@ -10,38 +10,10 @@ module shm_hash
     output hash_t                o_hash
 );
 
-  localparam int REM_W = 32;
   localparam int ROT_SEL_W = $clog2(ROT_ENTRIES);
   localparam int KEY_ROT_SEL_LSB = 0;
   localparam int FIELD_ROT_SEL_LSB = ROT_SEL_W;
   localparam logic [BL_SET_W-1:0] BL_SET_MASK = BL_SET_W'(BL_SETS - 1);
-
-  typedef logic [REM_W-1:0][FIELD_W-1:0] matrix_t;
-
-  // remainder as a constant xor matrix
-  // Column j is x^(j+32) mod P, stepped like the encoder's shift register, so
-  // row i lists the input bits that feed remainder bit i.
-  function automatic matrix_t remainder_matrix(logic [REM_W-1:0] poly);
-    matrix_t             matrix;
-    logic    [REM_W-1:0] column;
-    matrix = '0;
-    column = poly;
-    for (int j = 0; j < FIELD_W; j++) begin
-      for (int i = 0; i < REM_W; i++) begin
-        matrix[i][j] = column[i];
-      end
-      column = {column[REM_W-2:0], 1'b0} ^ (column[REM_W-1] ? poly : '0);
-    end
-    return matrix;
-  endfunction
-
-  function automatic logic [REM_W-1:0] remainder(matrix_t matrix, logic [FIELD_W-1:0] value);
-    logic [REM_W-1:0] result;
-    for (int i = 0; i < REM_W; i++) begin
-      result[i] = ^(matrix[i] & value);
-    end
-    return result;
-  endfunction
 
   // a shift by the full width yields zero, so rotation 0 passes the value through
   function automatic logic [KEY_BITS-1:0] rotate_key(logic [KEY_BITS-1:0] value, int amount);
@@ -52,10 +24,10 @@ module shm_hash
     return (value << amount) | (value >> (FIELD_W - amount));
   endfunction
 
-  localparam matrix_t SK_SET_MATRIX = remainder_matrix(POLY_SK_SET);
-  localparam matrix_t FP_MATRIX = remainder_matrix(POLY_FP);
-  localparam matrix_t BM_BIT_MATRIX = remainder_matrix(POLY_BM_BIT);
-  localparam matrix_t BL_SET_MATRIX = remainder_matrix(POLY_BL_SET);
+  localparam rem_matrix_t SK_SET_MATRIX = remainder_matrix(POLY_SK_SET);
+  localparam rem_matrix_t FP_MATRIX = remainder_matrix(POLY_FP);
+  localparam rem_matrix_t BM_BIT_MATRIX = remainder_matrix(POLY_BM_BIT);
+  localparam rem_matrix_t BL_SET_MATRIX = remainder_matrix(POLY_BL_SET);
 
   // rotation tables
   for (genvar s = 0; s < ROT_ENTRIES; s++) begin : g_rot_check

@@ -14,7 +14,6 @@ module shm_key
     output logic                       o_counted
 );
 
-  localparam int REM_W = 32;
   localparam int ADDR_W = 128;
   localparam int V4_ADDR_W = 32;
   localparam int V4_HOST_W = 8;
@@ -23,35 +22,8 @@ module shm_key
   localparam int V6_PREFIX_W = 64;
   localparam int PORT_W = $bits(i_desc.dst_port);
 
-  typedef logic [REM_W-1:0][ADDR_W-1:0] matrix_t;
-
-  // remainder as a constant xor matrix
-  // Column j is x^(j+32) mod P, stepped like the encoder's shift register, so
-  // row i lists the input bits that feed remainder bit i.
-  function automatic matrix_t remainder_matrix(logic [REM_W-1:0] poly);
-    matrix_t             matrix;
-    logic    [REM_W-1:0] column;
-    matrix = '0;
-    column = poly;
-    for (int j = 0; j < ADDR_W; j++) begin
-      for (int i = 0; i < REM_W; i++) begin
-        matrix[i][j] = column[i];
-      end
-      column = {column[REM_W-2:0], 1'b0} ^ (column[REM_W-1] ? poly : '0);
-    end
-    return matrix;
-  endfunction
-
-  function automatic logic [REM_W-1:0] remainder(matrix_t matrix, logic [ADDR_W-1:0] value);
-    logic [REM_W-1:0] result;
-    for (int i = 0; i < REM_W; i++) begin
-      result[i] = ^(matrix[i] & value);
-    end
-    return result;
-  endfunction
-
-  localparam matrix_t FOLD_UPPER_MATRIX = remainder_matrix(POLY_FOLD_UPPER);
-  localparam matrix_t FOLD_LOWER_MATRIX = remainder_matrix(POLY_FOLD_LOWER);
+  localparam rem_matrix_t FOLD_UPPER_MATRIX = remainder_matrix(POLY_FOLD_UPPER);
+  localparam rem_matrix_t FOLD_LOWER_MATRIX = remainder_matrix(POLY_FOLD_LOWER);
 
   logic [  ADDR_W-1:0] src;
   logic [  ADDR_W-1:0] dst_addr;
@@ -71,7 +43,9 @@ module shm_key
   assign has_ports = proto_has_ports(i_desc.protocol);
 
   // ipv6 /128 fold
-  assign fold_key = {remainder(FOLD_UPPER_MATRIX, src), remainder(FOLD_LOWER_MATRIX, src)};
+  assign fold_key = {
+    remainder(FOLD_UPPER_MATRIX, FIELD_W'(src)), remainder(FOLD_LOWER_MATRIX, FIELD_W'(src))
+  };
 
   // source keys under both prefix modes
   always_comb begin

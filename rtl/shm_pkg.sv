@@ -211,14 +211,14 @@ package shm_pkg;
   } sw_cmd_t;
 
   typedef struct packed {
-    sw_result_e          result;
-    logic [1:0]          way;
-    logic [31:0]         expiry;
-    logic [15:0]         set;
-    logic [CNT_W-1:0]    count;
-    logic                reported;
+    sw_result_e            result;
+    logic [1:0]            way;
+    logic [31:0]           expiry;
+    logic [15:0]           set;
+    logic [CNT_W-1:0]      count;
+    logic                  reported;
     logic [STAMP_BITS-1:0] stamp;
-    logic [BM_BITS-1:0]  bitmap;
+    logic [BM_BITS-1:0]    bitmap;
   } sw_resp_t;
 
   // context sampled at S0 and carried by every item
@@ -241,12 +241,12 @@ package shm_pkg;
 
   // hash results at S2
   typedef struct packed {
-    logic [SK_SET_W-1:0]   sk_set;
-    logic [FP_BITS-1:0]    fp;
-    logic [BM_IDX_W-1:0]   bit_index;
-    logic                  admit;
-    logic [BL_SET_W-1:0]   bl_set;
-    logic [BL_SET_W-1:0]   bl_other_set;
+    logic [SK_SET_W-1:0] sk_set;
+    logic [FP_BITS-1:0]  fp;
+    logic [BM_IDX_W-1:0] bit_index;
+    logic                admit;
+    logic [BL_SET_W-1:0] bl_set;
+    logic [BL_SET_W-1:0] bl_other_set;
   } hash_t;
 
   // item as carried by the pipeline registers of shm_top
@@ -268,6 +268,35 @@ package shm_pkg;
     SK_CROSSING  = 3'd3,
     SK_REPORTED  = 3'd4
   } sk_outcome_e;
+
+  // remainder of v(x) * x^32 modulo a degree-32 generator, as a constant xor matrix
+  // Column j is x^(j+32) mod P, stepped like the encoder's shift register, so
+  // row i lists the input bits that feed remainder bit i.
+  localparam int REM_W = 32;
+
+  typedef logic [REM_W-1:0][FIELD_W-1:0] rem_matrix_t;
+
+  function automatic rem_matrix_t remainder_matrix(logic [REM_W-1:0] poly);
+    rem_matrix_t             matrix;
+    logic        [REM_W-1:0] column;
+    matrix = '0;
+    column = poly;
+    for (int j = 0; j < FIELD_W; j++) begin
+      for (int i = 0; i < REM_W; i++) begin
+        matrix[i][j] = column[i];
+      end
+      column = {column[REM_W-2:0], 1'b0} ^ (column[REM_W-1] ? poly : '0);
+    end
+    return matrix;
+  endfunction
+
+  function automatic logic [REM_W-1:0] remainder(rem_matrix_t matrix, logic [FIELD_W-1:0] value);
+    logic [REM_W-1:0] result;
+    for (int i = 0; i < REM_W; i++) begin
+      result[i] = ^(matrix[i] & value);
+    end
+    return result;
+  endfunction
 
   // helpers
   function automatic logic expiry_live(logic [31:0] expiry, logic [MS_BITS-1:0] now);
