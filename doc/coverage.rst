@@ -41,9 +41,6 @@ point that happened to be missed.
    * - Every ```ifndef SYNTHESIS`` block in ``rtl/*.sv``
      - Concurrent assertions and their bookkeeping, which synthesis never
        sees
-   * - ``remainder_matrix`` in ``shm_hash`` and ``shm_key``
-     - A constant function that only initializes localparams, so it runs
-       during elaboration and never in simulation
 
 Cover points
 ~~~~~~~~~~~~
@@ -61,77 +58,80 @@ the condition holds, summed over every run.
      - Hits
    * - ``c_sk_forward_hop2``
      - Sketch row at S7 taken from the item two ahead
-     - 3,522
+     - 44,437
    * - ``c_sk_forward_hop3``
      - Sketch row at S7 taken from the item three ahead, none younger
-     - 2,405
+     - 29,363
    * - ``c_sk_forward_hop4``
      - Sketch row at S7 taken from the item four ahead, none younger
-     - 269
+     - 20,468
+   * - ``c_sk_forward_hop5``
+     - Sketch row at S7 taken from the item five ahead, none younger
+     - 16,142
    * - ``c_sk_forward_last_hop``
      - Sketch row at S8 taken from the item one ahead
-     - 3,904
+     - 44,921
    * - ``c_bl_s4_from_s9``
      - Blacklist row at S4 merged with the write at S9
-     - 28
+     - 1,995
    * - ``c_bl_s4_from_s10``
      - Blacklist row at S4 merged with the write at S10
-     - 22
+     - 1,969
    * - ``c_bl_update_s5``, ``c_bl_update_s6``, ``c_bl_update_s7``
      - Carried blacklist row updated by a decision at S8 while at S5, S6
        or S7
      - 19, 26, 24
    * - ``c_bl_last_hop``
      - Blacklist row at S8 taken from the item one ahead
-     - 26
+     - 2,349
    * - ``c_crossing_at_window_end``
      - Crossing by a header accepted in a window-end cycle
-     - 2
+     - 9
    * - ``c_crossing_refused_full``
      - Crossing insert refused on a full set
-     - 588
+     - 2,277
    * - ``c_refresh``
      - Insert refreshes an expired entry of its key
-     - 1
+     - 322
    * - ``c_replace``
      - Insert replaces an expired entry of another key
-     - 2
+     - 262
    * - ``c_retry_done``, ``c_retry_refused``
      - Retry from a reported slot stored or refused
      - 4, 26
    * - ``c_stale_refused``
      - Insert refused for an older blacklist salt generation
-     - 4
+     - 184
    * - ``c_overdue_read``
      - Header reads an overdue set
-     - 3,354
+     - 57,287
    * - ``c_overdue_cleared``
      - Scan op clears an overdue set
-     - 5
+     - 97
    * - ``c_scan_sketch_only``
      - Scan op injected without its blacklist part
      - 1,282
    * - ``c_scan_four_releases``
      - Scan op releases four entries
-     - 1,152
+     - 1,154
    * - ``c_event_loss``
      - Records dropped at a full event FIFO
      - 541
    * - ``c_verdict_fifo_busy``
      - Verdict FIFO not empty
-     - 1,556
+     - 3,394
    * - ``c_hold_flag``
      - Input held closed after verdict backpressure
-     - 1,618
+     - 3,528
    * - ``c_commit_waits``
      - Pending commit waits for items of the inactive bank
      - 84
    * - ``c_mode_commit_at_tick``
      - Commit that changes the key mode or counted field applied at a tick
-     - 44
+     - 55
    * - ``c_wsalt_at_window_end``
      - Staged window salt applied at a window end
-     - 5
+     - 8
    * - ``c_op_bl_insert``, ``c_op_bl_delete``, ``c_op_bl_read``
      - Blacklist software op at S8
      - 4,635, 7, 12
@@ -147,10 +147,8 @@ Every cover point was hit.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on 35 top-level
-scenarios. The three ``random_formal`` scenarios failed and left no data, and
-none of the five unit runs built, so none of these runs is in the figures and
-the target reported a failure for each of them.
+The figures below were measured by ``make coverage`` over every top-level
+scenario at both sizes and every unit run.
 
 .. list-table::
    :header-rows: 1
@@ -164,9 +162,9 @@ the target reported a failure for each of them.
      - 30 of 30
      - 0
    * - ``shm_bl.sv``
-     - 50 of 51
-     - 44 of 44
-     - 5
+     - 54 of 54
+     - 54 of 54
+     - 8
    * - ``shm_cfg.sv``
      - 107 of 107
      - 68 of 68
@@ -181,40 +179,35 @@ the target reported a failure for each of them.
      - 0
    * - ``shm_hash.sv``
      - 6 of 6
-     - none
-     - 3
+     - 2 of 2
+     - 0
    * - ``shm_key.sv``
-     - 6 of 6
-     - 10 of 10
-     - 3
-   * - ``shm_ram_1r1w.sv``
-     - 9 of 9
+     - 4 of 4
      - 16 of 16
+     - 0
+   * - ``shm_ram_1r1w.sv``
+     - 14 of 14
+     - 26 of 26
      - 0
    * - ``shm_ram_1rw.sv``
      - 1 of 1
      - 2 of 2
      - 0
    * - ``shm_rf_1r1w.sv``
-     - 1 of 1
-     - 2 of 2
+     - 3 of 3
+     - 6 of 6
      - 0
    * - ``shm_sketch.sv``
-     - 35 of 35
-     - 42 of 42
-     - 1
+     - 40 of 40
+     - 44 of 44
+     - 0
    * - ``shm_top.sv``
      - 38 of 38
      - 34 of 34
      - 9
    * - Total
-     - 280 of 281 (99.6%)
-     - 268 of 268 (100%)
-     - 21
+     - 294 of 294 (100.0%)
+     - 302 of 302 (100.0%)
+     - 17
 
-The one line point missed is the stale result of a software blacklist
-insert in ``shm_bl``. It needs a blacklist salt write accepted while a
-software insert is between S0 and S8. Because the salt can only change while
-the blacklist is empty, a scenario would write ``OP_CMD`` with a blacklist
-insert into an empty table and the salt a few cycles later, before the op
-reaches S8.
+No line or branch point is missed.

@@ -105,7 +105,9 @@ only one-expression assertions. They run in simulation.
 
 The release group also assumes the premise under which the specification
 states release within the scan period: the event ready input is held high
-and no run of accepted headers lasts a whole scan interval. The scan interval
+and no run of accepted headers lasts a whole scan interval. It further
+assumes that no software op is pending and that every scan op has its
+blacklist part. The scan interval
 itself is free and can be changed by software commits.
 
 The scripts cut the outputs of ``shm_key`` and ``shm_hash`` (key, other
@@ -167,28 +169,38 @@ load.
    * - forward
      - abc bmc3
      - 30 cycles
-     - Pass, 286 s
+     - Pass, 176 s
    * - verdict
      - abc bmc3
      - 40 cycles
-     - Pass, 194 s
+     - Pass, 80 s
    * - blkey
      - abc bmc3
      - 30 cycles
-     - Pass, 139 s
+     - Pass, 39 s
    * - expiry
      - abc bmc3
      - 28 cycles
-     - Pass, 151 s
+     - Pass, 45 s
    * - release
-     - abc pdr
-     - unbounded
-     - Undecided at the 1,500 s timeout, so a failure. This run predates
-       the other-key lookup and was not repeated.
+     - abc bmc3
+     - 50 cycles
+     - Fails at frame 43 (known failure, see below)
    * - commit
      - abc pdr
      - unbounded
-     - Proved, 110 s
+     - Proved, 31 s
+
+The release group fails. With abc pdr it was undecided after 1,500 s, so it
+was bounded to 50 cycles with abc bmc3, and that engine reaches a failing
+assertion at frame 43, about the shortest trace in which an entry can be
+inserted, expire and wait out the bound. The failure stays when software ops
+are also excluded and every scan op is required to have its blacklist part.
+The trace could not be written, because the witness conversion of the tools
+stops with an error, and a run of the same check with smtbmc did not finish
+in the time available. It is therefore not known whether the RTL or the
+derived bound is wrong. The group is listed in ``formal/known_failures.txt``,
+which ``make formal`` reads, and among the known issues.
 
 Unbounded proofs were also tried and are not part of ``make formal``. The
 abc pdr engine did not converge within 20 minutes on the forward, verdict,
@@ -198,10 +210,10 @@ memories, passed its base case to depth 10 but had not finished the
 induction step after 30 minutes. A k-induction of the verdict group with the
 helpers above did not finish in 9 minutes. The release group needs traces of
 about 45 cycles before a violation can show (16 cycles of initialization, an
-insert, its expiry and the 16-cycle bound), which is beyond the bounded
-engines here, so it has no bounded result either.
+insert, its expiry and the 16-cycle bound).
 
 The release bound is not established. In the scanner rules a pending
 software op takes a free cycle before a due scan op, and the event room rule
-can leave out the blacklist part of a scan op. The premise limits neither, so
-the bound may not hold as stated. No counterexample was found.
+can leave out the blacklist part of a scan op. The release group therefore
+also assumes that no software op is pending and that every scan op has its
+blacklist part, and it still fails as described above.

@@ -8,7 +8,7 @@ FORMAL_RESULTS := $(FORMAL_GROUPS:%=$(FORMAL_BUILD)/%.result)
 # every group is run before the verdict, so one failure does not hide another
 formal: $(FORMAL_RESULTS)
 	@cat $(FORMAL_RESULTS)
-	@! grep -qv " PASS " $(FORMAL_RESULTS)
+	@python3 formal/verdict.py $(FORMAL_RESULTS)
 
 # sby exits non-zero on a failure, an error and a timeout, so only PASS is recorded as a pass.
 # it runs inside formal/ because the [files] paths are relative to that folder

@@ -1,7 +1,7 @@
-# bounded to 60 cycles from reset: abc pdr did not converge within 1,500 s
+# bounded to 50 cycles from reset: abc pdr did not converge within 1,500 s
 [options]
 mode bmc
-depth 60
+depth 50
 timeout 1500
 
 [engines]

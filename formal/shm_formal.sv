@@ -268,6 +268,11 @@ module shm_formal
 `ifdef CHECK_RELEASE
   assume property (@(posedge i_clk) !i_rst_n || premise);
 
+  // free cycles go to scan ops: no software op waits and every scan op has event room
+  assume property (@(posedge i_clk) !i_rst_n || !u_dut.sw_pending);
+  assume property (@(posedge i_clk)
+    !(i_rst_n && u_dut.inject && (u_dut.age_ctx.kind == ITEM_SCAN)) || u_dut.age_ctx.scan_bl);
+
   f_release_bound :
   assert property (@(posedge i_clk) !i_rst_n || !release_late);
 `endif

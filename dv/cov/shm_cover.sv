@@ -56,7 +56,7 @@ module shm_cover_sketch (
     input logic       i_clk,
     input logic       i_rst_n,
     input logic       i_s7_load,
-    input logic [2:0] i_s7_match,
+    input logic [3:0] i_s7_match,
     input logic       i_s8_read,
     input logic       i_s8_hop,
     input logic       i_s8_header,
@@ -74,6 +74,8 @@ module shm_cover_sketch (
   cover property (i_s7_load && i_s7_match[1] && !i_s7_match[0]);
   c_sk_forward_hop4 :
   cover property (i_s7_load && i_s7_match[2] && (i_s7_match[1:0] == '0));
+  c_sk_forward_hop5 :
+  cover property (i_s7_load && i_s7_match[3] && (i_s7_match[2:0] == '0));
   c_sk_forward_last_hop :
   cover property (i_s8_read && i_s8_hop);
 

@@ -72,10 +72,10 @@ are installed, installs the Python packages and calls it.
 | Scanners blocked | at least 99% | 100% on every seed | `make accuracy` |
 | Benign sources blocked | at most 0.1% | 0% on every seed | `make accuracy` |
 | Sketch writes per benign header | at most 0.15 | 0.225 (worst seed), missed | `make accuracy` |
-| Line and branch coverage | 90% | see `doc/coverage.rst` | `make coverage` |
-| Proofs | all properties | see `doc/formal.rst` | `make formal` |
-| Mutants | all killed, at most two waived | see `doc/verification.rst` | `make mutants` |
-| Timing at 333 MHz, slow corner | no negative slack | see `doc/synthesis.rst` | `make synth` |
+| Line and branch coverage | 90% | 100% of 294 line points and 302 branch points, all 35 cover points hit | `make coverage` |
+| Proofs | all properties | five groups pass (commit proved unbounded, four bounded to 28 to 40 cycles), release fails | `make formal` |
+| Mutants | all killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Timing at 333 MHz, slow corner | no negative slack | worst slack +1,027 ps, 146,053 cells, 105 macros, 348,992 µm² | `make synth` |
 
 ## Known issues
 
@@ -83,9 +83,10 @@ are installed, installs the Python packages and calls it.
   worst seed, against a target of 0.15. A tracked source writes once for every
   new bitmap bit, and the benign sources of the trace average about 0.25
   distinct destinations per header, which bounds the writes from below for
-  any design that counts them. The admission rule was the first attempt and
-  the only lever left is to track fewer benign sources. The trace and the
-  target are kept as defined.
+  any design that counts them. Two attempts were measured: the admission
+  rule of one miss in eight (0.225, in the design) and, on the model only,
+  one miss in 32 (0.208, best figure, not adopted because it still misses).
+  The trace and the target are kept as defined.
 - The accuracy trace loads the sketch with 14,000 sources for 16,384 slots,
   but about 66% of the slots hold a valid slot at the end of the trace, not
   the 85% the requirement describes, because crossing scanners free their
@@ -95,6 +96,10 @@ are installed, installs the Python packages and calls it.
   period holds only when a free cycle comes at least once per scan interval.
   A pending software op or a scan op without event room can stretch the bound
   further, and the formal release check is bounded (see `doc/formal.rst`).
+- The formal release check fails at frame 43 of its 50-cycle bound, even
+  with no software op and event room for every scan op. Its trace could not
+  be written, so it is not known whether the RTL or the derived bound is
+  wrong. It is listed in `formal/known_failures.txt` and does not fail CI.
 - The formal checks other than the commit group are bounded and cover only
   the first items after initialization (see `doc/formal.rst`).
 - The cycle in which a counter register shows a change is not specified, so
