@@ -608,3 +608,13 @@ scenario (``top:all``). A mutant is killed when its test fails, including by
 an assertion or the cycle watchdog. A build error or a wall-clock time-out is
 no kill. A survivor needs a new test, or an equivalence argument in
 ``dv/mutants/waivers.txt``, where at most two rows may stand.
+
+``make mutants`` kills 28 of the 30 rows. Two rows survive and are waived as
+equivalent, each with an assertion that states the invariant it relies on:
+M04 (the credit term of the descriptor ready counts other items, and the hold
+flag already closes the input whenever the verdict FIFO holds a verdict,
+``backlog_holds_input``) and M14 (the current-pass term of the overdue flag,
+which never decides because the previous pass is always at least as old,
+``a_prev_pass_older``). Two rows (M13 and M17) survived the first run and are
+killed by the assertions ``sketch_read_counted``, ``listed_skips_sketch`` and
+the sketch wrapper's lookup check, which were added for them.
