@@ -615,6 +615,7 @@ M04 (the credit term of the descriptor ready counts other items, and the hold
 flag already closes the input whenever the verdict FIFO holds a verdict,
 ``backlog_holds_input``) and M14 (the current-pass term of the overdue flag,
 which never decides because the previous pass is always at least as old,
-``a_prev_pass_older``). Two rows (M13 and M17) survived the first run and are
-killed by the assertions ``sketch_read_counted``, ``listed_skips_sketch`` and
-the sketch wrapper's lookup check, which were added for them.
+``a_prev_pass_older``). Two rows survived the first run. M13 is now killed
+by the assertions ``sketch_read_counted`` and ``listed_skips_sketch``, which
+were added for it, and M17 by the table wrapper's check that a macro access
+follows a lookup, which came with the three-cycle sketch read.
