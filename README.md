@@ -49,7 +49,9 @@ The specification is in `doc/specification.rst`, the ports and registers in
 ## Build and test
 
 The test command is `make ci`. CI runs `.ci/run`, which checks that the tools
-are installed, installs the Python packages and calls it.
+are installed, installs the Python packages and calls it. In a fresh clone on
+an 8-core machine `.ci/run` took 31 minutes: about 11 for lint, elab, test
+and coverage, 9 for formal and 11 for mutants.
 
 | Target | What it runs |
 | --- | --- |
