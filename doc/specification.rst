@@ -118,9 +118,18 @@ Sketch
 ------
 
 A slot is fresh when it is valid, its stamp equals the low 8 bits of the
-item's epoch and its set is not overdue (see Scanning). A slot that is not
-fresh reads as empty, with a ones-count of zero. A header hits when a fresh
-slot holds its fingerprint. At most one way can hit.
+item's epoch and its set is not overdue (see Scanning). Its age is the item's
+epoch minus its stamp, modulo 256. A slot is held when it is fresh, or when it
+is valid with the reported flag set, its set is not overdue and its age is
+below 128. A header hits when a held slot holds its fingerprint, so a reported
+slot is hit whatever its stamp until the scanner retires it. At most one way
+can hit. A slot that is not held reads as empty, with a ones-count of zero.
+
+A counted header that misses is admitted when its admission bits (see the
+Hashes document) are zero. The admission bits combine the bit hash of the
+counted field with the fingerprint of the salted key, so each source is
+admitted on its own one destination in eight, and a sweep of 128 consecutive
+addresses or ports admits exactly 16 of them. The rate is fixed.
 
 A counted header that is not blacklisted at S8 is handled as follows.
 
@@ -129,17 +138,34 @@ A counted header that is not blacklisted at S8 is handled as follows.
   new count is at least the threshold of its bank. A header whose bit was
   already set and that does not cross writes nothing.
 * Hit, reported flag set. The bitmap is left alone. The header gets the block
-  action and retries the blacklist insert (see Blacklist). If the insert
-  succeeds the slot is freed. Otherwise nothing is written.
-* Miss with a way that is not fresh. The header takes the lowest such way
-  and writes a slot with its stamp, fingerprint and a bitmap holding only its
-  bit, with the reported flag clear. The new count is 1 and the header
-  crosses if the threshold is 1.
-* Miss with both ways fresh. If the admission bits of the header's bit hash
-  are zero, the header replaces the way with the lower ones-count (way 0 on a
-  tie) as above. Otherwise it writes nothing and is untracked. One miss in
-  eight is admitted, so sources that share a set do not take turns in the
-  weaker way on every header.
+  action and retries the blacklist insert quietly (see Blacklist). If the
+  insert succeeds the slot is freed. Otherwise the slot is restamped with the
+  item's epoch when its stamp differs, and nothing is written when it does
+  not.
+* Miss, admitted. The header takes the lowest way that is not held, or else
+  the way with the lower ones-count (way 0 on a tie), and writes a slot with
+  its stamp, fingerprint and a bitmap holding only its bit, with the reported
+  flag clear. The new count is 1 and the header crosses if the threshold is 1.
+* Miss, not admitted. The header writes nothing and is untracked.
+
+Admission delays the start of counting, so software converts a threshold of
+D distinct destinations into a ones-count threshold for 128-bit bitmaps as
+T = round(128 x (1 - (127/128)^(D - 7))), where 7 is the mean number of
+destinations a source sends before its first admitted one. A source with D
+distinct destinations, each sent once, reaches a ones-count of about T.
+Admission is a fixed function of the salted key and the counted field, so a
+destination refused once is refused on every revisit while the source is
+untracked. Once admitted, a source is counted in full, revisits of earlier
+refused destinations included, so a source that revisits destinations can
+cross earlier than the formula suggests.
+
+A reported slot keeps blocking its source across windows while the source
+keeps sending, because each window's first hit restamps it. A source that
+stops sending leaves its slot unrestamped, and the scanner retires it when
+its age reaches 128. A window-salt change gives every source a new set and
+fingerprint, so a source with a reported slot no longer hits it. The source
+is counted afresh under the new salt, subject to admission, until it crosses
+again, and the orphaned slot is retired by the scanner.
 
 A crossing header makes exactly one blacklist insert. If the insert succeeds
 it frees its slot (valid cleared), because the source skips the sketch while
@@ -369,7 +395,7 @@ salts of their own acceptance.
        not. Result done or not found.
    * - Sketch insert
      - A hit overwrites the bitmap with ``OP_BITMAP`` and clears the
-       reported flag. A miss takes the lowest way that is not fresh, or else
+       reported flag. A miss takes the lowest way that is not held, or else
        the way with the lower ones-count (way 0 on a tie), without the
        admission rule, and writes a slot with the item's stamp. Result done.
    * - Sketch delete
