@@ -512,10 +512,97 @@ The slave takes a write when ``awvalid`` and ``wvalid`` are both high and no
 write response is waiting, so ``awready`` and ``wready`` rise together. The
 write takes effect at the end of that cycle and ``bvalid`` rises in the next
 cycle. A read is taken when ``arvalid`` is high and no read response is
-waiting, and ``rvalid`` rises in the next cycle with the value the register
-held in the cycle the read was taken. The write and read channels are
-independent. A read in the cycle of a write to the same register returns the
-old value.
+waiting. The R beat of a read whose AR handshake is in cycle a carries the
+registers as they are in cycle a, and ``rvalid`` rises in cycle a + 1. The
+value is held while ``rready`` is low. The write and read channels are
+independent, so a read taken in the cycle of a write to the same register
+returns the old value and a read taken in the next cycle returns the new one.
+
+Every register changes only at a clock edge. A field that changes at the end
+of cycle c holds the new value in cycle c + 1, so a read whose AR handshake is
+in cycle c or earlier returns the old value and a read whose AR handshake is
+in cycle c + 1 or later returns the new one. The table gives that first cycle
+for every field that changes without a write to it. In the table, t is the
+cycle in which an item is accepted or injected (S0), so the item is at Sk in
+cycle t + k, and N is the number of sketch sets. A counter that counts
+several events in one cycle adds all of them in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Event
+     - First read with the new value
+   * - ``CNT_HEADERS``
+     - Descriptor accepted in cycle t
+     - t + 1
+   * - ``CNT_PASS`` to ``CNT_MIRROR``
+     - Verdict of a header accepted in cycle t, formed at S10
+     - t + 11
+   * - ``CNT_INSERT``, ``CNT_RELEASE``, ``CNT_OVERFLOW``
+     - Record produced at S8 of an item of cycle t, counted at S9
+     - t + 10
+   * - ``CNT_EVT_LOSS``, ``STICKY[0]``
+     - Record of an item of cycle t dropped at the FIFO entry at the end of
+       cycle t + 9
+     - t + 10
+   * - ``BL_OCCUPANCY``
+     - Entry stored or cleared by a decision at S8 of an item of cycle t
+     - t + 9
+   * - ``OP_STATUS`` result, way and set, ``OP_RES_*``
+     - Software op injected in cycle t, result at S9
+     - t + 10
+   * - ``OP_STATUS[0]``, ``STATUS[3]`` set
+     - ``OP_CMD`` write taken in cycle w
+     - w + 1
+   * - ``OP_STATUS[0]``, ``STATUS[3]`` clear, ``OP_STATUS[1]`` set
+     - Software op injected in cycle t
+     - t + 10
+   * - ``OP_STATUS[1]`` clear, ``OP_CMD``
+     - ``OP_CMD`` write taken in cycle w
+     - w + 1
+   * - ``CNT_SCAN_WAIT``
+     - Cycle c in which the due counter is not zero and no scan op is
+       injected
+     - c + 1
+   * - ``CNT_TIME_STEP``, ``STICKY[2]``
+     - Cycle c in which ``i_time_ns`` has stepped against cycle c - 1
+     - c + 1
+   * - ``STICKY[1]``
+     - Cycle c in which the overdue condition of Scanning in the
+       specification holds
+     - c + 1
+   * - ``STICKY`` clear
+     - ``STICKY`` write taken in cycle w, for a flag not set again in cycle w
+     - w + 1
+   * - ``MS_NOW``
+     - Millisecond tick in cycle c
+     - c + 1
+   * - ``EPOCH``
+     - Window end in cycle c
+     - c + 1
+   * - ``STATUS[0]``
+     - Initialization done
+     - N + 11, counted from the first cycle with ``i_rst_n`` high
+   * - ``STATUS[1]`` set
+     - ``CTRL[0]`` write taken in cycle w
+     - w + 1
+   * - ``STATUS[1]`` clear, ``STATUS[4]``, ``ACTIVE_*``
+     - Commit applied at the end of cycle p
+     - p + 1
+   * - ``STATUS[2]`` set
+     - ``CTRL[1]`` write taken in cycle w
+     - w + 1
+   * - ``STATUS[2]`` clear
+     - Window end in cycle e that applies the staged salt
+     - e + 1
+   * - ``BSALT_GEN``
+     - ``BSALT_LO`` or ``BSALT_HI`` write taken in cycle w
+     - w + 1
+
+Note that ``BL_OCCUPANCY`` leads the record counters by one cycle. It is
+updated with the decision at S8, so a blacklist salt write in the cycle that
+an entry is written at S9 is already refused.
 
 Descriptor flow control
 -----------------------
