@@ -1,7 +1,7 @@
 import random
 
 from shm_params import (
-    PROFILES, REG, OP_BL_INSERT, OP_BL_DELETE, OP_BL_READ, OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ,
+    PROFILES, REG, REG_NAME, OP_BL_INSERT, OP_BL_DELETE, OP_BL_READ, OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ,
     RSN_COUNTED, RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED, RSN_NOT_COUNTED,
     REC_INSERT, REC_RELEASE, REC_OVERFLOW,
 )
@@ -68,7 +68,7 @@ class Builder:
         self.rnext = 0
         self.done = self.prof.init_done_cycle
         self.checks = []
-        self.loose_reads = False
+        self.watch = ()
 
     # stimulus
 
@@ -187,7 +187,7 @@ class Builder:
     # model runs
 
     def model(self):
-        return CycleModel(self.prof, self.hasher, loose_reads=self.loose_reads)
+        return CycleModel(self.prof, self.hasher, watch=self.watch)
 
     def probe(self, until=None):
         return self.model().run(self.stim.sorted_lines(), end=until)
@@ -987,7 +987,6 @@ def regmap(b):
 
 def random_mixed(b, cycles=6000, sources=60, ops=True, reset=False):
     b.note("random traffic, modes, commits, software ops and backpressure on both streams")
-    b.loose_reads = True
     formal = b.profile == "formal"
     inc = b.rng.choice([3, 10_000, 50_000])
     b.time(0, TIME_BASE_NS + b.rng.getrandbits(40), inc)
@@ -1055,6 +1054,123 @@ def random_mixed(b, cycles=6000, sources=60, ops=True, reset=False):
     b.ready(tail - 200, verdict=1, event=1)
     b.reads(["CNT_HEADERS", "CNT_PASS", "CNT_MARK", "CNT_DROP", "CNT_MIRROR", "CNT_INSERT", "CNT_RELEASE",
              "CNT_OVERFLOW", "CNT_EVT_LOSS", "BL_OCCUPANCY"], tail)
+
+
+EDGE_REGISTERS = (
+    "CNT_HEADERS", "CNT_PASS", "CNT_MARK", "CNT_DROP", "CNT_MIRROR", "CNT_INSERT", "CNT_RELEASE", "CNT_OVERFLOW",
+    "CNT_EVT_LOSS", "CNT_SCAN_WAIT", "CNT_TIME_STEP", "BL_OCCUPANCY", "STATUS", "STICKY", "OP_STATUS",
+    "OP_RES_EXPIRY", "MS_NOW", "EPOCH", "ACTIVE_MODE", "ACTIVE_THRESHOLD", "BSALT_GEN",
+)
+
+
+def counter_reads(b, cycles=4000, sources=20, threshold=3, fill=True, optional=("BSALT_GEN",)):
+    b.note("back-to-back register reads in the cycles around counter and status changes under traffic")
+    b.watch = EDGE_REGISTERS
+    inc = 40_000
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=20, block_ms=2, scan_interval=4)
+    start = b.done + 80
+    end = start + cycles
+
+    # time bus stepping forward and back
+    b.time(0, TIME_BASE_NS, inc)
+    offset = 0
+    for fraction, jump in ((0.3, 7_000_000), (0.7, -3_000_000)):
+        step = start + int(cycles * fraction)
+        offset += jump
+        b.time(step, TIME_BASE_NS + step * inc + offset, inc)
+
+    # software fills one blacklist set for good, so that its other keys overflow
+    first = b.source()
+    crowd = [first] + [b.partner(first, sketch=False) for _ in range(9)]
+    for index, src in enumerate(crowd[:4] if fill else ()):
+        b.sw(OP_BL_INSERT, src.key(), b.done + 16 * index, arg=0x7FFFFFFF)
+
+    # traffic in bursts
+    pool = [b.source(ipv4=b.rng.random() < 0.7) for _ in range(sources)] + crowd[4:]
+    cycle = start
+    while cycle < end:
+        for _ in range(b.rng.randint(1, 40)):
+            src = b.rng.choice(pool)
+            b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+            cycle += 1
+        cycle += b.rng.choice([0, 1, 2, 3, 6])
+
+    # collector stalls long enough to lose records
+    for fraction in (0.2, 0.6):
+        stall = start + int(cycles * fraction)
+        b.ready(stall, event=0)
+        b.ready(stall + 700, event=1)
+
+    # commits, software ops, salts and sticky clears
+    actions = (2, 3, 1)
+    commits = 0
+    cycle = start
+    while cycle < end:
+        choice = b.rng.random()
+        if choice < 0.3:
+            b.configure(at=cycle, mode=mode_word(action=actions[commits % 3]), threshold=b.rng.randint(3, 5))
+            commits += 1
+        elif choice < 0.6:
+            op = b.rng.choice([OP_BL_INSERT, OP_BL_INSERT, OP_BL_DELETE, OP_BL_READ, OP_SK_READ])
+            src = b.rng.choice(crowd[4:] if b.rng.random() < 0.5 else pool)
+            b.sw(op, src.key(), cycle, arg=b.rng.choice([0, 1, 3]))
+        elif choice < 0.75:
+            b.write("WSALT_LO", b.rng.getrandbits(32), cycle)
+            b.write("CTRL", 2, cycle)
+        elif choice < 0.9:
+            b.write("STICKY", 7, cycle)
+        else:
+            b.write("BSALT_LO", b.rng.getrandbits(32), cycle)
+        cycle = b.wnext + b.rng.randint(20, 120)
+
+    # Reads never change state, so the changes of a probe run without reads are the final ones.
+    # Rare registers first get one read in the cycle before a change and one in the cycle of another.
+    changes = {name: sorted(c for c in cycles if start <= c <= end)
+               for name, cycles in b.probe().trace["visible"].items()}
+    reserved = {}
+    for name in sorted(EDGE_REGISTERS, key=lambda name: len(changes.get(name, ()))):
+        for side in (0, 1):
+            for visible in changes.get(name, ()):
+                at = visible - 1 + side
+                if all(abs(at - other) >= 2 for other in reserved):
+                    reserved[at] = name
+                    break
+    targets = sorted(reserved)
+
+    # every other slot goes to the register that changes right at it or right after it and has the
+    # fewest reads on that side of a change so far
+    edges = {name: set(cycles) for name, cycles in changes.items()}
+    aimed = {(name, side): 0 for name in EDGE_REGISTERS for side in (0, 1)}
+    cycle = start - 20
+    while cycle < end + 40 or targets:
+        if targets and targets[0] < cycle + 2:
+            at = targets.pop(0)
+            b.check(b.read(reserved[at], at) == at, f"read of {reserved[at]} moved off cycle {at}")
+        else:
+            near = [(name, side) for name in EDGE_REGISTERS for side in (0, 1)
+                    if cycle + 1 - side in edges.get(name, ())]
+            if near:
+                name, side = min(near, key=lambda entry: (aimed[entry], b.rng.random()))
+                aimed[(name, side)] += 1
+            else:
+                name = b.rng.choice(EDGE_REGISTERS)
+            b.read(name, cycle)
+        cycle = b.rnext + (1 if b.rng.random() < 0.2 else 0)
+
+    def check(result):
+        taken = {}
+        for entry in result.axi:
+            if entry[0] == "R":
+                taken.setdefault(REG_NAME[entry[4]], set()).add(entry[1] - 1)
+        for name in EDGE_REGISTERS:
+            seen = [c for c in result.trace["visible"].get(name, ()) if start <= c <= end]
+            before = sum(1 for c in seen if c - 1 in taken.get(name, ()))
+            after = sum(1 for c in seen if c in taken.get(name, ()))
+            if name not in optional:
+                b.check(before and after, f"{name}: {len(seen)} changes, {before} read one cycle before, "
+                        f"{after} in the first cycle")
+    b.checks.append(check)
 
 
 def latency_trace(b, headers=200_000, sources=3000):
@@ -1799,6 +1915,7 @@ GENERATORS = {
     "reset_mid": reset_mid,
     "regmap": regmap,
     "random_mixed": random_mixed,
+    "counter_reads": counter_reads,
     "latency_trace": latency_trace,
     "accuracy_trace": accuracy_trace,
     "sequential_sweep": sequential_sweep,

@@ -15,16 +15,22 @@ READ_ONLY = {
 PLAIN_RW = {"WSALT_LO", "WSALT_HI", "OP_KEY_LO", "OP_KEY_HI", "OP_ARG",
             "OP_BITMAP0", "OP_BITMAP1", "OP_BITMAP2", "OP_BITMAP3"}
 ACTION_COUNTER = ("CNT_PASS", "CNT_MARK", "CNT_DROP", "CNT_MIRROR")
+RECORD_COUNTER = {1: "CNT_INSERT", 2: "CNT_RELEASE", 3: "CNT_OVERFLOW"}
+COUNTERS = ("CNT_HEADERS",) + ACTION_COUNTER + tuple(RECORD_COUNTER.values()) + (
+    "CNT_EVT_LOSS", "CNT_SCAN_WAIT", "CNT_TIME_STEP")
 
-# reads of these registers within a window after a change are left unchecked, because
-# the specification names the event that counts but not the cycle the register shows it
-UNCERTAIN = {
-    "CNT_HEADERS": (1, 11),
-    "CNT_PASS": (9, 12),
-    "CNT_INSERT": (8, 11),
-    "CNT_RELEASE": (8, 11),
-    "CNT_OVERFLOW": (8, 11),
-    "BL_OCCUPANCY": (8, 11),
+# first cycle a register shows a change, counted from the acceptance of the item behind it
+VISIBLE = {
+    "CNT_HEADERS": 1,
+    "CNT_PASS": 11,
+    "CNT_MARK": 11,
+    "CNT_DROP": 11,
+    "CNT_MIRROR": 11,
+    "CNT_INSERT": 10,
+    "CNT_RELEASE": 10,
+    "CNT_OVERFLOW": 10,
+    "CNT_EVT_LOSS": 10,
+    "BL_OCCUPANCY": 9,
 }
 
 
@@ -55,10 +61,6 @@ class Bank:
         return (self.mode >> 4) & 3
 
 
-class UncertainRead(Exception):
-    pass
-
-
 class Result:
     def __init__(self):
         self.accepts = []
@@ -69,20 +71,20 @@ class Result:
         self.items = []
         self.trace = {
             "window_end": [], "tick": [], "step": [], "commit": [], "wsalt_flip": [],
-            "scan": [], "sw": [], "reset": [],
+            "scan": [], "sw": [], "reset": [], "visible": {},
         }
         self.end = None
         self.stats = {}
 
 
 class CycleModel:
-    def __init__(self, prof, hasher, loose_reads=False, keep_items=False):
+    def __init__(self, prof, hasher, keep_items=False, watch=()):
         if isinstance(prof, str):
             prof = PROFILES[prof]
         self.prof = prof
         self.hasher = hasher
-        self.loose_reads = loose_reads
         self.keep_items = keep_items
+        self.watch = set(watch)
         self.tables = Tables(prof)
 
     # reset
@@ -126,12 +128,10 @@ class CycleModel:
         self.op_status = {"done": 0, "result": 0, "way": 0, "set": 0, "expiry": 0, "count": 0,
                           "reported": 0, "stamp": 0, "bitmap": 0}
 
-        self.counters = {name: 0 for name in (
-            "CNT_HEADERS", "CNT_PASS", "CNT_MARK", "CNT_DROP", "CNT_MIRROR", "CNT_INSERT", "CNT_RELEASE",
-            "CNT_OVERFLOW", "CNT_EVT_LOSS", "CNT_SCAN_WAIT", "CNT_TIME_STEP")}
+        self.counters = {name: 0 for name in COUNTERS}
         self.occupancy = 0
         self.sticky = 0
-        self.changes = {name: deque() for name in UNCERTAIN}
+        self.landing = {}
 
         self.ms = 0
         self.boundary = 0
@@ -212,14 +212,9 @@ class CycleModel:
     def read_register(self, addr, cycle):
         name = REG_NAME.get(addr)
         if name is None:
-            return 2, 0, False
+            return 2, 0
         bank = self.banks[self.active]
         ops = self.op_status
-        if name in UNCERTAIN or name in ACTION_COUNTER:
-            key = "CNT_PASS" if name in ACTION_COUNTER else name
-            uncertain = any(lo <= cycle <= hi and who == name for lo, hi, who in self.changes[key])
-        else:
-            uncertain = False
         if name == "ID":
             value = ID_VALUE
         elif name == "STATUS":
@@ -267,16 +262,26 @@ class CycleModel:
             value = self.epoch & 0xFFFF
         else:
             raise AssertionError(name)
-        return 0, value & M32, uncertain
+        return 0, value & M32
 
-    def note_change(self, name, item_cycle, who=None):
-        lo, hi = UNCERTAIN[name]
-        self.changes[name].append((item_cycle + lo, item_cycle + hi, who or name))
+    # counter and occupancy changes land in the cycle the register first shows them
 
-    def prune_changes(self, cycle):
-        for queue in self.changes.values():
-            while queue and queue[0][1] < cycle:
-                queue.popleft()
+    def count(self, name, visible, delta=1):
+        self.landing.setdefault(visible, []).append((name, delta))
+
+    def land(self, cycle):
+        for name, delta in self.landing.pop(cycle, ()):
+            if name == "BL_OCCUPANCY":
+                self.occupancy += delta
+            else:
+                self.counters[name] = (self.counters[name] + delta) & M32
+
+    def sample(self, cycle):
+        for name in self.watch:
+            value = self.read_register(REG[name], cycle)[1]
+            if self.sampled.get(name) != value:
+                self.sampled[name] = value
+                self.res.trace["visible"].setdefault(name, []).append(cycle)
 
     # register writes, decided with the state at the start of the cycle
 
@@ -312,8 +317,6 @@ class CycleModel:
             if not prof.scan_interval_min <= data <= prof.scan_interval_max:
                 return 2, None
         elif name in ("BSALT_LO", "BSALT_HI"):
-            if any(lo <= cycle <= hi for lo, hi, _ in self.changes["BL_OCCUPANCY"]):
-                raise UncertainRead(f"blacklist salt write in cycle {cycle} meets an occupancy change")
             if self.occupancy != 0:
                 return 2, None
             return 0, ("bsalt", name, data)
@@ -425,6 +428,7 @@ class CycleModel:
         res = Result()
         self.res = res
         self.time_idx = -1
+        self.sampled = {}
         self.reset(0)
         reset_ranges = deque(self.resets)
         segment = 0
@@ -468,6 +472,9 @@ class CycleModel:
             vstart = len(self.vfifo)
             estart = len(self.efifo)
             sticky_set = 0
+            self.land(cycle)
+            if self.watch:
+                self.sample(cycle)
 
             # register read, value at the start of the cycle
             if self.r_due is not None:
@@ -481,10 +488,8 @@ class CycleModel:
             read_now = None
             if self.reads and max(self.reads[0][0], read_ready) <= cycle:
                 _, addr, _ = self.reads.popleft()
-                resp, value, uncertain = self.read_register(addr, cycle)
-                if uncertain and not self.loose_reads:
-                    raise UncertainRead(f"read of {REG_NAME.get(addr)} in cycle {cycle} lands in an open window")
-                read_now = ("R", cycle + 1, resp, None if uncertain else value)
+                resp, value = self.read_register(addr, cycle)
+                read_now = ("R", cycle + 1, resp, value, addr)
                 read_ready = 1 << 62
             write_action = None
             if self.writes and max(self.writes[0][0], write_ready) <= cycle:
@@ -503,7 +508,7 @@ class CycleModel:
                 if delta < 0 or delta > prof.step_limit_ns:
                     step = True
                     self.boundary = (time_ns + prof.ns_per_ms) & M64
-                    self.counters["CNT_TIME_STEP"] = (self.counters["CNT_TIME_STEP"] + 1) & M32
+                    self.count("CNT_TIME_STEP", cycle + 1)
                     sticky_set |= 4
                     res.trace["step"].append(cycle)
                 elif self.signed64(time_ns - self.boundary) >= 0:
@@ -550,20 +555,12 @@ class CycleModel:
                         self.efifo.append(record)
                         free -= 1
                     else:
-                        self.counters["CNT_EVT_LOSS"] = (self.counters["CNT_EVT_LOSS"] + 1) & M32
+                        self.count("CNT_EVT_LOSS", item.cycle + VISIBLE["CNT_EVT_LOSS"])
                         sticky_set |= 1
-                if item.occupancy_delta:
-                    self.occupancy += item.occupancy_delta
                 if item.kind == "sw":
                     self.op_status.update(item.result)
                     self.op_status["done"] = 1
                     self.op_busy = False
-
-            # S10 verdict counters
-            item = self.pipe.get(cycle - prof.result_stage)
-            if item is not None and item.kind == "hdr":
-                name = ACTION_COUNTER[item.verdict & 3]
-                self.counters[name] = (self.counters[name] + 1) & M32
 
             # S11 verdict port
             item = self.pipe.get(cycle - prof.verdict_latency)
@@ -604,8 +601,7 @@ class CycleModel:
                     self.seq = (self.seq + 1) % (1 << prof.seq_bits)
                     self.accepted_at[cycle] = 1
                     res.accepts.append(cycle)
-                    self.counters["CNT_HEADERS"] = (self.counters["CNT_HEADERS"] + 1) & M32
-                    self.note_change("CNT_HEADERS", cycle)
+                    self.count("CNT_HEADERS", cycle + VISIBLE["CNT_HEADERS"])
                 else:
                     room = estart + sum(self.worst.get(cycle - d, 0) for d in range(1, prof.record_stage + 1))
                     if self.op_pending and room + 2 <= prof.efifo_maint_limit:
@@ -672,7 +668,7 @@ class CycleModel:
                 due = self.scan_timer + 1 >= self.banks[self.active].scan_interval
                 self.scan_timer = 0 if due else self.scan_timer + 1
                 if self.scan_pending and not scan_injected:
-                    self.counters["CNT_SCAN_WAIT"] = (self.counters["CNT_SCAN_WAIT"] + 1) & M32
+                    self.count("CNT_SCAN_WAIT", cycle + 1)
                 self.scan_pending = min(prof.scan_pending_max, self.scan_pending + due - scan_injected)
 
             # end of cycle: commit
@@ -689,11 +685,10 @@ class CycleModel:
             self.pipe.pop(cycle - prof.pipe_last, None)
             self.worst.pop(cycle - prof.pipe_last, None)
             self.accepted_at.pop(cycle - prof.pipe_last, None)
-            self.prune_changes(cycle)
 
             if auto_end:
                 busy = (self.pipe or self.vfifo or (self.efifo and eready) or self.desc_q or self.writes
-                        or self.reads or self.b_due or self.r_due or self.op_pending or self.op_busy
+                        or self.reads or self.b_due or self.r_due or self.op_pending or self.op_busy or self.landing
                         or reset_ranges or cycle < last_stim)
                 if busy:
                     quiet_since = None
@@ -716,11 +711,10 @@ class CycleModel:
 
     def count_records(self, item):
         for record in item.records:
-            kind = record & 0xF
-            name = {1: "CNT_INSERT", 2: "CNT_RELEASE", 3: "CNT_OVERFLOW"}[kind]
-            self.counters[name] = (self.counters[name] + 1) & M32
-            self.note_change(name, item.cycle)
+            name = RECORD_COUNTER[record & 0xF]
+            self.count(name, item.cycle + VISIBLE[name])
         if item.occupancy_delta:
-            self.note_change("BL_OCCUPANCY", item.cycle)
+            self.count("BL_OCCUPANCY", item.cycle + VISIBLE["BL_OCCUPANCY"], item.occupancy_delta)
         if item.kind == "hdr":
-            self.note_change("CNT_PASS", item.cycle, ACTION_COUNTER[item.cfg.action if item.block else 0])
+            name = ACTION_COUNTER[item.cfg.action if item.block else 0]
+            self.count(name, item.cycle + VISIBLE[name])

@@ -133,5 +133,4 @@ def write_files(folder, name, profile, lines, result, notes=()):
             if entry[0] == "B":
                 handle.write(f"B {entry[1]} {entry[2]}\n")
             else:
-                data = "*" if entry[3] is None else f"{entry[3]:x}"
-                handle.write(f"R {entry[1]} {entry[2]} {data}\n")
+                handle.write(f"R {entry[1]} {entry[2]} {entry[3]:x}\n")

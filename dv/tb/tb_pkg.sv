@@ -159,16 +159,14 @@ package tb_pkg;
       return cycles.size();
     endfunction
 
-    function string text(longint cycle, logic [127:0] value, bit data_checked);
+    function string text(longint cycle, logic [127:0] value);
       string cycle_text;
-      string data_text;
       cycle_text = (cycle == NOT_CHECKED) ? "-" : $sformatf("%0d", cycle);
-      data_text  = data_checked ? $sformatf("%08h", value[31:0]) : "*";
       case (show)
         SHOW_VERDICT: return $sformatf("(%s, %04h)", cycle_text, value[15:0]);
         SHOW_EVENT: return $sformatf("(%s, %032h)", cycle_text, value);
         SHOW_WRITE: return $sformatf("(%s, %0d)", cycle_text, value[1:0]);
-        SHOW_READ: return $sformatf("(%s, %0d %s)", cycle_text, value[33:32], data_text);
+        SHOW_READ: return $sformatf("(%s, %0d %08h)", cycle_text, value[33:32], value[31:0]);
         default: return $sformatf("(%s)", cycle_text);
       endcase
     endfunction
@@ -180,7 +178,7 @@ package tb_pkg;
       string expected_text;
       string seen_text;
 
-      seen_text = text(cycle, value, 1);
+      seen_text = text(cycle, value);
       if (cycles.size() == 0) begin
         report($sformatf("%s %0d expected none seen %s", name, index, seen_text));
         index++;
@@ -190,7 +188,7 @@ package tb_pkg;
       expected_cycle = cycles.pop_front();
       expected_value = values.pop_front();
       mask = masks.pop_front();
-      expected_text = text(expected_cycle, expected_value, mask[31:0] != '0);
+      expected_text = text(expected_cycle, expected_value);
       if ((expected_cycle != NOT_CHECKED && expected_cycle != cycle) ||
           ((value ^ expected_value) & mask) != '0 || cycle > end_cycle)
         report($sformatf("%s %0d expected %s seen %s", name, index, expected_text, seen_text));
@@ -200,7 +198,7 @@ package tb_pkg;
     function void drain();
       string expected_text;
       while (cycles.size() != 0) begin
-        expected_text = text(cycles[0], values[0], masks[0][31:0] != '0);
+        expected_text = text(cycles[0], values[0]);
         report($sformatf("%s %0d expected %s seen none", name, index, expected_text));
         void'(cycles.pop_front());
         void'(values.pop_front());

@@ -297,8 +297,6 @@ module tb_top;
               number < 4;
           if (ok && tokens[0] == "B" && tokens.size() == 3) begin
             write_responses.add(line_cycle, 128'(number[1:0]), 128'h3);
-          end else if (ok && tokens[0] == "R" && tokens.size() == 4 && tokens[3] == "*") begin
-            read_responses.add(line_cycle, 128'({number[1:0], 32'h0}), 128'h3_0000_0000);
           end else if (ok && tokens[0] == "R" && tokens.size() == 4 && parse_hex(
                   tokens[3], 8, value
               )) begin
