@@ -65,30 +65,14 @@ A header's other key gets only a blacklist set, which the model looks up in
 the blacklisted decision at S8 together with the key. The early lookup at S4
 changes no handshake, so the model does not represent it.
 
-Register reads return the value held in the cycle the read is taken. The
-specification names the event that counts ``CNT_HEADERS``, the action and
-record counters and ``BL_OCCUPANCY``, but not the cycle in which the register
-shows it. The model counts headers at acceptance, records at S8, occupancy at
-S9 and verdicts at S10, and treats the windows below as open. A directed
-scenario whose read falls into an open window is refused by the generator,
-and the random scenarios write ``*`` (not checked) for such a read.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Open window after the item accepted in cycle t
-   * - ``CNT_HEADERS``
-     - t + 1 to t + 11
-   * - ``CNT_PASS`` to ``CNT_MIRROR``
-     - t + 9 to t + 12
-   * - ``CNT_INSERT``, ``CNT_RELEASE``, ``CNT_OVERFLOW``
-     - t + 8 to t + 11
-   * - ``BL_OCCUPANCY``
-     - t + 8 to t + 11
-
-A blacklist salt write whose acceptance depends on an occupancy change inside
-its open window is refused by the generator as well.
+A register read returns the model's value in the cycle of its AR handshake.
+Every counter and status field changes in the model in exactly the cycle that
+the interface document gives under Register timing. The model schedules each
+counter and ``BL_OCCUPANCY`` change for the cycle in which it becomes visible,
+counted from the acceptance of the item behind it, and applies it before the
+reads of that cycle. A blacklist salt write is decided on ``BL_OCCUPANCY`` as
+a read in the same cycle would return it. Every read therefore has an expected
+value, and the testbench refuses a read line without one.
 
 Where the documents leave a choice open, the model takes the readings below.
 
@@ -214,9 +198,9 @@ for 8 cycles before it. Every file is sorted by cycle, and lines starting with
      - ``B <cycle> <resp>``
      - Write response cycle and ``bresp`` (decimal), in order of writes
    * - ``exp_axi.txt``
-     - ``R <cycle> <resp> <data|*>``
+     - ``R <cycle> <resp> <data>``
      - Read response cycle, ``rresp`` (decimal) and ``rdata``, in order of
-       reads. ``*`` leaves the data unchecked.
+       reads
 
 A cycle field of ``-`` leaves the cycle unchecked. No scenario uses it,
 because the specification fixes the cycle of every handshake. The testbench
@@ -406,6 +390,25 @@ misses it.
    * - ``random_formal_3``
      - formal
      - The same at the formal size.
+   * - ``counter_reads``
+     - full
+     - Back-to-back reads for 4,000 cycles of bursty traffic at a threshold
+       of 3, with action and threshold commits, software ops, window salt
+       stages, sticky clears, two time steps and two collector stalls of 700
+       cycles that lose records. Software fills one blacklist set for good,
+       so six more keys of that set overflow. A probe run gives the cycle in
+       which each counter and status register first shows every change. The
+       rarest registers get one read in the cycle before a change and one in
+       the first cycle of another, and every other read goes to a register
+       that changes right at it or right after it. The generator refuses the
+       scenario unless every counter, ``BL_OCCUPANCY``, ``STATUS``,
+       ``STICKY``, ``OP_STATUS``, ``OP_RES_EXPIRY``, ``MS_NOW``, ``EPOCH``,
+       ``ACTIVE_MODE`` and ``ACTIVE_THRESHOLD`` has reads on both sides of a
+       change. A counter that changes one cycle late or early fails it.
+   * - ``counter_reads_formal``
+     - formal
+     - The same at the formal size without the software fill, where the one
+       blacklist set fills, overflows and is released by scan ops.
    * - ``sequential_sweep``
      - full
      - A source sweeps 10.0.0.0 to 10.0.0.127 in order at a threshold of 128,

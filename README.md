@@ -104,8 +104,5 @@ and coverage, 9 for formal and 11 for mutants.
   wrong. It is listed in `formal/known_failures.txt` and does not fail CI.
 - The formal checks other than the commit group are bounded and cover only
   the first items after initialization (see `doc/formal.rst`).
-- The cycle in which a counter register shows a change is not specified, so
-  the model does not check register reads that fall within a few cycles of a
-  counter change.
 - Layout (`make pnr`) has not been run, and timing is from synthesis before
   placement.
