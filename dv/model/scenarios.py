@@ -1126,8 +1126,8 @@ def counter_reads(b, cycles=4000, sources=20, threshold=3, fill=True, optional=(
 
     # Reads never change state, so the changes of a probe run without reads are the final ones.
     # Rare registers first get one read in the cycle before a change and one in the cycle of another.
-    changes = {name: sorted(c for c in cycles if start <= c <= end)
-               for name, cycles in b.probe().trace["visible"].items()}
+    changes = {name: sorted(c for c in seen if start <= c <= end)
+               for name, seen in b.probe().trace["visible"].items()}
     reserved = {}
     for name in sorted(EDGE_REGISTERS, key=lambda name: len(changes.get(name, ()))):
         for side in (0, 1):
@@ -1140,7 +1140,7 @@ def counter_reads(b, cycles=4000, sources=20, threshold=3, fill=True, optional=(
 
     # every other slot goes to the register that changes right at it or right after it and has the
     # fewest reads on that side of a change so far
-    edges = {name: set(cycles) for name, cycles in changes.items()}
+    edges = {name: set(seen) for name, seen in changes.items()}
     aimed = {(name, side): 0 for name in EDGE_REGISTERS for side in (0, 1)}
     cycle = start - 20
     while cycle < end + 40 or targets:
