@@ -105,7 +105,7 @@ permitted rotations below.
    * - bitmap bit
      - h[BM_IDX_W-1:0]
    * - admission
-     - 1 when h[BM_IDX_W+2:BM_IDX_W] ^ R_P2(sk)[31:29] is 3'b000
+     - 1 when h[2:0] ^ R_P2(sk)[31:29] is 3'b000
    * - blacklist key sb
      - rotl_64(key, KEY_ROT[B[3:0]]) ^ B
    * - blacklist set

@@ -50,7 +50,7 @@ An item accepted or injected in cycle t is in stage Sk in cycle t + k.
      - Blacklist read issue
    * - S4
      - Blacklist row with forwarding, early lookup that decides whether the
-       sketch is read. Sketch live-copy lookup for every counted header,
+       sketch is read. Sketch live-copy lookup for every header,
        sketch software op and sketch scan op, before that decision is known.
    * - S5
      - Sketch copy select registered
@@ -126,46 +126,62 @@ slot is hit whatever its stamp until the scanner retires it. At most one way
 can hit. A slot that is not held reads as empty, with a ones-count of zero.
 
 A counted header that misses is admitted when its admission bits (see the
-Hashes document) are zero. The admission bits combine the bit hash of the
-counted field with the fingerprint of the salted key, so each source is
-admitted on its own one destination in eight, and a sweep of 128 consecutive
-addresses or ports admits exactly 16 of them. The rate is fixed.
+Hashes document) are zero. The admission bits combine the low bits of the
+header's bitmap bit with the fingerprint of its salted key, so each source is
+admitted on its own one destination in eight. Every aligned block of 16
+consecutive addresses or ports holds exactly two admitted destinations of a
+source, so a sweep of consecutive destinations is admitted within its first
+31, whatever its alignment. The rate is fixed.
 
-A counted header that is not blacklisted at S8 is handled as follows.
+A header that is not blacklisted at S8 is handled as follows. Only the first
+case applies to a header that is not counted, which otherwise passes and
+writes nothing, so a refused source is blocked on every protocol.
 
-* Hit, reported flag clear. The header's bit is set. The new ones-count is
-  the old count plus one if the bit was clear. The header crosses when the
-  new count is at least the threshold of its bank. A header whose bit was
-  already set and that does not cross writes nothing.
 * Hit, reported flag set. The bitmap is left alone. The header gets the block
   action and retries the blacklist insert quietly (see Blacklist). If the
   insert succeeds the slot is freed. Otherwise the slot is restamped with the
   item's epoch when its stamp differs, and nothing is written when it does
   not.
-* Miss, admitted. The header takes the lowest way that is not held, or else
-  the way with the lower ones-count (way 0 on a tie), and writes a slot with
-  its stamp, fingerprint and a bitmap holding only its bit, with the reported
-  flag clear. The new count is 1 and the header crosses if the threshold is 1.
+* Hit, reported flag clear. The header's bit is set. The new ones-count is
+  the old count plus one if the bit was clear. The header crosses when the
+  new count is at least the threshold of its bank. A header whose bit was
+  already set and that does not cross writes nothing.
+* Miss, admitted. The header takes the lowest way that is not held. When both
+  ways are held it takes the way whose reported flag is clear, or the way
+  with the lower ones-count (way 0 on a tie) when both flags are clear. It
+  writes a slot with its stamp, fingerprint and a bitmap holding only its
+  bit, with the reported flag clear. The new count is 1 and the header
+  crosses if the threshold is 1. When both ways are held and reported the
+  header writes nothing and is untracked, so two refused sources in one set
+  do not evict each other.
 * Miss, not admitted. The header writes nothing and is untracked.
+
+The restamp of a reported slot and the freeing of a slot by a successful
+retry are the only writes by a header whose bit is already set. There is at
+most one restamp per reported source and window.
 
 Admission delays the start of counting, so software converts a threshold of
 D distinct destinations into a ones-count threshold for 128-bit bitmaps as
-T = round(128 x (1 - (127/128)^(D - 7))), where 7 is the mean number of
-destinations a source sends before its first admitted one. A source with D
-distinct destinations, each sent once, reaches a ones-count of about T.
-Admission is a fixed function of the salted key and the counted field, so a
-destination refused once is refused on every revisit while the source is
-untracked. Once admitted, a source is counted in full, revisits of earlier
-refused destinations included, so a source that revisits destinations can
-cross earlier than the formula suggests.
+T = max(1, floor(128 x (1 - (127/128)^(D - 7)) + 0.5)), where 7 is the mean
+number of destinations a source sends before its first admitted one. A
+source with D distinct destinations, each sent once, reaches a ones-count of
+about T. Admission is a fixed function of the salted key and the counted
+field, so a destination refused once is refused on every revisit while the
+source is untracked. Once admitted, a source is counted in full, revisits of
+earlier refused destinations included, so a source that revisits
+destinations can cross earlier than the formula suggests.
 
 A reported slot keeps blocking its source across windows while the source
 keeps sending, because each window's first hit restamps it. A source that
 stops sending leaves its slot unrestamped, and the scanner retires it when
-its age reaches 128. A window-salt change gives every source a new set and
-fingerprint, so a source with a reported slot no longer hits it. The source
-is counted afresh under the new salt, subject to admission, until it crosses
-again, and the orphaned slot is retired by the scanner.
+its age reaches 128. A window-salt change, and a commit that changes the key
+mode, give every source a new set and fingerprint, so a source with a
+reported slot no longer hits it. The source passes and is counted afresh,
+subject to admission, until it crosses again, and the orphaned slot is
+retired by the scanner. A reported slot is not freed by a software blacklist
+insert or delete of its key, so software that lists or unlists a refused
+source should also delete its sketch slot, or the slot can list the source
+again on old evidence.
 
 A crossing header makes exactly one blacklist insert. If the insert succeeds
 it frees its slot (valid cleared), because the source skips the sketch while
@@ -394,10 +410,11 @@ salts of their own acceptance.
      - Returns the way and expiry of a valid entry of the key, expired or
        not. Result done or not found.
    * - Sketch insert
-     - A hit overwrites the bitmap with ``OP_BITMAP`` and clears the
-       reported flag. A miss takes the lowest way that is not held, or else
-       the way with the lower ones-count (way 0 on a tie), without the
-       admission rule, and writes a slot with the item's stamp. Result done.
+     - A hit overwrites the bitmap with ``OP_BITMAP``, writes the item's
+       stamp and clears the reported flag. A miss takes the lowest way that
+       is not held, or else the way with the lower ones-count (way 0 on a
+       tie), without the admission rule, and writes a slot with the item's
+       stamp. Result done.
    * - Sketch delete
      - A hit is cleared. Result done or not found.
    * - Sketch read
