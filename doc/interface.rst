@@ -288,8 +288,9 @@ zero. ``awprot`` and ``arprot`` are ignored.
    * - 0x000
      - ``ID``
      - RO
-     - 0x53434401
-     - Block identifier and version
+     - 0x53434410
+     - [31:8] block identifier 0x534344 ("SCD" in ASCII), [7:4] major
+       version, [3:0] minor version. The version is 1.0.
    * - 0x004
      - ``STATUS``
      - RO

@@ -119,7 +119,10 @@ module shm_cfg
   localparam logic [ADDR_W-1:0] ADDR_EPOCH = 12'h134;
 
   // fixed values
-  localparam logic [DATA_W-1:0] ID_VALUE = 32'h5343_4401;
+  localparam logic [23:0] ID_BLOCK = 24'h53_4344;
+  localparam logic [3:0] ID_MAJOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [DATA_W-1:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [3:0] STRB_FULL = 4'hF;

@@ -52,7 +52,15 @@
 #define SHM_REG_EPOCH                 0x134u
 
 #define SHM_OP_BITMAP_WORDS           4u
-#define SHM_ID_VALUE                  0x53434401u
+#define SHM_ID_VALUE                  0x53434410u
+
+/* ID */
+#define SHM_ID_BLOCK_SHIFT            8u
+#define SHM_ID_BLOCK_MASK             0xFFFFFF00u
+#define SHM_ID_MAJOR_SHIFT            4u
+#define SHM_ID_MAJOR_MASK             0x000000F0u
+#define SHM_ID_MINOR_SHIFT            0u
+#define SHM_ID_MINOR_MASK             0x0000000Fu
 
 /* bus responses */
 #define SHM_RESP_OKAY                 0x0u

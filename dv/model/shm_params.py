@@ -174,4 +174,4 @@ REG = {
     "EPOCH": 0x134,
 }
 REG_NAME = {addr: name for name, addr in REG.items()}
-ID_VALUE = 0x53434401
+ID_VALUE = 0x53434410
