@@ -9,6 +9,7 @@ rtl/shm_hash.sv
 rtl/shm_bl.sv
 rtl/shm_sketch.sv
 rtl/shm_age.sv
+rtl/shm_cfg_bus.sv
 rtl/shm_cfg.sv
 rtl/shm_evt.sv
 rtl/shm_top.sv

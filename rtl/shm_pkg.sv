@@ -221,6 +221,76 @@ package shm_pkg;
     logic [BM_BITS-1:0]    bitmap;
   } sw_resp_t;
 
+  // register block
+  localparam int CFG_DATA_W = 32;
+  localparam int OP_BITMAP_WORDS = 4;
+  localparam int OP_WORD_W = $clog2(OP_BITMAP_WORDS);
+  localparam int STICKY_W = 3;
+  localparam int STICKY_EVT_LOST = 0;
+  localparam int STICKY_OVERDUE = 1;
+  localparam int STICKY_TIME_STEP = 2;
+
+  typedef enum logic [4:0] {
+    TARGET_NONE,
+    TARGET_STICKY,
+    TARGET_CTRL,
+    TARGET_MODE,
+    TARGET_WINDOW_MS,
+    TARGET_THRESHOLD,
+    TARGET_BLOCK_MS,
+    TARGET_SCAN_INTERVAL,
+    TARGET_WSALT_LO,
+    TARGET_WSALT_HI,
+    TARGET_BSALT_LO,
+    TARGET_BSALT_HI,
+    TARGET_OP_KEY_LO,
+    TARGET_OP_KEY_HI,
+    TARGET_OP_ARG,
+    TARGET_OP_CMD,
+    TARGET_OP_BITMAP
+  } write_target_e;
+
+  typedef enum logic [3:0] {
+    COUNTER_HEADERS,
+    COUNTER_PASS,
+    COUNTER_MARK,
+    COUNTER_DROP,
+    COUNTER_MIRROR,
+    COUNTER_INSERT,
+    COUNTER_RELEASE,
+    COUNTER_OVERFLOW,
+    COUNTER_EVT_LOSS,
+    COUNTER_SCAN_WAIT,
+    COUNTER_TIME_STEP
+  } counter_e;
+
+  localparam int COUNTERS = int'(COUNTER_TIME_STEP) + 1;
+
+  // register state as the read decode sees it
+  typedef struct packed {
+    logic                                       init_done;
+    logic                                       commit_pending;
+    logic                                       wsalt_pending;
+    logic                                       op_busy;
+    logic                                       op_done;
+    logic                                       bank;
+    logic [STICKY_W-1:0]                        sticky;
+    cfg_bank_t                                  shadow;
+    cfg_bank_t                                  active;
+    logic [SALT_W-1:0]                          wsalt;
+    logic [SALT_W-1:0]                          bsalt;
+    logic [BSALT_GEN_W-1:0]                     bsalt_gen;
+    logic [KEY_BITS-1:0]                        op_key;
+    logic [CFG_DATA_W-1:0]                      op_arg;
+    sw_op_e                                     op;
+    logic [OP_BITMAP_WORDS-1:0][CFG_DATA_W-1:0] op_bitmap;
+    sw_resp_t                                   op_res;
+    logic [COUNTERS-1:0][CFG_DATA_W-1:0]        counter;
+    logic [12:0]                                bl_occupancy;
+    logic [MS_BITS-1:0]                         ms;
+    logic [15:0]                                epoch;
+  } cfg_view_t;
+
   // context sampled at S0 and carried by every item
   typedef struct packed {
     item_kind_e             kind;

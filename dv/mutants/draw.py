@@ -17,6 +17,7 @@ UNITS = {
     "rtl/shm_sketch.sv": "unit:sketch",
     "rtl/shm_bl.sv": "unit:bl",
     "rtl/shm_age.sv": "top:all",
+    "rtl/shm_cfg_bus.sv": "top:all",
     "rtl/shm_cfg.sv": "top:all",
     "rtl/shm_evt.sv": "top:all",
     "rtl/shm_top.sv": "top:all",
