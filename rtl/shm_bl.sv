@@ -10,7 +10,7 @@ module shm_bl
     input  item_t                        i_s6,
     input  item_t                        i_s7,
     input  item_t                        i_s8,
-    input  logic     [             31:0] i_s8_block_ms,
+    input  logic     [BLOCK_MS_BITS-1:0] i_s8_block_ms,
     input  sw_cmd_t                      i_sw_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [  BSALT_GEN_W-1:0] i_bsalt_gen,
@@ -24,7 +24,7 @@ module shm_bl
     output logic     [RECS_PER_ITEM-1:0] o_s9_rec_valid,
     output logic                         o_s9_sw_done,
     output sw_resp_t                     o_s9_sw_resp,
-    output logic     [             12:0] o_occupancy
+    output logic     [     BL_OCC_W-1:0] o_occupancy
 );
 
   localparam int OCC_W = $bits(o_occupancy);

@@ -6,31 +6,31 @@ module shm_cfg
     // register port
     input  logic                                      i_s_axi_cfg_awvalid,
     output logic                                      o_s_axi_cfg_awready,
-    input  logic      [             11:0]             i_s_axi_cfg_awaddr,
-    input  logic      [              2:0]             i_s_axi_cfg_awprot,
+    input  logic      [   CFG_ADDR_W-1:0]             i_s_axi_cfg_awaddr,
+    input  logic      [   AXI_PROT_W-1:0]             i_s_axi_cfg_awprot,
     input  logic                                      i_s_axi_cfg_wvalid,
     output logic                                      o_s_axi_cfg_wready,
-    input  logic      [             31:0]             i_s_axi_cfg_wdata,
-    input  logic      [              3:0]             i_s_axi_cfg_wstrb,
+    input  logic      [   CFG_DATA_W-1:0]             i_s_axi_cfg_wdata,
+    input  logic      [   CFG_STRB_W-1:0]             i_s_axi_cfg_wstrb,
     output logic                                      o_s_axi_cfg_bvalid,
     input  logic                                      i_s_axi_cfg_bready,
-    output logic      [              1:0]             o_s_axi_cfg_bresp,
+    output logic      [   AXI_RESP_W-1:0]             o_s_axi_cfg_bresp,
     input  logic                                      i_s_axi_cfg_arvalid,
     output logic                                      o_s_axi_cfg_arready,
-    input  logic      [             11:0]             i_s_axi_cfg_araddr,
-    input  logic      [              2:0]             i_s_axi_cfg_arprot,
+    input  logic      [   CFG_ADDR_W-1:0]             i_s_axi_cfg_araddr,
+    input  logic      [   AXI_PROT_W-1:0]             i_s_axi_cfg_arprot,
     output logic                                      o_s_axi_cfg_rvalid,
     input  logic                                      i_s_axi_cfg_rready,
-    output logic      [             31:0]             o_s_axi_cfg_rdata,
-    output logic      [              1:0]             o_s_axi_cfg_rresp,
+    output logic      [   CFG_DATA_W-1:0]             o_s_axi_cfg_rdata,
+    output logic      [   AXI_RESP_W-1:0]             o_s_axi_cfg_rresp,
     // banks and salts
-    output cfg_bank_t [              1:0]             o_bank_cfg,
+    output cfg_bank_t [    CFG_BANKS-1:0]             o_bank_cfg,
     output logic                                      o_bank,
-    input  logic      [              1:0]             i_bank_inflight,
+    input  logic      [    CFG_BANKS-1:0]             i_bank_inflight,
     input  logic                                      i_ms_tick,
     output logic                                      o_mode_flip,
     input  logic                                      i_window_end,
-    output logic      [              1:0][SALT_W-1:0] o_wsalt,
+    output logic      [       WSALTS-1:0][SALT_W-1:0] o_wsalt,
     output logic                                      o_wsalt_sel,
     output logic      [       SALT_W-1:0]             o_bsalt,
     output logic      [  BSALT_GEN_W-1:0]             o_bsalt_gen,
@@ -49,13 +49,13 @@ module shm_cfg
     input  record_t   [RECS_PER_ITEM-1:0]             i_rec,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [RECS_PER_ITEM-1:0]             i_rec_valid,
-    input  logic      [              2:0]             i_evt_lost,
+    input  logic      [   EVT_LOST_W-1:0]             i_evt_lost,
     input  logic                                      i_scan_wait,
     input  logic                                      i_time_step,
     input  logic                                      i_overdue,
-    input  logic      [             12:0]             i_bl_occupancy,
+    input  logic      [     BL_OCC_W-1:0]             i_bl_occupancy,
     input  logic      [      MS_BITS-1:0]             i_ms,
-    input  logic      [             15:0]             i_epoch
+    input  logic      [   EPOCH_BITS-1:0]             i_epoch
 );
 
   localparam int DATA_W = CFG_DATA_W;
@@ -67,10 +67,10 @@ module shm_cfg
       v6_fold128: 1'b0,
       field: FIELD_ADDR,
       action: ACT_MARK,
-      window_ms: 16'd1000,
-      threshold: 8'(THRESHOLD_RESET),
-      block_ms: 32'd60000,
-      scan_interval: 12'd64
+      window_ms: WINDOW_MS_BITS'(1000),
+      threshold: THRESHOLD_BITS'(THRESHOLD_RESET),
+      block_ms: BLOCK_MS_BITS'(60000),
+      scan_interval: SCAN_INTERVAL_BITS'(64)
   };
 
   // decoded write
@@ -84,7 +84,7 @@ module shm_cfg
   cfg_bank_t                                       shadow_r;
   cfg_bank_t                                       shadow_nxt;
   cfg_bank_t                                       staging_r;
-  cfg_bank_t     [                1:0]             bank_cfg_r;
+  cfg_bank_t     [      CFG_BANKS-1:0]             bank_cfg_r;
   cfg_bank_t                                       active;
   logic                                            bank_r;
   logic                                            commit_pending_r;
@@ -97,7 +97,7 @@ module shm_cfg
   logic          [         DATA_W-1:0]             wsalt_lo_r;
   logic          [         DATA_W-1:0]             wsalt_hi_r;
   logic          [         SALT_W-1:0]             wsalt_stage_r;
-  logic          [                1:0][SALT_W-1:0] wsalt_r;
+  logic          [         WSALTS-1:0][SALT_W-1:0] wsalt_r;
   logic                                            wsalt_sel_r;
   logic                                            wsalt_pending_r;
   logic                                            wsalt_pending_nxt;
@@ -228,7 +228,7 @@ module shm_cfg
     end
   end
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_bank
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         bank_cfg_r[b] <= BANK_RESET;
@@ -280,7 +280,7 @@ module shm_cfg
     end
   end
 
-  for (genvar s = 0; s < 2; s++) begin : g_wsalt
+  for (genvar s = 0; s < WSALTS; s++) begin : g_wsalt
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         wsalt_r[s] <= '0;
@@ -457,7 +457,7 @@ module shm_cfg
 
 `ifndef SYNTHESIS
   // banks
-  for (genvar b = 0; b < 2; b++) begin : g_bank_checks
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_bank_checks
     a_active_bank_fixed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank == 1'(b) |=> $stable(
         o_bank_cfg[b]

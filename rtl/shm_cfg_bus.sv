@@ -6,27 +6,27 @@ module shm_cfg_bus
     // register port
     input  logic                           i_s_axi_cfg_awvalid,
     output logic                           o_s_axi_cfg_awready,
-    input  logic          [          11:0] i_s_axi_cfg_awaddr,
+    input  logic          [CFG_ADDR_W-1:0] i_s_axi_cfg_awaddr,
     /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are ignored by the register map
-    input  logic          [           2:0] i_s_axi_cfg_awprot,
+    input  logic          [AXI_PROT_W-1:0] i_s_axi_cfg_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           i_s_axi_cfg_wvalid,
     output logic                           o_s_axi_cfg_wready,
-    input  logic          [          31:0] i_s_axi_cfg_wdata,
-    input  logic          [           3:0] i_s_axi_cfg_wstrb,
+    input  logic          [CFG_DATA_W-1:0] i_s_axi_cfg_wdata,
+    input  logic          [CFG_STRB_W-1:0] i_s_axi_cfg_wstrb,
     output logic                           o_s_axi_cfg_bvalid,
     input  logic                           i_s_axi_cfg_bready,
-    output logic          [           1:0] o_s_axi_cfg_bresp,
+    output logic          [AXI_RESP_W-1:0] o_s_axi_cfg_bresp,
     input  logic                           i_s_axi_cfg_arvalid,
     output logic                           o_s_axi_cfg_arready,
-    input  logic          [          11:0] i_s_axi_cfg_araddr,
+    input  logic          [CFG_ADDR_W-1:0] i_s_axi_cfg_araddr,
     /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are ignored by the register map
-    input  logic          [           2:0] i_s_axi_cfg_arprot,
+    input  logic          [AXI_PROT_W-1:0] i_s_axi_cfg_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                           o_s_axi_cfg_rvalid,
     input  logic                           i_s_axi_cfg_rready,
-    output logic          [          31:0] o_s_axi_cfg_rdata,
-    output logic          [           1:0] o_s_axi_cfg_rresp,
+    output logic          [CFG_DATA_W-1:0] o_s_axi_cfg_rdata,
+    output logic          [AXI_RESP_W-1:0] o_s_axi_cfg_rresp,
     // decoded write
     output logic                           o_write_ok,
     output write_target_e                  o_write_target,
@@ -36,7 +36,7 @@ module shm_cfg_bus
     input  cfg_view_t                      i_view
 );
 
-  localparam int ADDR_W = 12;
+  localparam int ADDR_W = CFG_ADDR_W;
   localparam int DATA_W = CFG_DATA_W;
   localparam int RES_BITMAP_W = OP_BITMAP_WORDS * DATA_W;
 
@@ -95,9 +95,9 @@ module shm_cfg_bus
   localparam logic [3:0] ID_MAJOR = 4'd1;
   localparam logic [3:0] ID_MINOR = 4'd0;
   localparam logic [DATA_W-1:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam logic [3:0] STRB_FULL = 4'hF;
+  localparam logic [AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
+  localparam logic [AXI_RESP_W-1:0] RESP_SLVERR = 2'b10;
+  localparam logic [CFG_STRB_W-1:0] STRB_FULL = '1;
   localparam logic [1:0] FIELD_RESERVED = 2'd3;
   localparam logic [2:0] OP_RESERVED = 3'd7;
   localparam logic [DATA_W-1:0] WINDOW_LOW = DATA_W'(WINDOW_MS_MIN);
@@ -111,10 +111,10 @@ module shm_cfg_bus
   logic                             read_take;
   logic                             bvalid_r;
   logic                             bvalid_nxt;
-  logic          [             1:0] bresp_r;
+  logic          [  AXI_RESP_W-1:0] bresp_r;
   logic                             rvalid_r;
   logic                             rvalid_nxt;
-  logic          [             1:0] rresp_r;
+  logic          [  AXI_RESP_W-1:0] rresp_r;
   logic          [      DATA_W-1:0] rdata_r;
 
   // write decode

@@ -8,8 +8,8 @@ module shm_evt
     output logic                        o_m_axis_event_tvalid,
     input  logic                        i_m_axis_event_tready,
     output logic    [      EVENT_W-1:0] o_m_axis_event_tdata,
-    output logic    [              6:0] o_count,
-    output logic    [              2:0] o_lost
+    output logic    [  EVT_COUNT_W-1:0] o_count,
+    output logic    [   EVT_LOST_W-1:0] o_lost
 );
 
   localparam int BANKS = RECS_PER_ITEM;

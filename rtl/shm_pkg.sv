@@ -30,6 +30,8 @@ package shm_pkg;
   localparam int BM_IDX_W = $clog2(BM_BITS);
   localparam int CNT_W = $clog2(BM_BITS + 1);
   localparam int BL_WAY_W = $clog2(BL_WAYS);
+  localparam int BL_ENTRIES = BL_SETS * BL_WAYS;
+  localparam int BL_OCC_W = $clog2(BL_ENTRIES + 1);
   localparam int STAMP_AGE_LIMIT = 2 ** (STAMP_BITS - 1);
 
   // stream widths
@@ -53,14 +55,26 @@ package shm_pkg;
   localparam int SCAN_GAP = 4;
   localparam int SCAN_PENDING_MAX = 15;
   localparam int BSALT_GEN_W = 4;
+  localparam int EVT_COUNT_W = $clog2(EFIFO_DEPTH + 1);
+  localparam int EVT_LOST_W = $clog2(RECS_PER_ITEM + 1);
 
   // time base
+  localparam int TIME_BITS = 64;
+  localparam int EPOCH_BITS = 16;
   localparam longint unsigned NS_PER_MS = 64'd1_000_000;
   localparam longint unsigned STEP_LIMIT_NS = 64'd1_000_000;
   localparam int WINDOW_MS_MIN = 1;
   localparam int WINDOW_MS_MAX = 60_000;
   localparam int SCAN_INTERVAL_MIN = 4;
   localparam int SCAN_INTERVAL_MAX = 2048;
+
+  // configuration fields
+  localparam int WINDOW_MS_BITS = 16;
+  localparam int THRESHOLD_BITS = 8;
+  localparam int BLOCK_MS_BITS = 32;
+  localparam int SCAN_INTERVAL_BITS = 12;
+  localparam int CFG_BANKS = 2;
+  localparam int WSALTS = 2;
 
   // protocols that carry ports
   localparam logic [7:0] PROTO_TCP = 8'd6;
@@ -167,14 +181,14 @@ package shm_pkg;
   } field_mode_e;
 
   typedef struct packed {
-    logic        v4_prefix24;
-    logic        v6_fold128;
-    field_mode_e field;
-    action_e     action;
-    logic [15:0] window_ms;
-    logic [7:0]  threshold;
-    logic [31:0] block_ms;
-    logic [11:0] scan_interval;
+    logic                          v4_prefix24;
+    logic                          v6_fold128;
+    field_mode_e                   field;
+    action_e                       action;
+    logic [WINDOW_MS_BITS-1:0]     window_ms;
+    logic [THRESHOLD_BITS-1:0]     threshold;
+    logic [BLOCK_MS_BITS-1:0]      block_ms;
+    logic [SCAN_INTERVAL_BITS-1:0] scan_interval;
   } cfg_bank_t;
 
   // pipeline items
@@ -222,7 +236,11 @@ package shm_pkg;
   } sw_resp_t;
 
   // register block
+  localparam int CFG_ADDR_W = 12;
   localparam int CFG_DATA_W = 32;
+  localparam int CFG_STRB_W = CFG_DATA_W / 8;
+  localparam int AXI_PROT_W = 3;
+  localparam int AXI_RESP_W = 2;
   localparam int OP_BITMAP_WORDS = 4;
   localparam int OP_WORD_W = $clog2(OP_BITMAP_WORDS);
   localparam int STICKY_W = 3;
@@ -286,9 +304,9 @@ package shm_pkg;
     logic [OP_BITMAP_WORDS-1:0][CFG_DATA_W-1:0] op_bitmap;
     sw_resp_t                                   op_res;
     logic [COUNTERS-1:0][CFG_DATA_W-1:0]        counter;
-    logic [12:0]                                bl_occupancy;
+    logic [BL_OCC_W-1:0]                        bl_occupancy;
     logic [MS_BITS-1:0]                         ms;
-    logic [15:0]                                epoch;
+    logic [EPOCH_BITS-1:0]                      epoch;
   } cfg_view_t;
 
   // context sampled at S0 and carried by every item

@@ -8,7 +8,7 @@ module shm_top
     output logic                 o_s_axis_desc_tready,
     input  logic [   DESC_W-1:0] i_s_axis_desc_tdata,
     // time base
-    input  logic [         63:0] i_time_ns,
+    input  logic [TIME_BITS-1:0] i_time_ns,
     // verdicts
     output logic                 o_m_axis_verdict_tvalid,
     input  logic                 i_m_axis_verdict_tready,
@@ -43,11 +43,11 @@ module shm_top
   localparam int INFLIGHT_W = $clog2(PIPE_LAST + 1);
 
   // unit connections
-  cfg_bank_t   [              1:0]             bank_cfg;
+  cfg_bank_t   [    CFG_BANKS-1:0]             bank_cfg;
   logic                                        active_bank;
-  logic        [              1:0]             bank_inflight;
+  logic        [    CFG_BANKS-1:0]             bank_inflight;
   logic                                        mode_flip;
-  logic        [              1:0][SALT_W-1:0] wsalt;
+  logic        [       WSALTS-1:0][SALT_W-1:0] wsalt;
   logic                                        wsalt_sel;
   logic        [       SALT_W-1:0]             bsalt;
   logic        [  BSALT_GEN_W-1:0]             bsalt_gen;
@@ -63,7 +63,7 @@ module shm_top
   logic                                        ms_tick;
   logic                                        window_end;
   logic        [      MS_BITS-1:0]             ms_now;
-  logic        [             15:0]             epoch_now;
+  logic        [   EPOCH_BITS-1:0]             epoch_now;
   logic                                        scan_wait;
   logic                                        time_step;
   logic                                        overdue;
@@ -87,16 +87,16 @@ module shm_top
   sw_resp_t                                    bl_sw_resp;
   logic                                        sk_sw_done;
   sw_resp_t                                    sk_sw_resp;
-  logic        [             12:0]             bl_occupancy;
+  logic        [     BL_OCC_W-1:0]             bl_occupancy;
 
-  logic        [              6:0]             evt_count;
+  logic        [  EVT_COUNT_W-1:0]             evt_count;
   logic                                        event_tvalid;
   logic                                        axi_awready;
   logic                                        axi_wready;
   logic                                        axi_bvalid;
   logic                                        axi_arready;
   logic                                        axi_rvalid;
-  logic        [              2:0]             evt_lost;
+  logic        [   EVT_LOST_W-1:0]             evt_lost;
 
   // pipeline registers
   logic        [      PIPE_LAST:1]             valid_r;
@@ -286,7 +286,7 @@ module shm_top
   end
 
   // tables
-  logic [     31:0] s8_block_ms;
+  logic [BLOCK_MS_BITS-1:0] s8_block_ms;
   logic [CNT_W-1:0] s8_threshold;
 
   assign s8_block_ms  = bank_cfg[stage[8].ctx.bank].block_ms;

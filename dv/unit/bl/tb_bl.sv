@@ -29,7 +29,7 @@ module tb_bl;
   logic [RECS_PER_ITEM-1:0] s9_rec_valid;
   logic s9_sw_done;
   sw_resp_t s9_sw_resp;
-  logic [12:0] occupancy;
+  logic [BL_OCC_W-1:0] occupancy;
 
   shm_bl u_dut (
       .i_clk           (clk),
