@@ -603,7 +603,9 @@ several events in one cycle adds all of them in that cycle.
 
 Note that ``BL_OCCUPANCY`` leads the record counters by one cycle. It is
 updated with the decision at S8, so a blacklist salt write in the cycle that
-an entry is written at S9 is already refused.
+an entry is written at S9 is already refused. A write in the cycle of the S8
+decision that stores the entry is refused too, because that insert was
+decided with the old generation.
 
 Descriptor flow control
 -----------------------
@@ -664,7 +666,8 @@ Where requests meet
    * - ``CTRL`` stage of the window salt while one is staged
      - Taken. The newer value replaces the staged one.
    * - Blacklist salt write
-     - SLVERR while ``BL_OCCUPANCY`` is not zero. Otherwise taken, and the
+     - SLVERR while ``BL_OCCUPANCY`` is not zero, and in a cycle in which the
+       S8 decision of an item stores an entry. Otherwise taken, and the
        generation advances. An insert by an item accepted before the write is
        refused with an overflow record.
    * - ``STICKY`` clear in the cycle a flag is set

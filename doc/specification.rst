@@ -380,7 +380,7 @@ counted field are used at S1, the threshold and block duration at S8 and the
 action at S10, each from the item's own bank.
 
 The blacklist salt can be written only while the blacklist holds no valid
-entry. Each accepted write advances a 4-bit generation. Every item carries
+entry and no S8 decision of the same cycle stores one. Each accepted write advances a 4-bit generation. Every item carries
 the generation of its acceptance cycle, and an insert by an item of an older
 generation is refused, because the entry would sit in a set where the new
 salt never looks.
