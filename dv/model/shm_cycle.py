@@ -1,6 +1,6 @@
 from collections import deque
 
-from shm_params import PROFILES, REG, REG_NAME, ID_VALUE, FIELD_PORT, FIELD_PAIR, PORT_PROTOCOLS
+from shm_params import PROFILES, REG, REG_NAME, ID_VALUE, FIELD_PORT, FIELD_PAIR, PORT_PROTOCOLS, REC_INSERT
 from shm_model import Item, Tables, M32
 
 M64 = (1 << 64) - 1
@@ -543,6 +543,12 @@ class CycleModel:
                 if item.kind == "hdr":
                     action = item.cfg.action if item.block else 0
                     item.verdict = (item.seq << 6) | (item.reason << 2) | action
+
+            # salt write against an S8 store
+            if write_action is not None and write_action[0] == "bsalt" and item is not None and any(
+                    record & 0xF == REC_INSERT for record in item.records):
+                write_action = None
+                self.b_due = ("B", cycle + 1, 2)
 
             # S9 records, table writes, software result
             item = self.pipe.get(cycle - prof.record_stage)
