@@ -71,8 +71,9 @@ the interface document gives under Register timing. The model schedules each
 counter and ``BL_OCCUPANCY`` change for the cycle in which it becomes visible,
 counted from the acceptance of the item behind it, and applies it before the
 reads of that cycle. A blacklist salt write is decided on ``BL_OCCUPANCY`` as
-a read in the same cycle would return it. Every read therefore has an expected
-value, and the testbench refuses a read line without one.
+a read in the same cycle would return it, and is also refused when the S8
+decision of that cycle produces an insert record. Every read therefore has an
+expected value, and the testbench refuses a read line without one.
 
 Where the documents leave a choice open, the model takes the readings below.
 
@@ -318,6 +319,16 @@ misses it.
        Its insert is refused (overflow cause 1), retries of the old generation
        are refused quietly, the first header of the new generation inserts in
        the new set, and a salt write with a valid entry is refused.
+   * - ``bsalt_store``, ``bsalt_store_formal``
+     - full, formal
+     - Three sources cross into an empty blacklist, and a salt write lands
+       one cycle before, in and one cycle after the S8 cycle of the crossing
+       header. The early write is taken and its insert is refused (overflow
+       cause 1). The write in the S8 cycle gets SLVERR with the generation
+       and salt unchanged, and the entry is stored and lists the later
+       headers of its source. After a software delete empties the blacklist,
+       the late write gets SLVERR because ``BL_OCCUPANCY`` already shows the
+       new entry.
    * - ``sw_interleave``
      - full
      - A software delete is injected two cycles behind the crossing of its

@@ -630,6 +630,76 @@ def bsalt_race(b, threshold=8):
     b.checks.append(check)
 
 
+def bsalt_store(b, threshold=4):
+    b.note("blacklist salt writes one cycle before, in and one cycle after the S8 decision of a crossing insert")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold)
+    early = b.source()
+    same = b.find(lambda s: s.sketch_set() != early.sketch_set())
+    late = b.find(lambda s: s.sketch_set() not in (early.sketch_set(), same.sketch_set()))
+    b.check(len({early.key(), same.key(), late.key()}) == 3, "keys not distinct")
+    gap = 60
+    starts = [b.done + 40, b.done + 40 + gap, b.done + 40 + 3 * gap]
+    sources = [early, same, late]
+    dsts = [src.distinct_dsts(threshold + 4) for src in sources]
+    for src, start, chosen in zip(sources, starts, dsts):
+        for index in range(threshold):
+            b.header(start + index, src.desc(chosen[index]))
+
+    # crossing acceptance taken from the model, writes timed against its S8 cycle
+    probe = b.probe(starts[-1] + 200)
+    crossings = [probe.accepts[probe.accepts.index(start) + threshold - 1] for start in starts]
+    decide = [cycle + b.prof.decide_stage for cycle in crossings]
+    salts = [0x5A17_0001, 0x5A17_0002, 0x5A17_0003]
+    status = ["BSALT_GEN", "BSALT_LO", "BSALT_HI", "BL_OCCUPANCY", "CNT_INSERT", "CNT_OVERFLOW"]
+    writes = [b.write("BSALT_LO", salts[0], decide[0] - 1)]
+    b.reads(status, writes[0] + 20)
+    writes.append(b.write("BSALT_LO", salts[1], decide[1]))
+    b.reads(status, writes[1] + 20)
+
+    # later headers of the stored source
+    listed = [crossings[1] + 30 + offset for offset in range(4)]
+    for offset, cycle in enumerate(listed):
+        b.header(cycle, same.desc(dsts[1][threshold + offset]))
+
+    # empty the blacklist again ahead of the third crossing
+    delete = b.sw(OP_BL_DELETE, same.key(), at=crossings[1] + 50)
+    b.sw_results(delete + 20)
+    b.read("BL_OCCUPANCY", delete + 30)
+
+    # occupancy on both sides of its change, then the late write
+    b.read("BL_OCCUPANCY", decide[2] - 1)
+    b.read("BL_OCCUPANCY", decide[2] + 1)
+    writes.append(b.write("BSALT_HI", salts[2], decide[2] + 1))
+    b.reads(status, writes[2] + 20)
+    b.check(writes == [decide[0] - 1, decide[1], decide[2] + 1], "salt write not placed at its cycle")
+
+    def check(result):
+        b.check([result.accepts[result.accepts.index(start) + threshold - 1] for start in starts] == crossings,
+                "crossing moved")
+        b.check(result.trace["sw"] and result.trace["sw"][0] < starts[2] - 10, "delete too late")
+        responses = {entry[1]: entry[2] for entry in result.axi if entry[0] == "B"}
+        b.check([responses[write + 1] for write in writes] == [0, 2, 2], "salt write responses")
+        gens = [read_value(result, write + 20) for write in writes]
+        b.check(gens == [1, 1, 1], f"generation reads {gens}")
+        b.check(read_value(result, writes[1] + 22) == salts[0], "refused write changed the salt")
+        b.check(read_value(result, writes[2] + 24) == 0, "refused write changed the high salt")
+        b.check(read_value(result, delete + 30) == 0, "blacklist not empty after the delete")
+        occupancy = [read_value(result, decide[2] - 1), read_value(result, decide[2] + 1)]
+        b.check(occupancy == [0, 1], f"occupancy around the late decision {occupancy}")
+        verdicts = [reason_of(verdict_at(result, cycle)) for cycle in crossings]
+        b.check(verdicts == [RSN_REFUSED, RSN_CROSSING, RSN_CROSSING], f"crossing reasons {verdicts}")
+        for cycle in listed:
+            b.check(reason_of(verdict_at(result, cycle)) == RSN_LISTED, f"header in cycle {cycle} not listed")
+        fields = [record_fields(value) for value in records(result)]
+        b.check([(f["kind"], f["cause"], f["key"]) for f in fields] == [
+            (REC_OVERFLOW, 1, early.key()), (REC_INSERT, 0, same.key()), (REC_RELEASE, 3, same.key()),
+            (REC_INSERT, 0, late.key())], "record sequence")
+        b.check(fields[1]["set"] == same.bl_set(salts[0]), "entry not stored under the salt in force")
+    b.checks.append(check)
+
+
 def sw_interleave(b, threshold=8):
     b.note("software ops on the key and set of live traffic, a delete while the key's insert is in flight")
     b.time(0, TIME_BASE_NS, 3)
@@ -1905,6 +1975,7 @@ GENERATORS = {
     "commit_atomic": commit_atomic,
     "wsalt_boundary": wsalt_boundary,
     "bsalt_race": bsalt_race,
+    "bsalt_store": bsalt_store,
     "sw_interleave": sw_interleave,
     "release": release,
     "expire_4096": expire_4096,
