@@ -24,7 +24,8 @@ module shm_bl
     output logic     [RECS_PER_ITEM-1:0] o_s9_rec_valid,
     output logic                         o_s9_sw_done,
     output sw_resp_t                     o_s9_sw_resp,
-    output logic     [     BL_OCC_W-1:0] o_occupancy
+    output logic     [     BL_OCC_W-1:0] o_occupancy,
+    output logic                         o_s8_store
 );
 
   localparam int OCC_W = $bits(o_occupancy);
@@ -600,6 +601,7 @@ module shm_bl
   assign o_s9_sw_done = sw_done_r;
   assign o_s9_sw_resp = sw_resp_r;
   assign o_occupancy = occupancy_r;
+  assign o_s8_store = occupancy_inc;
 
 `ifndef SYNTHESIS
   logic same_set_r;
@@ -634,6 +636,14 @@ module shm_bl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occupancy_r <= OCC_W'(ENTRIES));
   a_occupancy_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) OCC_W'(occupancy_dec) <= occupancy_r);
+  a_store_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_s8_store |-> occupancy_nxt == occupancy_r + OCC_W'(1));
+
+  // the salt write refusal relies on this, because it sees only occupancy and the store flag
+  a_insert_seen_by_salt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   insert_ok |-> o_s8_store || (occupancy_r != '0));
   a_records_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (rec_valid_r & (rec_valid_r + 1'b1)) == '0);

@@ -54,6 +54,7 @@ module shm_cfg
     input  logic                                      i_time_step,
     input  logic                                      i_overdue,
     input  logic      [     BL_OCC_W-1:0]             i_bl_occupancy,
+    input  logic                                      i_bl_store,
     input  logic      [      MS_BITS-1:0]             i_ms,
     input  logic      [   EPOCH_BITS-1:0]             i_epoch
 );
@@ -158,7 +159,8 @@ module shm_cfg
       .o_write_target     (write_target),
       .o_write_word       (write_word),
       .o_wdata            (wdata),
-      .i_view             (view)
+      .i_view             (view),
+      .i_bl_store         (i_bl_store)
   );
 
   // shadow registers
@@ -495,6 +497,8 @@ module shm_cfg
   // salts
   a_bsalt_empty_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bsalt_write |-> i_bl_occupancy == '0);
+  a_bsalt_no_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bsalt_write |-> !i_bl_store);
   a_wsalt_at_window_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_window_end |=> $stable(
       o_wsalt_sel

@@ -33,7 +33,8 @@ module shm_cfg_bus
     output logic          [ OP_WORD_W-1:0] o_write_word,
     output logic          [CFG_DATA_W-1:0] o_wdata,
     // register state
-    input  cfg_view_t                      i_view
+    input  cfg_view_t                      i_view,
+    input  logic                           i_bl_store
 );
 
   localparam int ADDR_W = CFG_ADDR_W;
@@ -246,6 +247,11 @@ module shm_cfg_bus
     endcase
 
     if (i_s_axi_cfg_wstrb != STRB_FULL) begin
+      write_error = 1'b1;
+    end
+
+    // apply the s8 store last, because it settles late in the cycle
+    if (i_bl_store && ((write_target == TARGET_BSALT_LO) || (write_target == TARGET_BSALT_HI))) begin
       write_error = 1'b1;
     end
   end

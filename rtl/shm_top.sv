@@ -88,6 +88,7 @@ module shm_top
   logic                                        sk_sw_done;
   sw_resp_t                                    sk_sw_resp;
   logic        [     BL_OCC_W-1:0]             bl_occupancy;
+  logic                                        bl_store;
 
   logic        [  EVT_COUNT_W-1:0]             evt_count;
   logic                                        event_tvalid;
@@ -314,7 +315,8 @@ module shm_top
       .o_s9_rec_valid  (s9_rec_valid),
       .o_s9_sw_done    (bl_sw_done),
       .o_s9_sw_resp    (bl_sw_resp),
-      .o_occupancy     (bl_occupancy)
+      .o_occupancy     (bl_occupancy),
+      .o_s8_store      (bl_store)
   );
 
   shm_sketch u_sketch (
@@ -510,6 +512,7 @@ module shm_top
       .i_time_step        (time_step),
       .i_overdue          (overdue),
       .i_bl_occupancy     (bl_occupancy),
+      .i_bl_store         (bl_store),
       .i_ms               (ms_now),
       .i_epoch            (epoch_now)
   );

@@ -30,6 +30,7 @@ module tb_bl;
   logic s9_sw_done;
   sw_resp_t s9_sw_resp;
   logic [BL_OCC_W-1:0] occupancy;
+  logic s8_store;
 
   shm_bl u_dut (
       .i_clk           (clk),
@@ -53,7 +54,8 @@ module tb_bl;
       .o_s9_rec_valid  (s9_rec_valid),
       .o_s9_sw_done    (s9_sw_done),
       .o_s9_sw_resp    (s9_sw_resp),
-      .o_occupancy     (occupancy)
+      .o_occupancy     (occupancy),
+      .o_s8_store      (s8_store)
   );
 
   initial begin
@@ -587,7 +589,8 @@ module tb_bl;
     if (t == null) begin
       e = new();
       e.occupancy = model.occupancy;
-      if (s8_listed !== 1'b0 || s8_can_insert !== 1'b0 || s8_insert_done !== 1'b0) begin
+      if (s8_listed !== 1'b0 || s8_can_insert !== 1'b0 || s8_insert_done !== 1'b0 ||
+          s8_store !== 1'b0) begin
         fail_check("s8 outputs raised for a bubble");
       end
     end else begin
@@ -604,6 +607,9 @@ module tb_bl;
       end
       if (s8_insert_done !== expect_done) begin
         why = {why, $sformatf(" insert_done=%0b", s8_insert_done)};
+      end
+      if (s8_store !== e.stored) begin
+        why = {why, $sformatf(" store=%0b", s8_store)};
       end
       if (t.is_kind(ITEM_HDR) && t.s4_seen && t.s4_listed && !e.listed && !t.delete_ahead) begin
         why = {why, " s4 claimed a live entry that s8 does not hold"};

@@ -107,6 +107,7 @@ package tb_bl_pkg;
     bit other_listed;
     bit can_insert;
     bit insert_done;
+    bit stored;
     record_t records[$];
     bit sw_done;
     sw_resp_t sw_resp;
@@ -118,6 +119,7 @@ package tb_bl_pkg;
       other_listed = 1'b0;
       can_insert = 1'b0;
       insert_done = 1'b0;
+      stored = 1'b0;
       sw_done = 1'b0;
       sw_resp = '0;
       occupancy = 0;
@@ -248,6 +250,7 @@ package tb_bl_pkg;
         end
         PLAN_FREE: begin
           occupancy++;
+          e.stored = 1'b1;
         end
         default: begin
         end
