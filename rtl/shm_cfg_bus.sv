@@ -251,7 +251,8 @@ module shm_cfg_bus
     end
 
     // apply the s8 store last, because it settles late in the cycle
-    if (i_bl_store && ((write_target == TARGET_BSALT_LO) || (write_target == TARGET_BSALT_HI))) begin
+    if (i_bl_store &&
+        ((write_target == TARGET_BSALT_LO) || (write_target == TARGET_BSALT_HI))) begin
       write_error = 1'b1;
     end
   end
