@@ -142,3 +142,132 @@ to the test plan in the verification document.
      - Maintenance items may only fill the event FIFO to 32 of its 64
        entries, counting the worst case of items in flight.
      - ``maint_room``
+   * - R6
+     - A blacklist salt write is taken in the cycle in which the S8 decision
+       of a crossing header stores the first entry. The insert was decided
+       with the old generation, so the entry sits in a set that the new salt
+       never looks at.
+     - serious
+     - The write is also refused in a cycle in which an S8 decision stores
+       an entry.
+     - ``bsalt_store``
+
+Admission change
+----------------
+
+The sketch-writes target was missed with admission limited to full sets,
+because almost every source took a slot on its first miss and then wrote
+once for every new destination. The change subjects every counted miss to
+admission. It was reviewed in two rounds by reviewers who had no part in it.
+The first round read the requirements, the change and the specification and
+recomputed the figures with a sequential model of the Sketch section. The
+second worked cases through the revised Sketch section and the Hashes
+document. Rows AR-05 to AR-11 come from the second round, and the
+specification carries every fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AR-00
+     - Almost every source takes a slot on its first miss, and a tracked
+       source writes once per new destination. The accuracy trace gives
+       0.225 sketch writes per benign header against a target of 0.15.
+     - serious
+     - Every counted miss is admitted one time in eight, whether or not a
+       way is free. A miss that is not admitted writes nothing.
+     - ``make accuracy``, ``sweep_admission``, ``port_admission``
+   * - AR-01
+     - A rate field of up to one in 16 needs four admission bits, and the
+       rank rule for sweeps then holds for only 1 of 144 rotations of the
+       bit polynomial, so no rotation table can be built.
+     - serious
+     - The rate is fixed at one in eight. No register field is added.
+     - The hash table generator
+   * - AR-02
+     - Admission taken from the bit hash alone depends only on the counted
+       field and the window salt. In port mode every source's port-443
+       headers are admitted or refused together.
+     - serious
+     - The admission bits combine bit-hash bits with fingerprint bits, so
+       each source is admitted on its own destinations.
+     - ``port_admission``, the hash table generator
+   * - AR-03
+     - A scanner is refused by a full blacklist set and its slot is
+       reported. At the window end the slot reads as empty, so the scanner
+       passes until it crosses again, in every window while the set stays
+       full.
+     - serious
+     - A valid reported slot with a matching fingerprint is a hit whatever
+       its stamp, until its set is overdue or its age reaches 128. The hit
+       restamps it, blocks and retries the insert quietly.
+     - ``refused_across_windows``, ``reported_slot_retired``
+   * - AR-04
+     - The threshold conversion under admission is exact only for sources
+       that send once to each destination.
+     - minor
+     - The specification gives the conversion and states that a revisiting
+       source is counted in full once admitted.
+     - ``sweep_admission``, ``accuracy_1``, ``make accuracy``
+   * - AR-05
+     - With admission from bit-hash bits 9 to 7, some permitted rotations
+       make those bits depend on the address bits above bit 6. A sweep of
+       128 consecutive addresses that is not aligned (10.0.0.192 to
+       10.0.1.63 from 192.0.2.1 with rotation entry 1) admits none of them,
+       so about 7% of sequential sweeps at that salt are never counted.
+     - serious
+     - The admission bits take bit-hash bits 2 to 0, onto which the low four
+       address and port bits map with full rank under every permitted
+       rotation. Every aligned block of 16 consecutive destinations holds
+       two admitted ones, so a sweep is admitted within its first 31. The
+       generator checks the rank with galois.
+     - ``sweep_unaligned``, the hash table generator
+   * - AR-06
+     - In port mode a refused scanner sends ICMP. The header is not counted,
+       skips the sketch and passes, although every header of the source
+       must get the block action from the crossing verdict on.
+     - minor
+     - Headers that are not counted also read the sketch, and a reported
+       hit blocks them like a counted header.
+     - ``refused_other_protocol``
+   * - AR-07
+     - A refused source is unblocked by a window-salt change or a key-mode
+       commit, because its key then maps to another set and fingerprint.
+     - minor
+     - None. The reported slot holds no key, so it cannot be found under the
+       new salt. The specification states the case and the README lists it
+       among the known issues.
+     - Not tested
+   * - AR-08
+     - Software lists a refused source and later deletes it. The reported
+       slot has aged while the source skipped the sketch, and its next
+       header lists the source again on old evidence.
+     - minor
+     - The specification tells software to delete the sketch slot of a
+       source that it lists or unlists.
+     - Not tested
+   * - AR-09
+     - Two refused scanners share a sketch set. An admitted miss of a third
+       source replaces the reported way with fewer ones, and the two
+       scanners then evict each other.
+     - minor
+     - An admitted miss prefers a held way whose reported flag is clear, and
+       is untracked when both ways are held and reported.
+     - ``two_reported_one_set``
+   * - AR-10
+     - A reported hit whose bit is already set restamps the slot, a write
+       against the rule that such a header writes nothing.
+     - minor
+     - The specification states the exception, at most one restamp per
+       reported source and window.
+     - ``refused_across_windows``
+   * - AR-11
+     - The Hashes document's examples still applied the old admission rule.
+     - minor
+     - The examples were recomputed under the new rule.
+     - The model's hash self-check
