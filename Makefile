@@ -40,7 +40,7 @@ clean:
 
 # accuracy figures of the admission rule on the accuracy trace, every seed
 accuracy:
-	python3 dv/model/accuracy.py
+	python3 dv/model/accuracy.py --stress
 
 # one-line faults from the mutant table, each on a copy of the committed tree
 mutants:

@@ -24,9 +24,19 @@ TARGET_BENIGN_BLOCKED = 0.001
 TARGET_WRITES_PER_BENIGN = 0.15
 
 
+# a source sends 7 destinations on average before its first admitted one
+ADMISSION_LEAD = 7
+
+# stress variant: extra benign sources, drawn like the trace's own, raise the sketch occupancy
+STRESS_SOURCES = 55_000
+
+
 def ones_threshold(distinct=DISTINCT_THRESHOLD, bits=BITMAP_BITS):
-    """Expected ones-count after distinct uniform destinations, rounded down."""
-    return math.floor(bits * (1 - (1 - 1 / bits) ** distinct))
+    return math.floor(bits * (1 - (1 - 1 / bits) ** (distinct - ADMISSION_LEAD)) + 0.5)
+
+
+def benign_count(rng):
+    return min(BENIGN_MAX_DESTINATIONS, 1 + int(rng.expovariate(1 / 3)))
 
 
 class Trace:
@@ -53,7 +63,7 @@ def build_trace(seed):
         if trace.scanner[index]:
             count = SCANNER_DESTINATIONS
         else:
-            count = min(BENIGN_MAX_DESTINATIONS, 1 + int(rng.expovariate(1 / 3)))
+            count = benign_count(rng)
         chosen = set()
         while len(chosen) < count:
             chosen.add(rng.getrandbits(32))
@@ -76,10 +86,39 @@ def build_trace(seed):
     return trace
 
 
+def add_stress(trace, extra=STRESS_SOURCES):
+    """Extra benign sources that send to each of their destinations once, mixed into the trace in order."""
+    rng = random.Random(1_000_003 * trace.seed + extra)
+    taken = set(trace.sources)
+    first = len(trace.sources)
+    while len(trace.sources) < first + extra:
+        addr = rng.getrandbits(32)
+        if addr not in taken:
+            taken.add(addr)
+            trace.sources.append(addr)
+    added = []
+    for index in range(first, first + extra):
+        chosen = set()
+        count = benign_count(rng)
+        while len(chosen) < count:
+            chosen.add(rng.getrandbits(32))
+        trace.destinations.append(sorted(chosen))
+        trace.scanner.append(False)
+        added += [(index, dst) for dst in trace.destinations[index]]
+    rng.shuffle(added)
+    total = len(trace.headers) + len(added)
+    slots = set(rng.sample(range(total), len(added)))
+    original = iter(trace.headers)
+    extra_headers = iter(added)
+    trace.headers = [next(extra_headers) if position in slots else next(original) for position in range(total)]
+    return trace
+
+
 def add_to_builder(builder, trace):
     from scenarios import mode_word
     from stimfile import make_desc
-    builder.note(f"accuracy trace seed {trace.seed}: {HEADERS} headers, {SOURCES} sources, {SCANNERS} scanners")
+    builder.note(f"accuracy trace seed {trace.seed}: {len(trace.headers)} headers, {len(trace.sources)} sources,"
+                 f" {SCANNERS} scanners")
     builder.time(0, TIME_START_NS, 3)
     builder.ready(0, 1, 1)
     builder.configure(threshold=ones_threshold(), window_ms=1000, mode=mode_word(action=2))
@@ -90,11 +129,13 @@ def add_to_builder(builder, trace):
 
 
 def score(trace, result, start=None, items=None):
+    """Figures of the trace's own sources, whatever extra sources were mixed in."""
     if start is None:
         start = result.accepts[0]
-    blocked = [False] * SOURCES
-    benign_headers = 0
-    benign_writes = 0
+    own = SOURCES
+    blocked = [False] * len(trace.sources)
+    benign_headers = benign_writes = 0
+    all_headers = all_writes = 0
     by_cycle = {item.cycle: item for item in items} if items else {}
     for offset, (index, _) in enumerate(trace.headers):
         accept = start + offset
@@ -102,14 +143,18 @@ def score(trace, result, start=None, items=None):
         if verdict & 3:
             blocked[index] = True
         if not trace.scanner[index]:
-            benign_headers += 1
             item = by_cycle.get(accept)
-            if item is not None and item.sk_write:
-                benign_writes += 1
-    exact = [len(dsts) for dsts in trace.destinations]
-    benign_distinct = sum(exact[i] for i in range(SOURCES) if not trace.scanner[i])
-    scanners = [i for i in range(SOURCES) if exact[i] >= DISTINCT_THRESHOLD]
-    benign = [i for i in range(SOURCES) if exact[i] <= BENIGN_MAX_DESTINATIONS]
+            written = item is not None and item.sk_write
+            all_headers += 1
+            all_writes += written
+            if index < own:
+                benign_headers += 1
+                benign_writes += written
+    exact = [len(dsts) for dsts in trace.destinations[:own]]
+    benign_distinct = sum(exact[i] for i in range(own) if not trace.scanner[i])
+    scanners = [i for i in range(own) if exact[i] >= DISTINCT_THRESHOLD]
+    benign = [i for i in range(own) if exact[i] <= BENIGN_MAX_DESTINATIONS]
+    extra_blocked = sum(blocked[own:])
     return {
         "seed": trace.seed,
         "scanners_blocked": sum(blocked[i] for i in scanners) / len(scanners),
@@ -117,54 +162,74 @@ def score(trace, result, start=None, items=None):
         "benign_blocked_count": sum(blocked[i] for i in benign),
         "writes_per_benign": benign_writes / benign_headers if items else None,
         "distinct_per_benign": benign_distinct / benign_headers,
+        "extra_blocked": extra_blocked,
+        "writes_per_any_benign": all_writes / all_headers if items else None,
     }
 
 
-def measure(seed):
+def measure(seed, stress=False):
     from shm_cycle import CycleModel
     from shm_hash import Hasher
     from scenarios import Builder
     prof = PROFILES["full"]
     hasher = Hasher(prof)
     trace = build_trace(seed)
+    if stress:
+        add_stress(trace)
     builder = Builder(f"accuracy_{seed}", "full", hasher, seed)
     add_to_builder(builder, trace)
     model = CycleModel(prof, hasher, keep_items=True)
     result = model.run(builder.stim.sorted_lines())
-    if result.accepts != list(range(builder.accuracy_start, builder.accuracy_start + HEADERS)):
+    if result.accepts != list(range(builder.accuracy_start, builder.accuracy_start + len(trace.headers))):
         raise AssertionError("the accuracy trace stalled")
     figures = score(trace, result, builder.accuracy_start, result.items)
-    occupancy = sum(1 for row in model.tables.sk for slot in row if slot[0])
-    figures["sketch_fill"] = occupancy / (prof.sk_sets * prof.sk_ways)
+    valid = sum(1 for row in model.tables.sk for slot in row if slot[0])
+    figures["occupancy"] = valid / (prof.sk_sets * prof.sk_ways)
+    figures["headers"] = len(trace.headers)
     return figures
 
 
 def main():
     parser = argparse.ArgumentParser(description="detection accuracy of the model on the accuracy trace")
     parser.add_argument("--seeds", type=int, nargs="*", default=list(SEEDS))
+    parser.add_argument("--stress", action="store_true",
+                        help=f"also run each seed with {STRESS_SOURCES} extra benign sources")
+    parser.add_argument("--stress-only", action="store_true", help="run only the stress variant")
     args = parser.parse_args()
+    variants = [] if args.stress_only else [False]
+    if args.stress or args.stress_only:
+        variants.append(True)
     print(f"threshold: {DISTINCT_THRESHOLD} distinct is a ones-count of {ones_threshold()}")
     # distinct_per_benign is the write count a header-per-new-bit sketch needs if it tracks every source
-    print("seed  scanners_blocked  benign_blocked  writes_per_benign_header  distinct_per_benign_header"
-          "  sketch_fill_at_end")
-    rows = []
-    for seed in args.seeds:
-        figures = measure(seed)
-        rows.append(figures)
-        print(f"{seed:4d}  {figures['scanners_blocked']:16.4f}  {figures['benign_blocked']:14.5f}"
-              f"  {figures['writes_per_benign']:24.4f}  {figures['distinct_per_benign']:26.4f}"
-              f"  {figures['sketch_fill']:18.3f}", flush=True)
-    worst = {
-        "scanners_blocked": min(r["scanners_blocked"] for r in rows),
-        "benign_blocked": max(r["benign_blocked"] for r in rows),
-        "writes_per_benign": max(r["writes_per_benign"] for r in rows),
-    }
-    print(f"worst scanners_blocked {worst['scanners_blocked']:.4f} (target >= {TARGET_SCANNERS_BLOCKED})")
-    print(f"worst benign_blocked {worst['benign_blocked']:.5f} (target <= {TARGET_BENIGN_BLOCKED})")
-    print(f"worst writes_per_benign_header {worst['writes_per_benign']:.4f} (target <= {TARGET_WRITES_PER_BENIGN})")
-    ok = (worst["scanners_blocked"] >= TARGET_SCANNERS_BLOCKED and worst["benign_blocked"] <= TARGET_BENIGN_BLOCKED
-          and worst["writes_per_benign"] <= TARGET_WRITES_PER_BENIGN)
-    print("targets met" if ok else "targets missed")
+    print("trace   seed  headers  scanners_blocked  benign_blocked  writes_per_benign_header"
+          "  distinct_per_benign_header  occupancy_at_end")
+    ok = True
+    for stress in variants:
+        rows = []
+        name = "stress" if stress else "trace"
+        for seed in args.seeds:
+            figures = measure(seed, stress)
+            rows.append(figures)
+            print(f"{name:6s}  {seed:4d}  {figures['headers']:7d}  {figures['scanners_blocked']:16.4f}"
+                  f"  {figures['benign_blocked']:14.5f}  {figures['writes_per_benign']:24.4f}"
+                  f"  {figures['distinct_per_benign']:26.4f}  {figures['occupancy']:16.3f}", flush=True)
+            if stress:
+                print(f"        extra sources blocked {figures['extra_blocked']},"
+                      f" writes per benign header with the extra sources {figures['writes_per_any_benign']:.4f}")
+        worst = {
+            "scanners_blocked": min(r["scanners_blocked"] for r in rows),
+            "benign_blocked": max(r["benign_blocked"] for r in rows),
+            "writes_per_benign": max(r["writes_per_benign"] for r in rows),
+        }
+        print(f"{name} worst scanners_blocked {worst['scanners_blocked']:.4f} (target >= {TARGET_SCANNERS_BLOCKED})")
+        print(f"{name} worst benign_blocked {worst['benign_blocked']:.5f} (target <= {TARGET_BENIGN_BLOCKED})")
+        print(f"{name} worst writes_per_benign_header {worst['writes_per_benign']:.4f}"
+              f" (target <= {TARGET_WRITES_PER_BENIGN})")
+        met = (worst["scanners_blocked"] >= TARGET_SCANNERS_BLOCKED
+               and worst["benign_blocked"] <= TARGET_BENIGN_BLOCKED
+               and worst["writes_per_benign"] <= TARGET_WRITES_PER_BENIGN)
+        print(f"{name} targets {'met' if met else 'missed'}", flush=True)
+        ok = ok and met
     return 0 if ok else 1
 
 

@@ -39,20 +39,36 @@ class Source:
     def bl_set(self, bsalt=0, **mode):
         return self.builder.hasher.blacklist_index(self.key(**mode), bsalt)
 
-    def bit(self, dst, wsalt=0, field=0, dst_port=80, protocol=6):
-        return self.builder.hasher.bit_index(self.desc(dst, dst_port, protocol), field, wsalt)[0]
+    def fingerprint(self, wsalt=0, **mode):
+        return self.builder.hasher.sketch_index(self.key(**mode), wsalt)[1]
 
-    def distinct_dsts(self, count, wsalt=0, field=0, avoid=()):
-        """Destinations whose bitmap bits differ from each other and from avoid."""
-        rng = self.builder.rng
+    def bit(self, dst, wsalt=0, field=0, dst_port=80, protocol=6):
+        return self.builder.hasher.bit_index(self.desc(dst, dst_port, protocol), field, wsalt, 0)[0]
+
+    def admitted(self, dst, wsalt=0, field=0, dst_port=80, protocol=6, **mode):
+        desc = self.desc(dst, dst_port, protocol)
+        return self.builder.hasher.bit_index(desc, field, wsalt, self.fingerprint(wsalt, **mode))[1]
+
+    def admitted_addr(self, wsalt=0, field=0, **mode):
+        while True:
+            dst = self.builder.random_addr(self.ipv4)
+            if self.admitted(dst, wsalt, field, **mode):
+                return dst
+
+    def distinct_dsts(self, count, wsalt=0, field=0, avoid=(), admitted=1, **mode):
+        """Destinations whose bitmap bits differ from each other and from avoid, the first admitted ones
+        admitted (all of them when admitted is None)."""
         used = set(avoid)
         out = []
         while len(out) < count:
             dst = self.builder.random_addr(self.ipv4)
             bit = self.bit(dst, wsalt, field)
-            if bit not in used:
-                used.add(bit)
-                out.append(dst)
+            if bit in used:
+                continue
+            if (admitted is None or len(out) < admitted) and not self.admitted(dst, wsalt, field, **mode):
+                continue
+            used.add(bit)
+            out.append(dst)
         return out
 
 
@@ -288,7 +304,7 @@ def rollover(b, windows=12, threshold=28):
     b.ready(0, 1, 1)
     b.configure(window_ms=1, threshold=threshold)
     src = b.source()
-    dsts = src.distinct_dsts(30)
+    dsts = src.distinct_dsts(30, admitted=None)
     start = b.done
     count = windows * 25
     for offset in range(count):
@@ -313,7 +329,7 @@ def crossing_rollover(b, threshold=12):
     first = b.source()
     second = b.find(lambda s: s.sketch_set() != first.sketch_set())
     first_dsts = first.distinct_dsts(threshold + 4)
-    second_dsts = second.distinct_dsts(2 * threshold + 2)
+    second_dsts = second.distinct_dsts(2 * threshold + 2, admitted=None)
     for index in range(threshold):
         b.header(end - 2 * (threshold - 1) + 2 * index, first.desc(first_dsts[index]))
     for index in range(threshold + 2):
@@ -637,7 +653,7 @@ def sw_interleave(b, threshold=8):
     b.configure(threshold=threshold)
     src = b.source()
     neighbour = b.partner(src)
-    dsts = src.distinct_dsts(3 * threshold)
+    dsts = src.distinct_dsts(3 * threshold, admitted=None)
     ndsts = neighbour.distinct_dsts(threshold)
     start = b.done + 40
     b.sw(OP_BL_DELETE, src.key(), at=start - 20)
@@ -803,7 +819,7 @@ def starve_formal(b):
     target = b.source()
     victim_set = target.sketch_set()
     fillers = [b.find(lambda s: s.sketch_set() != victim_set) for _ in range(3)]
-    dsts = target.distinct_dsts(b.prof.threshold_reset)
+    dsts = target.distinct_dsts(b.prof.threshold_reset, admitted=None)
     probe = b.probe(b.done + 200)
     start = first_window_end(probe, b.done + 40) + 1
     for index in range(b.prof.threshold_reset - 1):
@@ -820,6 +836,8 @@ def starve_formal(b):
     ends = probe.trace["window_end"]
     aliased = ends[epoch_start + windows - 1] + 1
     b.check(aliased < fill_end, "traffic too short for the alias window")
+    # the target's header replaces the filler of that cycle, so its verdict is the one checked
+    b.stim.lines = [line for line in b.stim.lines if not (line[0] == "H" and line[1] == aliased)]
     b.header(aliased, target.desc(dsts[-1]))
     b.reads(["STICKY", "CNT_SCAN_WAIT", "EPOCH"], fill_end + 2)
     b.write("STICKY", 2, fill_end + 300)
@@ -1110,8 +1128,8 @@ def sequential_sweep(b, port_threshold=120):
     b.configure(threshold=b.prof.bm_bits)
 
     # address sweep, all 128 bits needed
-    first = b.source()
     sweep = [0x0A000000 + index for index in range(128)]
+    first = b.find(lambda s: s.admitted(sweep[0]))
     bits = [first.bit(dst) for dst in sweep]
     b.check(len(set(bits)) == 128, f"address sweep sets {len(set(bits))} distinct bits")
     start = b.done + 10
@@ -1134,8 +1152,8 @@ def sequential_sweep(b, port_threshold=120):
     flip = applied[0]
     b.check(flip in probe.trace["wsalt_flip"] and flip in probe.trace["window_end"],
             "salt flip and window end not at the field commit")
-    second = b.find(lambda s: s.sketch_set(salt) != first.sketch_set(salt))
     server = b.random_addr(True)
+    second = b.find(lambda s: s.sketch_set(salt) != first.sketch_set(salt) and s.admitted(server, salt, 1, 1))
     port_bits = [second.bit(server, salt, 1, port) for port in range(1, 129)]
     b.check(len(set(port_bits[:127])) == 127, "ports 1 to 127 do not set 127 distinct bits")
     seen = set()
@@ -1330,12 +1348,8 @@ def collector_stall_sweep(b, threshold=3, windows=300):
         src = b.source()
         if src.key() not in [s.key() for s in listed]:
             listed.append(src)
-    refused = b.source()
-    set_a = refused.sketch_set()
-    partner = b.partner(refused, blacklist=False)
-    late = b.find(lambda s: s.sketch_set() != set_a)
-    keys = {src.key() for src in listed + [refused, partner, late]}
-    b.check(len(keys) == 7, "keys not distinct")
+    late = b.source()
+    late_set = late.sketch_set()
 
     # fill the blacklist set
     for index, src in enumerate(listed):
@@ -1343,14 +1357,21 @@ def collector_stall_sweep(b, threshold=3, windows=300):
         for offset, dst in enumerate(src.distinct_dsts(threshold)):
             b.header(window + 2 + offset, src.desc(dst))
 
-    # refused sources crossing in every window
+    # two new refused sources cross in every window, in two sets apart from the late scanner's
+    # because a refused source that keeps sending stays reported and makes no further record
     first_window = 8
     late_window = first_window + 40 + 140
+    refused = []
     for window_index in range(first_window, windows):
         window = ends[window_index]
-        for offset, src in enumerate((refused, partner)):
+        first = b.find(lambda s: s.sketch_set() != late_set)
+        second = b.find(lambda s: s.sketch_set() not in (late_set, first.sketch_set()))
+        refused += [first, second]
+        for offset, src in enumerate((first, second)):
             for index, dst in enumerate(src.distinct_dsts(threshold)):
                 b.header(window + 2 + 2 * index + offset, src.desc(dst))
+    keys = {src.key() for src in listed + refused + [late]}
+    b.check(len(keys) == len(listed) + len(refused) + 1, "keys not distinct")
     late_dsts = late.distinct_dsts(threshold + 3)
     window = ends[late_window]
     for index, dst in enumerate(late_dsts):
@@ -1390,7 +1411,7 @@ def expiry_edge(b, threshold=6, block_ms=3):
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, block_ms=block_ms, mode=mode_word(action=2))
     src = b.source()
-    dsts = src.distinct_dsts(threshold + 14)
+    dsts = src.distinct_dsts(threshold + 14, admitted=None)
     start = b.done + 10
     for index in range(threshold):
         b.header(start + index, src.desc(dsts[index]))
@@ -1487,7 +1508,7 @@ def mode_change_mid_scan(b, old_threshold=20, new_threshold=8):
     scanner = b.source()
     sibling = Source(b, scanner.addr ^ (b.rng.randrange(1, 256)), True, b.rng.getrandbits(136))
     b.check(sibling.key(v4_prefix24=1) == scanner.key(v4_prefix24=1), "sibling outside the /24")
-    dsts = scanner.distinct_dsts(16 + new_threshold + 4)
+    dsts = scanner.distinct_dsts(16) + scanner.distinct_dsts(new_threshold + 4, v4_prefix24=1)
     old = list(range(flip - 15, flip + 1))
     for index, at in enumerate(old):
         b.header(at, scanner.desc(dsts[index]))
@@ -1522,7 +1543,7 @@ def mode_change_mid_scan(b, old_threshold=20, new_threshold=8):
 def listed_across_commit(b, start, scanner, old, new, actions, at_flip, blocked, free, threshold, block_ms):
     """One key mode change with a live entry of the old key, which must list through the other key."""
     old_action, action = actions
-    dsts = scanner.distinct_dsts(threshold)
+    dsts = scanner.distinct_dsts(threshold, **old)
     if not at_flip:
         for index in range(threshold):
             b.header(start + index, scanner.desc(dsts[index]))
@@ -1562,7 +1583,7 @@ def listed_across_commit(b, start, scanner, old, new, actions, at_flip, blocked,
             cycle += 1
     for src in free:
         for _ in range(3):
-            b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+            b.header(cycle, src.desc(src.admitted_addr(**new)))
             expected[cycle] = (RSN_COUNTED, 0)
             cycle += 1
     middle = (cycle + expiry_tick) // 2
@@ -1580,7 +1601,7 @@ def listed_across_commit(b, start, scanner, old, new, actions, at_flip, blocked,
         cycle += 1
     for _ in range(2):
         for src in group:
-            b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+            b.header(cycle, src.desc(src.admitted_addr(**new)))
             expected[cycle] = (RSN_COUNTED, 0)
             timed.append(cycle)
             cycle += 1
@@ -1663,7 +1684,7 @@ def sw_delete_in_flight(b, threshold=8):
     second = b.find(lambda s: s.bl_set() != first.bl_set() and s.sketch_set() != first.sketch_set())
     filler = b.find(lambda s: s.bl_set() not in (first.bl_set(), second.bl_set())
                     and s.sketch_set() not in (first.sketch_set(), second.sketch_set()))
-    dsts = first.distinct_dsts(2 * threshold + 6)
+    dsts = first.distinct_dsts(2 * threshold + 6, admitted=None)
 
     # delete right behind the crossing
     start = b.done + 40

@@ -15,13 +15,14 @@ from stimfile import make_desc  # noqa: E402
 
 INPUT_BITS = {"P1": 64, "P2": 64, "P3": 144, "P4": 64, "P5": 128, "P6": 128}
 
-# examples of the Hashes document: key, field, window salt, blacklist salt, set, fingerprint, h, blacklist set
+# examples of the Hashes document: key, field, window salt, blacklist salt, set, fingerprint, h, blacklist set,
+# admission
 EXAMPLES = (
-    (0x0001_0000_C000_0201, 0xC633_6407_0000, 0, 0, 0x4CC, 0xAA81_D982, 0x0320_2491, 0x32A),
+    (0x0001_0000_C000_0201, 0xC633_6407_0000, 0, 0, 0x4CC, 0xAA81_D982, 0x0320_2491, 0x32A, False),
     (0x0001_0000_C000_0201, 0xC633_6407_0000, 0x0123_4567_89AB_CDEF, 0xFEDC_BA98_7654_3210,
-     0xBF9, 0xB3B8_ADF2, 0xA170_767D, 0x34E),
+     0xBF9, 0xB3B8_ADF2, 0xA170_767D, 0x34E, False),
     (0x8FC3_8C25_46FB_1EE3, 0x2001_0DB8_0000_0000_0000_0000_0000_0002_01BB, 0x0123_4567_89AB_CDEF,
-     0xFEDC_BA98_7654_3210, 0x98A, 0x654A_9993, 0x165F_7DD0, 0x249),
+     0xFEDC_BA98_7654_3210, 0x98A, 0x654A_9993, 0x165F_7DD0, 0x249, True),
 )
 
 
@@ -116,9 +117,10 @@ def run(vectors=2000, quiet=False, seed=2024):
         say(f"{prof.name}: keys, other keys and their blacklist sets agree with galois")
 
     # worked examples
-    for key, field, wsalt, bsalt, sk_set, fp, h, bl_set in EXAMPLES:
+    for key, field, wsalt, bsalt, sk_set, fp, h, bl_set, admit in EXAMPLES:
         expect(hasher.sketch_index(key, wsalt) == (sk_set, fp), f"example key {key:#x}: set or fingerprint")
         expect(hasher.bit_hash(field, wsalt) == h, f"example key {key:#x}: bit hash")
+        expect(hasher.admitted(h, fp) == admit, f"example key {key:#x}: admission")
         expect(hasher.blacklist_index(key, bsalt) == bl_set, f"example key {key:#x}: blacklist set")
     v4 = make_desc(0xC0000201, 0xC6336407, True)
     expect(hasher.key(v4, 0, 0) == EXAMPLES[0][0], "example IPv4 key")
@@ -130,9 +132,35 @@ def run(vectors=2000, quiet=False, seed=2024):
 
     # sweep of 10.0.0.0 to 10.0.0.127 reaches every bit under every field rotation
     for index in range(16):
-        bits = {hasher.bit_index(make_desc(0, 0x0A000000 + low, True), 0, index << 4)[0] for low in range(128)}
+        bits = {hasher.bit_index(make_desc(0, 0x0A000000 + low, True), 0, index << 4, 0)[0] for low in range(128)}
         expect(len(bits) == 128, f"sweep under W[7:4] = {index} sets {len(bits)} bits")
     say("sweep reaches 128 bits under every field rotation")
+
+    # admission from galois remainders, and one in eight of an aligned sweep under every field rotation
+    for prof in PROFILES.values():
+        local = Hasher(prof)
+        width = prof.bit_index_bits
+        for _ in range(max(50, vectors // 20)):
+            key = rng.getrandbits(64)
+            wsalt = rng.getrandbits(64)
+            desc = make_desc(rng.getrandbits(32), rng.getrandbits(32), True, dst_port=rng.getrandbits(16))
+            fp = galois_salted(key, wsalt, POLYS["P2"])
+            h = galois_remainder(rotl(local.field(desc, 2), FIELD_ROT[(wsalt >> 4) & 0xF], 144) ^ wsalt, POLYS["P3"])
+            expected = (h >> width & 7) == fp >> 29
+            expect(local.bit_index(desc, 2, wsalt, fp) == (h & (prof.bm_bits - 1), expected), "admission chain")
+    for index in range(16):
+        for mode in (0, 1):
+            key = rng.getrandbits(64)
+            wsalt = index << 4 | rng.getrandbits(64) & ~0xF0
+            fp = hasher.sketch_index(key, wsalt)[1]
+            base = rng.getrandbits(16) & ~0x7F
+            if mode:
+                sweep = [make_desc(0, 0x0A000001, True, dst_port=base + low) for low in range(128)]
+            else:
+                sweep = [make_desc(0, 0x0A000000 + low, True) for low in range(128)]
+            admitted = sum(hasher.bit_index(desc, mode, wsalt, fp)[1] for desc in sweep)
+            expect(admitted == 16, f"aligned sweep in field mode {mode} under W[7:4] = {index} admits {admitted}")
+    say("admission agrees with galois, aligned sweeps admit 16 of 128 under every field rotation")
     return True
 
 

@@ -409,7 +409,7 @@ class CycleModel:
         hasher = self.hasher
         item.sk_set, item.fp = hasher.sketch_index(item.key, wsalt)
         if item.kind == "hdr":
-            item.bit, item.admit = hasher.bit_index(item.desc, item.cfg.field, wsalt)
+            item.bit, item.admit = hasher.bit_index(item.desc, item.cfg.field, wsalt, item.fp)
             item.bl_other_set = hasher.blacklist_index(item.other_key, self.bsalt)
         item.bl_set = hasher.blacklist_index(item.key, self.bsalt)
 

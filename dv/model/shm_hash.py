@@ -103,9 +103,12 @@ class Hasher:
         salted = rotl(field, FIELD_ROT[(wsalt >> 4) & 0xF], 144) ^ wsalt
         return self.r_bit(salted << 32)
 
-    def bit_index(self, desc, mode, wsalt):
+    def admitted(self, h, fp):
+        return ((h >> self.bit_width) ^ (fp >> 29)) & 7 == 0
+
+    def bit_index(self, desc, mode, wsalt, fp):
         h = self.bit_hash(self.field(desc, mode), wsalt)
-        return h & self.bit_mask, ((h >> self.bit_width) & 7) == 0
+        return h & self.bit_mask, self.admitted(h, fp)
 
     def blacklist_index(self, key, bsalt):
         if self.prof.bl_sets == 1:

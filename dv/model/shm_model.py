@@ -70,16 +70,35 @@ class Tables:
         self.occupancy = 0
         self.sketch_writes = 0
 
-    # freshness
+    # held slots
 
     def overdue(self, item, sk_set):
         return item.cur_old if sk_set < item.sweep_pos else item.prev_old
 
-    def fresh_ways(self, item, row, sk_set):
+    def held_ways(self, item, row, sk_set):
         if self.overdue(item, sk_set):
             return [False] * len(row)
         stamp = item.epoch & 0xFF
-        return [bool(slot[VALID]) and slot[STAMP] == stamp for slot in row]
+        held = []
+        for slot in row:
+            age = (stamp - slot[STAMP]) & 0xFF
+            held.append(bool(slot[VALID]) and (age == 0 or (bool(slot[REPORTED]) and age < 128)))
+        return held
+
+    def lookup(self, item, row):
+        held = self.held_ways(item, row, item.sk_set)
+        for way, slot in enumerate(row):
+            if held[way] and slot[FP] == item.fp:
+                return held, way
+        return held, None
+
+    @staticmethod
+    def victim(row, held):
+        for way in range(len(row)):
+            if not held[way]:
+                return way
+        counts = [slot[BITMAP].bit_count() for slot in row]
+        return 0 if counts[0] <= counts[1] else 1
 
     # blacklist insert with the precedence of the specification
 
@@ -138,14 +157,10 @@ class Tables:
             return
 
         row = self.sk[item.sk_set]
-        fresh = self.fresh_ways(item, row, item.sk_set)
-        hit = None
-        for way, slot in enumerate(row):
-            if fresh[way] and slot[FP] == item.fp:
-                hit = way
-                break
+        held, hit = self.lookup(item, row)
         bit = 1 << item.bit
         expiry = (item.ms + cfg.block_ms) & M32
+        stamp = item.epoch & 0xFF
 
         if hit is not None:
             slot = row[hit]
@@ -155,8 +170,11 @@ class Tables:
                     slot[VALID] = 0
                     self.sk_written(item)
                     item.reason, item.block = RSN_CROSSING, True
-                else:
-                    item.reason, item.block = RSN_REPORTED, True
+                    return
+                if slot[STAMP] != stamp:
+                    slot[STAMP] = stamp
+                    self.sk_written(item)
+                item.reason, item.block = RSN_REPORTED, True
                 return
             bitmap = slot[BITMAP] | bit
             if bitmap.bit_count() >= cfg.threshold:
@@ -168,19 +186,11 @@ class Tables:
             item.reason = RSN_COUNTED
             return
 
-        way = None
-        for candidate in range(len(row)):
-            if not fresh[candidate]:
-                way = candidate
-                break
-        if way is None:
-            if not item.admit:
-                item.reason = RSN_UNTRACKED
-                return
-            counts = [slot[BITMAP].bit_count() for slot in row]
-            way = 0 if counts[0] <= counts[1] else 1
-        slot = row[way]
-        slot[VALID], slot[REPORTED], slot[STAMP], slot[FP], slot[BITMAP] = 1, 0, item.epoch & 0xFF, item.fp, 0
+        if not item.admit:
+            item.reason = RSN_UNTRACKED
+            return
+        slot = row[self.victim(row, held)]
+        slot[VALID], slot[REPORTED], slot[STAMP], slot[FP], slot[BITMAP] = 1, 0, stamp, item.fp, 0
         if bit.bit_count() >= cfg.threshold:
             self.crossing(item, slot, bit, expiry, gen_now)
             return
@@ -241,12 +251,7 @@ class Tables:
         else:
             res["set"] = item.sk_set
             row = self.sk[item.sk_set]
-            fresh = self.fresh_ways(item, row, item.sk_set)
-            hit = None
-            for way, slot in enumerate(row):
-                if fresh[way] and slot[FP] == item.fp:
-                    hit = way
-                    break
+            held, hit = self.lookup(item, row)
             mask = (1 << self.prof.bm_bits) - 1
             if op == OP_SK_INSERT:
                 if hit is not None:
@@ -254,14 +259,7 @@ class Tables:
                     slot[BITMAP], slot[REPORTED] = item.op_bitmap & mask, 0
                     res["way"] = hit
                 else:
-                    way = None
-                    for candidate in range(len(row)):
-                        if not fresh[candidate]:
-                            way = candidate
-                            break
-                    if way is None:
-                        counts = [slot[BITMAP].bit_count() for slot in row]
-                        way = 0 if counts[0] <= counts[1] else 1
+                    way = self.victim(row, held)
                     slot = row[way]
                     slot[VALID], slot[REPORTED], slot[STAMP] = 1, 0, item.epoch & 0xFF
                     slot[FP], slot[BITMAP] = item.fp, item.op_bitmap & mask
