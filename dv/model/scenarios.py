@@ -2,8 +2,8 @@ import random
 
 from shm_params import (
     PROFILES, REG, OP_BL_INSERT, OP_BL_DELETE, OP_BL_READ, OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ,
-    RSN_COUNTED, RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED, RSN_NOT_COUNTED,
-    REC_INSERT, REC_RELEASE, REC_OVERFLOW,
+    RSN_COUNTED, RSN_UNTRACKED, RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED, RSN_NOT_COUNTED,
+    REC_INSERT, REC_RELEASE, REC_OVERFLOW, RES_OK, RES_NOT_FOUND, FIELD_PORT,
 )
 from shm_cycle import CycleModel
 from stimfile import Stim, make_desc
@@ -1798,6 +1798,257 @@ def reset_first_cycle(b, threshold=4):
     b.checks.append(check)
 
 
+def op_result(value):
+    return (value >> 4) & 0xF
+
+
+def epoch_at(result, cycle):
+    return sum(1 for end in result.trace["window_end"] if end < cycle)
+
+
+def sketch_read(b, key, at):
+    """Sketch read of key, then its OP_STATUS and OP_RES_SLOT reads. Returns the cycles of those two reads."""
+    b.sw(OP_SK_READ, key, at=at)
+    last = b.sw_results(b.wnext + 24, slot=True)
+    return last - 12, last - 8
+
+
+def full_blacklist_set(b, cycle, fillers, short_ms=None):
+    """Software inserts of the fillers, the last one with its own block time when short_ms is given."""
+    for index, src in enumerate(fillers):
+        arg = short_ms if short_ms is not None and index == len(fillers) - 1 else 0
+        cycle = b.sw(OP_BL_INSERT, src.key(), cycle, arg=arg) + 16
+    return cycle
+
+
+def port_admission(b, threshold=8):
+    b.note("two sources send to port 443 in port mode and are admitted on their own keys")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(field=FIELD_PORT))
+    server = b.random_addr(True)
+    first = b.find(lambda s: s.admitted(server, field=FIELD_PORT, dst_port=443))
+    second = b.find(lambda s: s.sketch_set() != first.sketch_set()
+                    and not s.admitted(server, field=FIELD_PORT, dst_port=443))
+    bit_443 = first.bit(server, field=FIELD_PORT, dst_port=443)
+    b.check(second.bit(server, field=FIELD_PORT, dst_port=443) == bit_443, "port bit depends on the source")
+    other = None
+    while other is None:
+        port = b.rng.randrange(1024, 65536)
+        if (second.admitted(server, field=FIELD_PORT, dst_port=port)
+                and not first.admitted(server, field=FIELD_PORT, dst_port=port)
+                and first.bit(server, field=FIELD_PORT, dst_port=port) != bit_443):
+            other = port
+
+    # port 443 from both, the second source refused on every revisit
+    start = b.done + 10
+    plan = [(first, 443, RSN_COUNTED), (second, 443, RSN_UNTRACKED), (second, 443, RSN_UNTRACKED)]
+    for index, (src, port, _) in enumerate(plan):
+        b.header(start + index, src.desc(server, dst_port=port))
+    empty_status, _ = sketch_read(b, second.key(), start + 10)
+
+    # the other port admits the second source, which then counts its earlier port too
+    later = b.wnext + 40
+    plan_later = [(first, other, RSN_COUNTED), (second, other, RSN_COUNTED), (second, 443, RSN_COUNTED),
+                  (first, 443, RSN_COUNTED)]
+    for index, (src, port, _) in enumerate(plan_later):
+        b.header(later + index, src.desc(server, dst_port=port))
+    first_status, first_slot = sketch_read(b, first.key(), later + 10)
+    second_status, second_slot = sketch_read(b, second.key(), b.rnext + 10)
+
+    def check(result):
+        for offset, (_, _, reason) in enumerate(plan):
+            verdict = verdict_at(result, start + offset)
+            b.check(reason_of(verdict) == reason and verdict & 3 == 0, f"port 443 header {offset}: reason")
+        for offset, (_, _, reason) in enumerate(plan_later):
+            verdict = verdict_at(result, later + offset)
+            b.check(reason_of(verdict) == reason and verdict & 3 == 0, f"later header {offset}: reason")
+        b.check(op_result(read_value(result, empty_status)) == RES_NOT_FOUND, "refused source holds a slot")
+        for status, slot in ((first_status, first_slot), (second_status, second_slot)):
+            b.check(op_result(read_value(result, status)) == RES_OK, "admitted source holds no slot")
+            b.check(read_value(result, slot) & 0xFF == 2, "slot does not hold both ports")
+        b.check(not records(result), "records from counted headers")
+    b.checks.append(check)
+
+
+def sweep_admission(b, distinct=64, lowest_first=3):
+    b.note("an in-order sweep of 10.0.0.0/25 under a converted threshold, untracked until its first admitted"
+           " address and blocked after")
+    import accuracy
+    threshold = accuracy.ones_threshold(distinct, b.prof.bm_bits)
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=2))
+    sweep = [0x0A000000 + index for index in range(128)]
+
+    def first_admitted(src):
+        for index, dst in enumerate(sweep):
+            if src.admitted(dst):
+                return index
+        return None
+
+    scanner = b.find(lambda s: (first_admitted(s) or 0) >= lowest_first)
+    first = first_admitted(scanner)
+    b.note(f"threshold {threshold}, first admitted address 10.0.0.{first}")
+    admitted = [index for index, dst in enumerate(sweep) if scanner.admitted(dst)]
+    b.check(len(admitted) == 16, f"{len(admitted)} of the sweep admitted")
+    b.check(len({scanner.bit(dst) for dst in sweep}) == 128, "sweep bits not distinct")
+    crossing_index = first + threshold - 1
+    b.check(crossing_index < 127, "sweep too short to cross")
+    start = b.done + 10
+    for index, dst in enumerate(sweep):
+        b.header(start + index, scanner.desc(dst))
+    b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], start + 200)
+
+    def check(result):
+        for index in range(128):
+            verdict = verdict_at(result, start + index)
+            if index < first:
+                expected, action = RSN_UNTRACKED, 0
+            elif index < crossing_index:
+                expected, action = RSN_COUNTED, 0
+            elif index == crossing_index:
+                expected, action = RSN_CROSSING, 2
+            else:
+                expected, action = RSN_LISTED, 2
+            b.check(reason_of(verdict) == expected and verdict & 3 == action,
+                    f"sweep address {index}: reason {reason_of(verdict)}, expected {expected}")
+        keys = [record_key(value) for value in records(result, REC_INSERT)]
+        b.check(keys == [scanner.key()], "insert records")
+    b.checks.append(check)
+
+
+def refused_across_windows(b, threshold=6, short_ms=8):
+    b.note("a scanner refused by a full blacklist set stays blocked across window ends and inserts once"
+           " when a way expires")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, block_ms=1000, mode=mode_word(action=2))
+    # a set the scanner will not reach during the test
+    scanner = b.find(lambda s: s.bl_set() >= b.prof.bl_sets // 2)
+    target = scanner.bl_set()
+    fillers = [b.find(lambda s: s.bl_set() == target) for _ in range(4)]
+    b.check(len({src.key() for src in fillers + [scanner]}) == 5, "keys not distinct")
+    filled = full_blacklist_set(b, b.done, fillers, short_ms)
+    b.read("BL_OCCUPANCY", filled)
+
+    probe = b.probe(filled + 100)
+    start = first_window_end(probe, filled + 4) + 2
+    dsts = scanner.distinct_dsts(threshold + 120)
+    for index in range(threshold):
+        b.header(start + index, scanner.desc(dsts[index]))
+    crossing = start + threshold - 1
+    probe = b.probe(crossing + 20 * (short_ms + 4))
+    short = [record_fields(v) for v in records(probe, REC_INSERT) if record_key(v) == fillers[-1].key()]
+    b.check(len(short) == 1, "short entry not inserted")
+    expiry = short[0]["expiry"]
+    expiry_tick = probe.trace["tick"][expiry - 1]
+
+    # headers every third cycle leave room for sketch reads, then every cycle around the expiry tick
+    retries = list(range(crossing + 1, expiry_tick - 3, 3)) + list(range(expiry_tick - 3, expiry_tick + 5))
+    for index, at in enumerate(retries):
+        b.header(at, scanner.desc(dsts[threshold + index % 120]))
+    success = expiry_tick + 1
+    probe = b.probe(expiry_tick + 40)
+    ends = [end for end in probe.trace["window_end"] if crossing < end < success]
+    b.check(len(ends) >= 4, f"only {len(ends)} window ends between the refusal and the free way")
+    held_status, held_slot = sketch_read(b, scanner.key(), ends[2] + 8)
+    freed_status, _ = sketch_read(b, scanner.key(), expiry_tick + 20)
+    b.reads(["CNT_OVERFLOW", "CNT_INSERT", "BL_OCCUPANCY"], b.rnext + 20)
+
+    def check(result):
+        b.check(result.trace["tick"][expiry - 1] == expiry_tick, "expiry tick moved")
+        verdict = verdict_at(result, crossing)
+        b.check(reason_of(verdict) == RSN_REFUSED and verdict & 3 == 2, "crossing into the full set not refused")
+        for at in retries:
+            verdict = verdict_at(result, at)
+            if at < success:
+                expected = RSN_REPORTED
+            elif at == success:
+                expected = RSN_CROSSING
+            else:
+                expected = RSN_LISTED
+            b.check(reason_of(verdict) == expected and verdict & 3 == 2,
+                    f"header in cycle {at} (epoch {epoch_at(result, at)}): reason {reason_of(verdict)}")
+        own = [record_fields(v) for v in records(result) if record_key(v) == scanner.key()]
+        b.check([(f["kind"], f["cause"]) for f in own] == [(REC_OVERFLOW, 0), (REC_INSERT, 2)],
+                "records of the scanner")
+        released = [record_fields(v) for v in records(result, REC_RELEASE)]
+        b.check(len(released) == 1 and released[0]["key"] == fillers[-1].key() and released[0]["cause"] == 2,
+                "release of the expired way")
+        b.check(own[1]["way"] == released[0]["way"], "insert not in the freed way")
+        injected = [cycle for cycle in result.trace["sw"] if ends[2] < cycle < ends[3]]
+        b.check(len(injected) == 1, "sketch read not in the window after the second window end")
+        slot = read_value(result, held_slot)
+        b.check(op_result(read_value(result, held_status)) == RES_OK and slot >> 8 & 1, "reported slot not held")
+        b.check(slot >> 16 & 0xFF == epoch_at(result, injected[0]) & 0xFF, "reported slot not restamped")
+        b.check(op_result(read_value(result, freed_status)) == RES_NOT_FOUND, "slot not freed by the insert")
+    b.checks.append(check)
+
+
+def reported_slot_retired(b, threshold=6, cycles_per_ms=625):
+    b.note("a refused source stops sending, its reported slot is held below age 128 and retired by the scanner"
+           " before its stamp comes round again")
+    inc = 1_000_000 // cycles_per_ms
+    b.time(0, TIME_BASE_NS, inc)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, scan_interval=4, mode=mode_word(action=2))
+    scanner = b.source()
+    target = scanner.bl_set()
+    fillers = [b.find(lambda s: s.bl_set() == target) for _ in range(4)]
+    b.check(len({src.key() for src in fillers + [scanner]}) == 5, "keys not distinct")
+    filled = full_blacklist_set(b, b.done, fillers)
+    dsts = scanner.distinct_dsts(threshold + 1)
+    refused_dst = None
+    while refused_dst is None:
+        candidate = b.random_addr(True)
+        if not scanner.admitted(candidate) and scanner.bit(candidate) not in {scanner.bit(d) for d in dsts}:
+            refused_dst = candidate
+
+    probe = b.probe(filled + 2 * cycles_per_ms)
+    start = first_window_end(probe, filled + 4) + 10
+    for index in range(threshold):
+        b.header(start + index, scanner.desc(dsts[index]))
+    crossing = start + threshold - 1
+    stamp_epoch = epoch_at(probe, crossing)
+
+    # one window before the slot reaches age 128, and the window in which its stamp comes round again
+    horizon = crossing + 260 * cycles_per_ms
+    probe = b.probe(horizon)
+    ends = probe.trace["window_end"]
+    last_held = ends[stamp_epoch + 126] + cycles_per_ms // 3
+    held_status, held_slot = sketch_read(b, scanner.key(), last_held)
+    wrapped = ends[stamp_epoch + 255] + cycles_per_ms // 3
+    gone_status, _ = sketch_read(b, scanner.key(), wrapped)
+    again = b.rnext + 20
+    b.header(again, scanner.desc(refused_dst))
+    b.header(again + 1, scanner.desc(dsts[threshold]))
+    b.reads(["STICKY", "CNT_OVERFLOW", "CNT_INSERT"], again + 40)
+
+    def check(result):
+        sk_set = scanner.sketch_set()
+        verdict = verdict_at(result, crossing)
+        b.check(reason_of(verdict) == RSN_REFUSED and verdict & 3 == 2, "crossing into the full set not refused")
+        reads = [cycle for cycle in result.trace["sw"] if cycle > crossing]
+        b.check(epoch_at(result, reads[0]) - stamp_epoch == 127, "first sketch read not at age 127")
+        b.check(epoch_at(result, reads[1]) - stamp_epoch == 256, "second sketch read not at age 256")
+        slot = read_value(result, held_slot)
+        b.check(op_result(read_value(result, held_status)) == RES_OK and slot >> 8 & 1, "reported slot not held")
+        b.check(slot >> 16 & 0xFF == stamp_epoch & 0xFF, "stamp changed while the source was quiet")
+        visits = [entry[0] for entry in result.trace["scan"]
+                  if entry[1] == sk_set and epoch_at(result, entry[0]) - stamp_epoch >= 128]
+        b.check(visits and visits[0] < reads[1], "no scan visit at age 128 before the stamp came round")
+        b.check(op_result(read_value(result, gone_status)) == RES_NOT_FOUND, "retired slot found")
+        verdict = verdict_at(result, again)
+        b.check(reason_of(verdict) == RSN_UNTRACKED and verdict & 3 == 0, "source not untracked after retirement")
+        verdict = verdict_at(result, again + 1)
+        b.check(reason_of(verdict) == RSN_COUNTED and verdict & 3 == 0, "source not counted afresh")
+        b.check(read_value(result, again + 40) & 2 == 0, "overdue flag set")
+        own = [record_fields(v)["kind"] for v in records(result) if record_key(v) == scanner.key()]
+        b.check(own == [REC_OVERFLOW], "records of the refused source")
+    b.checks.append(check)
+
+
 GENERATORS = {
     "stream": stream,
     "rollover": rollover,
@@ -1832,6 +2083,10 @@ GENERATORS = {
     "mode_change_listed": mode_change_listed,
     "sw_delete_in_flight": sw_delete_in_flight,
     "reset_first_cycle": reset_first_cycle,
+    "port_admission": port_admission,
+    "sweep_admission": sweep_admission,
+    "refused_across_windows": refused_across_windows,
+    "reported_slot_retired": reported_slot_retired,
 }
 
 
