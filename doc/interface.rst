@@ -168,8 +168,8 @@ in cycle t is valid in cycle t + 11, for every descriptor.
    * - 1
      - untracked
      - pass
-     - The header missed the sketch, both ways of its set were live and the
-       admission rule did not admit it
+     - The header missed the sketch and the admission rule did not admit
+       it
    * - 2
      - not counted
      - pass

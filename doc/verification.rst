@@ -148,7 +148,11 @@ an error when any of these fails:
   recomputation of its salted remainder,
 * the worked examples of the Hashes document are reproduced,
 * the sweep of 10.0.0.0 to 10.0.0.127 sets 128 distinct bits under each of the
-  16 field rotations.
+  16 field rotations,
+* in every profile, the admission bit of random keys, fields and salts agrees
+  with one computed from galois remainders, and an aligned sweep of 128
+  addresses or 128 ports admits exactly 16 under each of the 16 field
+  rotations.
 
 ``dv/run_tests.py`` runs the same check on 500 vectors before it generates
 anything and generates nothing if it fails.
@@ -262,6 +266,12 @@ own output that the scenario reaches its case (for example that a crossing
 falls into the window end cycle), and refuses to write a scenario that
 misses it.
 
+Every miss is subject to admission. A scenario that needs a source tracked
+from a given header therefore uses destinations that the model's hash admits
+for that source's key and window salt. Usually only the first destination of
+a source is admitted, and every destination is admitted where a window, a
+delete or an expiry makes a later header miss again.
+
 .. list-table::
    :header-rows: 1
 
@@ -278,7 +288,7 @@ misses it.
    * - ``rollover``
      - full
      - One source sends every cycle for 12 windows of 1 ms (25 cycles) with
-       30 destinations of distinct bits against a threshold of 28. Its count
+       30 admitted destinations of distinct bits against a threshold of 28. Its count
        restarts at every window end, so it never crosses. A sketch read of
        its slot follows.
    * - ``crossing_rollover``
@@ -408,11 +418,12 @@ misses it.
      - The same at the formal size.
    * - ``sequential_sweep``
      - full
-     - A source sweeps 10.0.0.0 to 10.0.0.127 in order at a threshold of 128,
-       so it crosses only if every address sets its own bit, and is listed
-       after. A field commit to port mode then starts a window with a new
-       window salt, and a second source sweeps destination ports 1 to 128 at
-       a threshold of 120. Ports 1 to 127 must set 127 distinct bits.
+     - A source whose key admits 10.0.0.0 sweeps 10.0.0.0 to 10.0.0.127 in
+       order at a threshold of 128, so it crosses only if every address sets
+       its own bit, and is listed after. A field commit to port mode then
+       starts a window with a new window salt, and a second source, whose key
+       admits port 1, sweeps destination ports 1 to 128 at a threshold of
+       120. Ports 1 to 127 must set 127 distinct bits.
    * - ``reported_retry``
      - full
      - A crossing into a set of four live entries is refused (reason 5,
@@ -432,8 +443,9 @@ misses it.
    * - ``collector_stall_sweep``
      - formal
      - Windows of 1 ms, 20 cycles each, with the collector never ready. Two
-       refused sources cross in every window, so the event FIFO fills and
-       records are lost. After more than 128 windows without a blacklist
+       new sources cross in every window and are refused, so the event FIFO
+       fills and records are lost. New sources are needed because a refused
+       source that keeps sending stays reported and makes no further record. After more than 128 windows without a blacklist
        visit, a new source crosses at its third distinct destination and is
        blocked (reason 5, then 6), because sketch-only scan ops kept the
        sweep going. Its overflow record is lost. The overdue flag stays
@@ -490,6 +502,46 @@ misses it.
        descriptor is presented and a write and a read are taken. Reset values
        are read back, the descriptor is accepted at initialization done with
        sequence number 0, and no old verdict or record leaves.
+   * - ``port_admission``
+     - full
+     - Port mode. Two sources send to port 443 of one server. The first
+       source's key admits the port and the second's does not, so the first
+       is counted and the second is untracked on both of its headers and holds
+       no slot (a sketch read finds nothing). A port admitted only for the
+       second source is then counted for both, and the second source's next
+       header to port 443 is counted, so a sketch read of each slot gives a
+       ones-count of 2.
+   * - ``sweep_admission``
+     - full
+     - A source sweeps 10.0.0.0 to 10.0.0.127 in order under the threshold
+       converted from 64 distinct destinations (46). Exactly 16 of the
+       addresses are admitted for its key, the first of them at least the
+       fourth. The headers before the first admitted address are untracked,
+       the following ones are counted, the 46th counted address crosses with
+       the drop action and every later header is listed, with one insert
+       record.
+   * - ``refused_across_windows``
+     - full
+     - Windows of 1 ms (20 cycles). A scanner crosses into a blacklist set
+       of four live entries and is refused (reason 5, one overflow record).
+       It sends in every third cycle, then in every cycle around the expiry
+       tick of one entry 8 ms after it was inserted, across at least four
+       window ends. Every header gets reason 6 with the drop action and no
+       record. A sketch read after the third window end finds the slot
+       reported and restamped with the current epoch. The first header of the
+       expiry millisecond inserts (reason 4) with a release record (cause 2)
+       and an insert record (cause 2) in the freed way, a later sketch read
+       finds the slot freed, and later headers are listed.
+   * - ``reported_slot_retired``
+     - full
+     - Windows of 1 ms (625 cycles) at scan interval 4, so a sketch pass
+       takes about 52 windows. A scanner is refused by a full blacklist set
+       and stops sending. A sketch read at age 127 finds its reported slot
+       with the stamp of the crossing. A scan op clears the slot at its first
+       visit from age 128. At age 256, when the stamp would match again, a
+       sketch read finds nothing, and the source's next headers are untracked
+       (a destination that is not admitted) and counted (an admitted one).
+       The overdue flag stays clear.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,
@@ -519,9 +571,8 @@ built by ``dv/model/accuracy.py`` from a seed. The seeds are 1, 2, 3, 4 and 5.
   IPv4 /32 and counted field destination address, all within one window of
   1 s.
 
-A distinct count of 64 is converted to the expected ones-count of a 128-bit
-bitmap after 64 uniformly hashed destinations, 128 x (1 - (127/128)^64) =
-50.5, rounded down to a threshold of 50.
+A distinct count of 64 is converted by the specification's rule for
+admission, 128 x (1 - (127/128)^(64 - 7)) = 46.1, to a threshold of 46.
 
 Sources are scored against their exact distinct counts. A source with at
 least 64 distinct destinations (every scanner) should be blocked, and a source
@@ -533,60 +584,99 @@ of benign headers for the benign part. The worst of the five seeds is the
 result. The targets are at least 99% of scanners blocked, at most 0.1% of
 benign sources blocked and at most 0.15 sketch writes per benign header.
 
+The stress variant (``--stress``) keeps the trace, its scoring and the
+targets, and adds 55,000 benign sources that fill the sketch. They are drawn
+like the trace's benign sources, from a second random stream of the seed and
+with addresses apart from the trace's. Each sends to each of its destinations
+once, and their headers are placed at random positions in the trace with the
+trace's own order kept, about 394,000 headers in all. The figures are those
+of the trace's own sources and headers.
+
 Accuracy results
 ----------------
 
-The figures below were measured on the model with ``python3
-dv/model/accuracy.py``. The RTL ran the trace of seed 1 (``accuracy_1``) with
-every verdict equal to the model's, so its figures for that seed are the same.
-The other seeds were run on the model only.
+``make accuracy`` runs ``python3 dv/model/accuracy.py --stress`` on the model,
+the trace and then the stress variant for every seed. Occupancy is the share
+of the 16,384 sketch slots that are valid at the end.
 
 .. list-table::
    :header-rows: 1
 
-   * - Seed
+   * - Trace
+     - Seed
      - Scanners blocked
      - Benign sources blocked
      - Sketch writes per benign header
-     - Distinct destinations per benign header
-   * - 1
+     - Occupancy at the end
+   * - Accuracy
+     - 1
      - 100%
      - 0
-     - 0.220
-     - 0.253
-   * - 2
+     - 0.111
+     - 27.4%
+   * - Accuracy
+     - 2
      - 100%
      - 0
-     - 0.225
-     - 0.255
-   * - 3
+     - 0.114
+     - 27.8%
+   * - Accuracy
+     - 3
      - 100%
      - 0
-     - 0.222
-     - 0.254
-   * - 4
+     - 0.112
+     - 27.1%
+   * - Accuracy
+     - 4
      - 100%
      - 0
-     - 0.224
-     - 0.256
-   * - 5
+     - 0.114
+     - 27.5%
+   * - Accuracy
+     - 5
      - 100%
      - 0
-     - 0.222
-     - 0.255
-   * - Worst
+     - 0.114
+     - 27.6%
+   * - Stress
+     - 1
      - 100%
      - 0
-     - 0.225
-     - 0.256
+     - 0.120
+     - 85.9%
+   * - Stress
+     - 2
+     - 100%
+     - 0
+     - 0.123
+     - 85.9%
+   * - Stress
+     - 3
+     - 100%
+     - 0
+     - 0.121
+     - 85.7%
+   * - Stress
+     - 4
+     - 100%
+     - 0
+     - 0.122
+     - 85.7%
+   * - Stress
+     - 5
+     - 100%
+     - 0
+     - 0.124
+     - 85.8%
 
-The detection targets are met. The write target of 0.15 is missed on every
-seed. A tracked source writes once for every new bitmap bit, so the
-distinct destinations per benign header bound the writes of a sketch that
-tracks every benign source, and this trace gives about 0.25. The model stays
-below that bound only because the admission rule leaves some sources
-untracked. About 66% of the sketch slots hold a valid slot at the end of the
-trace.
+Every target is met on every seed of both. The worst figures are 100% of
+the scanners blocked, no benign source blocked, and 0.114 sketch writes per
+benign header on the trace and 0.124 under stress. No extra source of the
+stress variant is blocked either. Counted over every benign header of the
+stress variant, the extra ones included, the writes are 0.20 per header,
+because an extra source sends to each destination once and repeats none.
+
+The RTL has not run the trace under the current admission rule.
 
 Mutants
 -------
