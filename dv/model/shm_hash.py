@@ -106,7 +106,10 @@ class Hasher:
     def admitted(self, h, fp):
         return ((h >> self.bit_width) ^ (fp >> 29)) & 7 == 0
 
-    def bit_index(self, desc, mode, wsalt, fp):
+    def bit_index(self, desc, mode, wsalt, fp=None):
+        """Bitmap bit and admission. Without fp, the fingerprint is that of the /32 or /64 key."""
+        if fp is None:
+            fp = self.sketch_index(self.key(desc, 0, 0), wsalt)[1]
         h = self.bit_hash(self.field(desc, mode), wsalt)
         return h & self.bit_mask, self.admitted(h, fp)
 
