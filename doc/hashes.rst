@@ -330,9 +330,9 @@ key of 2001:db8::1 with destination 2001:db8::2 and port 443 in pair mode).
      - 0x165F_7DD0
      - 0x249
 
-The bitmap bit is h[6:0] and the admission bits are h[9:7] XOR the
+The bitmap bit is h[6:0] and the admission bits are h[2:0] XOR the
 fingerprint's bits [31:29], so the three examples give bits 17, 125 and 80
-with admission bits 4, 1 and 0, and only the third is admitted.
+with admission bits 4, 0 and 3, and only the second is admitted.
 
 Checks
 ------

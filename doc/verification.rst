@@ -134,9 +134,9 @@ an error when any of these fails:
 * the sweep of 10.0.0.0 to 10.0.0.127 sets 128 distinct bits under each of the
   16 field rotations,
 * in every profile, the admission bit of random keys, fields and salts agrees
-  with one computed from galois remainders, and an aligned sweep of 128
-  addresses or 128 ports admits exactly 16 under each of the 16 field
-  rotations.
+  with one computed from galois remainders, and every aligned block of 16
+  addresses or ports in a sweep of 128 admits exactly 2 under each of the 16
+  field rotations.
 
 ``dv/run_tests.py`` runs the same check on 500 vectors before it generates
 anything and generates nothing if it fails.
@@ -252,9 +252,10 @@ misses it.
 
 Every miss is subject to admission. A scenario that needs a source tracked
 from a given header therefore uses destinations that the model's hash admits
-for that source's key and window salt. Usually only the first destination of
-a source is admitted, and every destination is admitted where a window, a
-delete or an expiry makes a later header miss again.
+for that source's key and window salt, usually for its first header and for
+the first header after a window end, a delete or an expiry. An admitted
+destination of a key sets one of 16 bitmap bits (2 of 16 at the formal size),
+so a source cannot have more admitted destinations of distinct bits.
 
 .. list-table::
    :header-rows: 1
@@ -272,7 +273,8 @@ delete or an expiry makes a later header miss again.
    * - ``rollover``
      - full
      - One source sends every cycle for 12 windows of 1 ms (25 cycles) with
-       30 admitted destinations of distinct bits against a threshold of 28. Its count
+       30 destinations of distinct bits against a threshold of 28. The first
+       header of every window goes to the one admitted destination. Its count
        restarts at every window end, so it never crosses. A sketch read of
        its slot follows.
    * - ``crossing_rollover``
@@ -418,7 +420,9 @@ delete or an expiry makes a later header miss again.
    * - ``counter_reads_formal``
      - formal
      - The same at the formal size without the software fill, where the one
-       blacklist set fills, overflows and is released by scan ops.
+       blacklist set fills, overflows and is released by scan ops. Three
+       headers in ten go to an admitted destination of their source, so
+       sources keep crossing and the collector stalls lose records.
    * - ``sequential_sweep``
      - full
      - A source whose key admits 10.0.0.0 sweeps 10.0.0.0 to 10.0.0.127 in
@@ -445,11 +449,14 @@ delete or an expiry makes a later header miss again.
        ``STICKY`` read zero during and after the releases.
    * - ``collector_stall_sweep``
      - formal
-     - Windows of 1 ms, 20 cycles each, with the collector never ready. Two
-       new sources cross in every window and are refused, so the event FIFO
-       fills and records are lost. New sources are needed because a refused
-       source that keeps sending stays reported and makes no further record. After more than 128 windows without a blacklist
-       visit, a new source crosses at its third distinct destination and is
+     - Windows of 1 ms, 20 cycles each, with the collector never ready. In
+       each of 40 early windows two new sources cross with a block time of
+       1 ms, so their insert records, and the release records of the expired
+       ways they take, fill the event FIFO and records are lost. A commit then
+       sets a block time of 60 s and four sources fill the blacklist set.
+       Refused sources would not serve here, because a refused source stays
+       reported and two reported slots close a sketch set to new sources.
+       After more than 128 windows without a blacklist visit, a new source crosses at its third distinct destination and is
        blocked (reason 5, then 6), because sketch-only scan ops kept the
        sweep going. Its overflow record is lost. The overdue flag stays
        clear.
@@ -545,6 +552,32 @@ delete or an expiry makes a later header miss again.
        sketch read finds nothing, and the source's next headers are untracked
        (a destination that is not admitted) and counted (an admitted one).
        The overdue flag stays clear.
+   * - ``sweep_unaligned``
+     - full
+     - A window salt with W[7:4] = 1 (field rotation 19) is staged and takes
+       effect at a window end. Then 192.0.2.1 sweeps 10.0.0.192 to 10.0.1.63
+       in order under the threshold converted from 64 distinct destinations.
+       The sweep crosses a /24 boundary and no aligned block, and the first
+       admitted address must lie within the first 31. Headers before it are
+       untracked, the following ones are counted, the crossing comes at the
+       46th distinct bit with the drop action, and later headers are listed.
+   * - ``refused_other_protocol``
+     - full
+     - Port mode with 1 ms windows. Before it crosses, a scanner's ICMP header
+       is not counted and passes. The scanner crosses into a blacklist set of
+       four live entries and is refused. Its ICMP headers in every third
+       cycle over three window ends then get reason 6 with the drop action
+       and no record, while ICMP from another source still passes. After a
+       software delete frees a way, its next ICMP header inserts (reason 4,
+       insert cause 2) and later UDP and ICMP headers are listed.
+   * - ``two_reported_one_set``
+     - full
+     - Two scanners share a sketch set and a full blacklist set and are both
+       refused, so both ways hold reported slots. A third source of that
+       sketch set sends admitted destinations and is untracked, in that
+       window and in the next, while both scanners get reason 6 (mirror). A
+       sketch read finds the scanners in ways 0 and 1, still reported, and
+       nothing for the third source.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,
@@ -616,64 +649,64 @@ of the 16,384 sketch slots that are valid at the end.
      - 100%
      - 0
      - 0.111
-     - 27.4%
+     - 27.1%
    * - Accuracy
      - 2
      - 100%
      - 0
-     - 0.114
-     - 27.8%
+     - 0.113
+     - 27.6%
    * - Accuracy
      - 3
      - 100%
      - 0
-     - 0.112
-     - 27.1%
+     - 0.114
+     - 27.7%
    * - Accuracy
      - 4
      - 100%
      - 0
-     - 0.114
-     - 27.5%
+     - 0.113
+     - 27.1%
    * - Accuracy
      - 5
      - 100%
      - 0
-     - 0.114
-     - 27.6%
+     - 0.115
+     - 27.7%
    * - Stress
      - 1
      - 100%
      - 0
      - 0.120
-     - 85.9%
+     - 86.0%
    * - Stress
      - 2
      - 100%
      - 0
      - 0.123
-     - 85.9%
+     - 85.6%
    * - Stress
      - 3
      - 100%
      - 0
-     - 0.121
-     - 85.7%
+     - 0.123
+     - 85.5%
    * - Stress
      - 4
      - 100%
      - 0
      - 0.122
-     - 85.7%
+     - 86.0%
    * - Stress
      - 5
      - 100%
      - 0
      - 0.124
-     - 85.8%
+     - 86.1%
 
 Every target is met on every seed of both. The worst figures are 100% of
-the scanners blocked, no benign source blocked, and 0.114 sketch writes per
+the scanners blocked, no benign source blocked, and 0.115 sketch writes per
 benign header on the trace and 0.124 under stress. No extra source of the
 stress variant is blocked either. Counted over every benign header of the
 stress variant, the extra ones included, the writes are 0.20 per header,

@@ -32,7 +32,7 @@ STRESS_SOURCES = 55_000
 
 
 def ones_threshold(distinct=DISTINCT_THRESHOLD, bits=BITMAP_BITS):
-    return math.floor(bits * (1 - (1 - 1 / bits) ** (distinct - ADMISSION_LEAD)) + 0.5)
+    return max(1, math.floor(bits * (1 - (1 - 1 / bits) ** (distinct - ADMISSION_LEAD)) + 0.5))
 
 
 def benign_count(rng):

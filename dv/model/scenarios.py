@@ -55,9 +55,12 @@ class Source:
             if self.admitted(dst, wsalt, field, **mode):
                 return dst
 
-    def distinct_dsts(self, count, wsalt=0, field=0, avoid=(), admitted=1, **mode):
-        """Destinations whose bitmap bits differ from each other and from avoid, the first admitted ones
-        admitted (all of them when admitted is None)."""
+    def distinct_dsts(self, count, wsalt=0, field=0, avoid=(), admitted=(0,), **mode):
+        """Destinations whose bitmap bits differ from each other and from avoid, admitted at the listed
+        positions."""
+        # an admitted destination sets one of the bits whose low three bits match the fingerprint
+        if len(set(admitted)) > self.builder.prof.bm_bits // 8:
+            raise ScenarioError("more admitted destinations of distinct bits than a key allows")
         used = set(avoid)
         out = []
         while len(out) < count:
@@ -65,7 +68,7 @@ class Source:
             bit = self.bit(dst, wsalt, field)
             if bit in used:
                 continue
-            if (admitted is None or len(out) < admitted) and not self.admitted(dst, wsalt, field, **mode):
+            if len(out) in admitted and not self.admitted(dst, wsalt, field, **mode):
                 continue
             used.add(bit)
             out.append(dst)
@@ -304,11 +307,14 @@ def rollover(b, windows=12, threshold=28):
     b.ready(0, 1, 1)
     b.configure(window_ms=1, threshold=threshold)
     src = b.source()
-    dsts = src.distinct_dsts(30, admitted=None)
+    dsts = src.distinct_dsts(30)
     start = b.done
     count = windows * 25
+    # every window starts with a miss, so its first header goes to the admitted destination
+    ends = set(b.probe(start + count).trace["window_end"])
     for offset in range(count):
-        b.header(start + offset, src.desc(dsts[offset % len(dsts)]))
+        dst = dsts[0] if offset == 0 or start + offset - 1 in ends else dsts[offset % len(dsts)]
+        b.header(start + offset, src.desc(dst))
     b.sw(OP_SK_READ, src.key(), at=start + count - 10)
     b.sw_results(start + count + 40, slot=True)
 
@@ -329,7 +335,7 @@ def crossing_rollover(b, threshold=12):
     first = b.source()
     second = b.find(lambda s: s.sketch_set() != first.sketch_set())
     first_dsts = first.distinct_dsts(threshold + 4)
-    second_dsts = second.distinct_dsts(2 * threshold + 2, admitted=None)
+    second_dsts = second.distinct_dsts(2 * threshold + 2, admitted=(0, threshold - 1))
     for index in range(threshold):
         b.header(end - 2 * (threshold - 1) + 2 * index, first.desc(first_dsts[index]))
     for index in range(threshold + 2):
@@ -653,7 +659,7 @@ def sw_interleave(b, threshold=8):
     b.configure(threshold=threshold)
     src = b.source()
     neighbour = b.partner(src)
-    dsts = src.distinct_dsts(3 * threshold, admitted=None)
+    dsts = src.distinct_dsts(3 * threshold, admitted=(0, threshold + 1))
     ndsts = neighbour.distinct_dsts(threshold)
     start = b.done + 40
     b.sw(OP_BL_DELETE, src.key(), at=start - 20)
@@ -819,7 +825,7 @@ def starve_formal(b):
     target = b.source()
     victim_set = target.sketch_set()
     fillers = [b.find(lambda s: s.sketch_set() != victim_set) for _ in range(3)]
-    dsts = target.distinct_dsts(b.prof.threshold_reset, admitted=None)
+    dsts = target.distinct_dsts(b.prof.threshold_reset, admitted=(0, b.prof.threshold_reset - 1))
     probe = b.probe(b.done + 200)
     start = first_window_end(probe, b.done + 40) + 1
     for index in range(b.prof.threshold_reset - 1):
@@ -1081,7 +1087,7 @@ EDGE_REGISTERS = (
 )
 
 
-def counter_reads(b, cycles=4000, sources=20, threshold=3, fill=True, optional=("BSALT_GEN",)):
+def counter_reads(b, cycles=4000, sources=20, threshold=3, fill=True, optional=("BSALT_GEN",), admitted_share=0):
     b.note("back-to-back register reads in the cycles around counter and status changes under traffic")
     b.watch = EDGE_REGISTERS
     inc = 40_000
@@ -1104,13 +1110,18 @@ def counter_reads(b, cycles=4000, sources=20, threshold=3, fill=True, optional=(
     for index, src in enumerate(crowd[:4] if fill else ()):
         b.sw(OP_BL_INSERT, src.key(), b.done + 16 * index, arg=0x7FFFFFFF)
 
-    # traffic in bursts
+    # traffic in bursts, where admitted_share of the headers go to an admitted destination of the source
     pool = [b.source(ipv4=b.rng.random() < 0.7) for _ in range(sources)] + crowd[4:]
+    admitted = {id(src): src.admitted_addr() for src in pool} if admitted_share else {}
     cycle = start
     while cycle < end:
         for _ in range(b.rng.randint(1, 40)):
             src = b.rng.choice(pool)
-            b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+            if admitted_share and b.rng.random() < admitted_share:
+                dst = admitted[id(src)]
+            else:
+                dst = b.random_addr(src.ipv4)
+            b.header(cycle, src.desc(dst))
             cycle += 1
         cycle += b.rng.choice([0, 1, 2, 3, 6])
 
@@ -1454,10 +1465,25 @@ def collector_stall_sweep(b, threshold=3, windows=300):
     inc = 50_000
     b.time(0, TIME_BASE_NS, inc)
     b.ready(0, 1, 0)
-    b.configure(threshold=threshold, window_ms=1, scan_interval=4)
+    b.configure(threshold=threshold, window_ms=1, scan_interval=4, block_ms=1)
     probe = b.probe(b.done + (windows + 20) * 20)
     ends = probe.trace["window_end"]
     b.check(len(ends) > windows, "too few window ends")
+
+    # two sources cross in every early window and list for 1 ms, so their inserts, and the releases of the
+    # expired ways they take, fill the event FIFO; refused sources would stay reported and record nothing more
+    churn_windows = range(2, 42)
+    churn = []
+    crossings = []
+    for window_index in churn_windows:
+        window = ends[window_index]
+        for offset in range(2):
+            src = b.source()
+            churn.append(src)
+            for index, dst in enumerate(src.distinct_dsts(threshold)):
+                b.header(window + 2 + 2 * index + offset, src.desc(dst))
+            crossings.append(window + 2 + 2 * (threshold - 1) + offset)
+    b.configure(at=ends[churn_windows[-1] + 1] + 2, block_ms=60000)
 
     listed = []
     while len(listed) < b.prof.bl_ways:
@@ -1467,27 +1493,14 @@ def collector_stall_sweep(b, threshold=3, windows=300):
     late = b.source()
     late_set = late.sketch_set()
 
-    # fill the blacklist set
+    # fill the blacklist set for good
     for index, src in enumerate(listed):
-        window = ends[2 + index]
+        window = ends[churn_windows[-1] + 4 + index]
         for offset, dst in enumerate(src.distinct_dsts(threshold)):
             b.header(window + 2 + offset, src.desc(dst))
-
-    # two new refused sources cross in every window, in two sets apart from the late scanner's
-    # because a refused source that keeps sending stays reported and makes no further record
-    first_window = 8
-    late_window = first_window + 40 + 140
-    refused = []
-    for window_index in range(first_window, windows):
-        window = ends[window_index]
-        first = b.find(lambda s: s.sketch_set() != late_set)
-        second = b.find(lambda s: s.sketch_set() not in (late_set, first.sketch_set()))
-        refused += [first, second]
-        for offset, src in enumerate((first, second)):
-            for index, dst in enumerate(src.distinct_dsts(threshold)):
-                b.header(window + 2 + 2 * index + offset, src.desc(dst))
-    keys = {src.key() for src in listed + refused + [late]}
-    b.check(len(keys) == len(listed) + len(refused) + 1, "keys not distinct")
+    keys = {src.key() for src in listed + churn + [late]}
+    b.check(len(keys) == len(listed) + len(churn) + 1, "keys not distinct")
+    late_window = 188
     late_dsts = late.distinct_dsts(threshold + 3)
     window = ends[late_window]
     for index, dst in enumerate(late_dsts):
@@ -1500,6 +1513,8 @@ def collector_stall_sweep(b, threshold=3, windows=300):
 
     def check(result):
         b.check(result.trace["window_end"][:windows] == ends[:windows], "window ends moved")
+        for at in crossings:
+            b.check(reason_of(verdict_at(result, at)) == RSN_CROSSING, f"early source in cycle {at} not listed")
         full_scans = [entry[0] for entry in result.trace["scan"] if entry[2] is not None]
         last_full = max(cycle for cycle in full_scans if cycle < late_crossing)
         passed = sum(1 for cycle in ends if last_full < cycle < late_crossing)
@@ -1527,7 +1542,7 @@ def expiry_edge(b, threshold=6, block_ms=3):
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, block_ms=block_ms, mode=mode_word(action=2))
     src = b.source()
-    dsts = src.distinct_dsts(threshold + 14, admitted=None)
+    dsts = src.distinct_dsts(threshold + 14, admitted=(0, threshold + 11))
     start = b.done + 10
     for index in range(threshold):
         b.header(start + index, src.desc(dsts[index]))
@@ -1800,7 +1815,7 @@ def sw_delete_in_flight(b, threshold=8):
     second = b.find(lambda s: s.bl_set() != first.bl_set() and s.sketch_set() != first.sketch_set())
     filler = b.find(lambda s: s.bl_set() not in (first.bl_set(), second.bl_set())
                     and s.sketch_set() not in (first.sketch_set(), second.sketch_set()))
-    dsts = first.distinct_dsts(2 * threshold + 6, admitted=None)
+    dsts = first.distinct_dsts(2 * threshold + 6, admitted=(0, threshold))
 
     # delete right behind the crossing
     start = b.done + 40
@@ -2114,7 +2129,7 @@ def reported_slot_retired(b, threshold=6, cycles_per_ms=625):
     fillers = [b.find(lambda s: s.bl_set() == target) for _ in range(4)]
     b.check(len({src.key() for src in fillers + [scanner]}) == 5, "keys not distinct")
     filled = full_blacklist_set(b, b.done, fillers)
-    dsts = scanner.distinct_dsts(threshold + 1)
+    dsts = scanner.distinct_dsts(threshold + 1, admitted=(0, threshold))
     refused_dst = None
     while refused_dst is None:
         candidate = b.random_addr(True)
@@ -2165,6 +2180,190 @@ def reported_slot_retired(b, threshold=6, cycles_per_ms=625):
     b.checks.append(check)
 
 
+def sweep_unaligned(b, distinct=64, cycles_per_ms=400, within=31):
+    b.note("192.0.2.1 sweeps 10.0.0.192 to 10.0.1.63 under a window salt with W[7:4] = 1, admitted within its"
+           " first 31 addresses and blocked")
+    import accuracy
+    threshold = accuracy.ones_threshold(distinct, b.prof.bm_bits)
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, mode=mode_word(action=2))
+    salt = 0x9E37_79B9_7F4A_7C15
+    b.check((salt >> 4) & 0xF == 1, "salt does not select the second field rotation")
+    staged = b.write("WSALT_LO", salt & MASK32, b.done)
+    b.write("WSALT_HI", salt >> 32, staged)
+    staged = b.write("CTRL", 2, staged)
+    probe = b.probe(staged + 3 * cycles_per_ms)
+    flip = first_window_end(probe, staged + 1)
+    b.check(flip in probe.trace["wsalt_flip"], "salt did not flip at the first window end")
+
+    scanner = Source(b, 0xC000_0201, True, b.rng.getrandbits(136))
+    sweep = [0x0A00_00C0 + index for index in range(128)]
+    admitted = [index for index, dst in enumerate(sweep) if scanner.admitted(dst, salt)]
+    first = admitted[0]
+    b.note(f"threshold {threshold}, first admitted address at sweep index {first}")
+    b.check(first < within, f"first admitted address at index {first}")
+    bits = set()
+    crossing_index = None
+    for index in range(first, 128):
+        bits.add(scanner.bit(sweep[index], salt))
+        if len(bits) == threshold:
+            crossing_index = index
+            break
+    b.check(crossing_index is not None, "sweep never reaches the threshold")
+    start = flip + 10
+    for index, dst in enumerate(sweep):
+        b.header(start + index, scanner.desc(dst))
+    b.check(epoch_at(probe, start) == epoch_at(probe, start + 200), "sweep crosses a window end")
+    b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], start + 200)
+
+    def check(result):
+        b.check(flip in result.trace["wsalt_flip"], "salt flip moved")
+        for index in range(128):
+            verdict = verdict_at(result, start + index)
+            if index < first:
+                expected, action = RSN_UNTRACKED, 0
+            elif index < crossing_index:
+                expected, action = RSN_COUNTED, 0
+            elif index == crossing_index:
+                expected, action = RSN_CROSSING, 2
+            else:
+                expected, action = RSN_LISTED, 2
+            b.check(reason_of(verdict) == expected and verdict & 3 == action,
+                    f"sweep address {index}: reason {reason_of(verdict)}, expected {expected}")
+        keys = [record_key(value) for value in records(result, REC_INSERT)]
+        b.check(keys == [scanner.key()], "insert records")
+    b.checks.append(check)
+
+
+def distinct_ports(src, server, count):
+    """Ports of distinct bitmap bits, the first one admitted for src."""
+    rng = src.builder.rng
+    used = set()
+    out = []
+    while len(out) < count:
+        port = rng.randrange(1, 65536)
+        bit = src.bit(server, field=FIELD_PORT, dst_port=port)
+        if bit in used or (not out and not src.admitted(server, field=FIELD_PORT, dst_port=port)):
+            continue
+        used.add(bit)
+        out.append(port)
+    return out
+
+
+def refused_other_protocol(b, threshold=6, icmp=1):
+    b.note("port mode, a scanner refused by a full blacklist set is blocked on ICMP headers too, across window"
+           " ends, and inserts from an ICMP header once a way is deleted")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, block_ms=1000, mode=mode_word(field=FIELD_PORT, action=2))
+    # a set the scanner will not reach during the test
+    scanner = b.find(lambda s: s.bl_set() >= b.prof.bl_sets // 2)
+    target = scanner.bl_set()
+    fillers = [b.find(lambda s: s.bl_set() == target) for _ in range(4)]
+    bystander = b.find(lambda s: s.sketch_set() != scanner.sketch_set())
+    b.check(len({src.key() for src in fillers + [scanner, bystander]}) == 6, "keys not distinct")
+    filled = full_blacklist_set(b, b.done, fillers)
+    server = b.random_addr(True)
+    ports = distinct_ports(scanner, server, threshold)
+
+    probe = b.probe(filled + 100)
+    start = first_window_end(probe, filled + 4) + 2
+    plan = {start: (scanner, 0, icmp, RSN_NOT_COUNTED, 0), start + 1: (bystander, 0, icmp, RSN_NOT_COUNTED, 0)}
+    for index, port in enumerate(ports):
+        plan[start + 2 + index] = (scanner, port, 6, RSN_COUNTED, 0)
+    crossing = start + 1 + threshold
+    plan[crossing] = (scanner, ports[-1], 6, RSN_REFUSED, 2)
+
+    # ICMP from the scanner in every third cycle over three window ends, one bystander header per window
+    probe = b.probe(crossing + 200)
+    ends = [end for end in probe.trace["window_end"] if end > crossing][:3]
+    for at in range(crossing + 1, ends[2] + 10, 3):
+        plan[at] = (scanner, 0, icmp, RSN_REPORTED, 2)
+    for end in ends:
+        plan[end + 2] = (bystander, 0, icmp, RSN_NOT_COUNTED, 0)
+    deleted = b.sw(OP_BL_DELETE, fillers[0].key(), ends[2] + 12)
+    retry = deleted + 20
+    plan[retry] = (scanner, 0, icmp, RSN_CROSSING, 2)
+    plan[retry + 1] = (scanner, 0, 17, RSN_LISTED, 2)
+    plan[retry + 2] = (scanner, 0, icmp, RSN_LISTED, 2)
+    for at, (src, port, protocol, _, _) in sorted(plan.items()):
+        b.header(at, src.desc(server, dst_port=port, protocol=protocol))
+    b.reads(["CNT_OVERFLOW", "CNT_INSERT", "CNT_DROP"], retry + 40)
+
+    def check(result):
+        b.check(all(end in result.trace["window_end"] for end in ends), "window ends moved")
+        for at, (_, _, _, reason, action) in sorted(plan.items()):
+            verdict = verdict_at(result, at)
+            b.check(reason_of(verdict) == reason and verdict & 3 == action,
+                    f"header in cycle {at}: reason {reason_of(verdict)} action {verdict & 3},"
+                    f" expected {reason} and {action}")
+        own = [record_fields(v) for v in records(result) if record_key(v) == scanner.key()]
+        b.check([(f["kind"], f["cause"]) for f in own] == [(REC_OVERFLOW, 0), (REC_INSERT, 2)],
+                "records of the scanner")
+    b.checks.append(check)
+
+
+def two_reported_one_set(b, threshold=6, cycles_per_ms=40):
+    b.note("two refused scanners hold both ways of one sketch set, an admitted miss of a third source leaves"
+           " both and is untracked, in the window of the crossings and the next")
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, block_ms=1000, mode=mode_word(action=3))
+    # a set the scanner will not reach during the test
+    first = b.find(lambda s: s.bl_set() >= b.prof.bl_sets // 2)
+    second = b.partner(first)
+    third = b.partner(first, blacklist=False)
+    b.check(second.sketch_set() == third.sketch_set() == first.sketch_set(), "sources not in one sketch set")
+    b.check(second.bl_set() == first.bl_set(), "scanners not in one blacklist set")
+    fillers = [b.find(lambda s: s.bl_set() == first.bl_set()) for _ in range(4)]
+    b.check(len({src.key() for src in fillers + [first, second, third]}) == 7, "keys not distinct")
+    filled = full_blacklist_set(b, b.done, fillers)
+
+    probe = b.probe(filled + 4 * cycles_per_ms)
+    start = first_window_end(probe, filled + 4) + 2
+    plan = {}
+    for offset, src in ((0, first), (8, second)):
+        for index, dst in enumerate(src.distinct_dsts(threshold)):
+            reason, action = (RSN_REFUSED, 3) if index == threshold - 1 else (RSN_COUNTED, 0)
+            plan[start + offset + index] = (src, dst, reason, action)
+    third_dsts = [third.admitted_addr() for _ in range(3)]
+    plan[start + 18] = (third, third_dsts[0], RSN_UNTRACKED, 0)
+    plan[start + 20] = (third, third_dsts[1], RSN_UNTRACKED, 0)
+    plan[start + 22] = (first, b.random_addr(True), RSN_REPORTED, 3)
+    plan[start + 24] = (second, b.random_addr(True), RSN_REPORTED, 3)
+    probe = b.probe(start + 4 * cycles_per_ms)
+    following = first_window_end(probe, start + 25)
+    plan[following + 2] = (third, third_dsts[2], RSN_UNTRACKED, 0)
+    plan[following + 4] = (first, b.random_addr(True), RSN_REPORTED, 3)
+    plan[following + 6] = (second, b.random_addr(True), RSN_REPORTED, 3)
+    plan[following + 8] = (third, third_dsts[0], RSN_UNTRACKED, 0)
+    for at, (src, dst, _, _) in sorted(plan.items()):
+        b.header(at, src.desc(dst))
+    first_status, first_slot = sketch_read(b, first.key(), following + 12)
+    second_status, second_slot = sketch_read(b, second.key(), b.rnext + 4)
+    third_status, _ = sketch_read(b, third.key(), b.rnext + 4)
+
+    def check(result):
+        b.check(following in result.trace["window_end"], "window end moved")
+        for at, (_, _, reason, action) in sorted(plan.items()):
+            verdict = verdict_at(result, at)
+            b.check(reason_of(verdict) == reason and verdict & 3 == action,
+                    f"header in cycle {at}: reason {reason_of(verdict)} action {verdict & 3},"
+                    f" expected {reason} and {action}")
+        ways = set()
+        for status, slot in ((first_status, first_slot), (second_status, second_slot)):
+            value = read_value(result, status)
+            b.check(op_result(value) == RES_OK and read_value(result, slot) >> 8 & 1, "reported slot lost")
+            ways.add(value >> 8 & 3)
+        b.check(ways == {0, 1}, "scanners do not hold both ways")
+        b.check(op_result(read_value(result, third_status)) == RES_NOT_FOUND, "third source holds a slot")
+        overflows = [record_key(v) for v in records(result, REC_OVERFLOW)]
+        b.check(overflows == [first.key(), second.key()], "overflow records")
+        b.check(not records(result, REC_INSERT)[4:], "insert records after the fill")
+    b.checks.append(check)
+
+
 GENERATORS = {
     "stream": stream,
     "rollover": rollover,
@@ -2204,6 +2403,9 @@ GENERATORS = {
     "sweep_admission": sweep_admission,
     "refused_across_windows": refused_across_windows,
     "reported_slot_retired": reported_slot_retired,
+    "sweep_unaligned": sweep_unaligned,
+    "refused_other_protocol": refused_other_protocol,
+    "two_reported_one_set": two_reported_one_set,
 }
 
 

@@ -20,9 +20,9 @@ INPUT_BITS = {"P1": 64, "P2": 64, "P3": 144, "P4": 64, "P5": 128, "P6": 128}
 EXAMPLES = (
     (0x0001_0000_C000_0201, 0xC633_6407_0000, 0, 0, 0x4CC, 0xAA81_D982, 0x0320_2491, 0x32A, False),
     (0x0001_0000_C000_0201, 0xC633_6407_0000, 0x0123_4567_89AB_CDEF, 0xFEDC_BA98_7654_3210,
-     0xBF9, 0xB3B8_ADF2, 0xA170_767D, 0x34E, False),
+     0xBF9, 0xB3B8_ADF2, 0xA170_767D, 0x34E, True),
     (0x8FC3_8C25_46FB_1EE3, 0x2001_0DB8_0000_0000_0000_0000_0000_0002_01BB, 0x0123_4567_89AB_CDEF,
-     0xFEDC_BA98_7654_3210, 0x98A, 0x654A_9993, 0x165F_7DD0, 0x249, True),
+     0xFEDC_BA98_7654_3210, 0x98A, 0x654A_9993, 0x165F_7DD0, 0x249, False),
 )
 
 
@@ -136,17 +136,16 @@ def run(vectors=2000, quiet=False, seed=2024):
         expect(len(bits) == 128, f"sweep under W[7:4] = {index} sets {len(bits)} bits")
     say("sweep reaches 128 bits under every field rotation")
 
-    # admission from galois remainders, and one in eight of an aligned sweep under every field rotation
+    # admission from galois remainders, and two in every aligned block of 16 under every field rotation
     for prof in PROFILES.values():
         local = Hasher(prof)
-        width = prof.bit_index_bits
         for _ in range(max(50, vectors // 20)):
             key = rng.getrandbits(64)
             wsalt = rng.getrandbits(64)
             desc = make_desc(rng.getrandbits(32), rng.getrandbits(32), True, dst_port=rng.getrandbits(16))
             fp = galois_salted(key, wsalt, POLYS["P2"])
             h = galois_remainder(rotl(local.field(desc, 2), FIELD_ROT[(wsalt >> 4) & 0xF], 144) ^ wsalt, POLYS["P3"])
-            expected = (h >> width & 7) == fp >> 29
+            expected = (h & 7) == fp >> 29
             expect(local.bit_index(desc, 2, wsalt, fp) == (h & (prof.bm_bits - 1), expected), "admission chain")
     for index in range(16):
         for mode in (0, 1):
@@ -158,9 +157,11 @@ def run(vectors=2000, quiet=False, seed=2024):
                 sweep = [make_desc(0, 0x0A000001, True, dst_port=base + low) for low in range(128)]
             else:
                 sweep = [make_desc(0, 0x0A000000 + low, True) for low in range(128)]
-            admitted = sum(hasher.bit_index(desc, mode, wsalt, fp)[1] for desc in sweep)
-            expect(admitted == 16, f"aligned sweep in field mode {mode} under W[7:4] = {index} admits {admitted}")
-    say("admission agrees with galois, aligned sweeps admit 16 of 128 under every field rotation")
+            admitted = [hasher.bit_index(desc, mode, wsalt, fp)[1] for desc in sweep]
+            for block in range(0, 128, 16):
+                count = sum(admitted[block:block + 16])
+                expect(count == 2, f"aligned block of 16 in field mode {mode} under W[7:4] = {index} admits {count}")
+    say("admission agrees with galois, every aligned block of 16 admits 2 under every field rotation")
     return True
 
 

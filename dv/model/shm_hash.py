@@ -103,8 +103,9 @@ class Hasher:
         salted = rotl(field, FIELD_ROT[(wsalt >> 4) & 0xF], 144) ^ wsalt
         return self.r_bit(salted << 32)
 
-    def admitted(self, h, fp):
-        return ((h >> self.bit_width) ^ (fp >> 29)) & 7 == 0
+    @staticmethod
+    def admitted(h, fp):
+        return (h ^ (fp >> 29)) & 7 == 0
 
     def bit_index(self, desc, mode, wsalt, fp=None):
         """Bitmap bit and admission. Without fp, the fingerprint is that of the /32 or /64 key."""

@@ -93,10 +93,16 @@ class Tables:
         return held, None
 
     @staticmethod
-    def victim(row, held):
+    def victim(row, held, spare_reported=False):
         for way in range(len(row)):
             if not held[way]:
                 return way
+        if spare_reported:
+            clear = [way for way, slot in enumerate(row) if not slot[REPORTED]]
+            if not clear:
+                return None
+            if len(clear) == 1:
+                return clear[0]
         counts = [slot[BITMAP].bit_count() for slot in row]
         return 0 if counts[0] <= counts[1] else 1
 
@@ -152,15 +158,17 @@ class Tables:
         if self.listed(item):
             item.reason, item.block = RSN_LISTED, True
             return
-        if not item.counted:
-            item.reason = RSN_NOT_COUNTED
-            return
 
         row = self.sk[item.sk_set]
         held, hit = self.lookup(item, row)
         bit = 1 << item.bit
         expiry = (item.ms + cfg.block_ms) & M32
         stamp = item.epoch & 0xFF
+
+        # a header that is not counted only acts on a reported hit, so a refused source is blocked on every protocol
+        if not item.counted and (hit is None or not row[hit][REPORTED]):
+            item.reason = RSN_NOT_COUNTED
+            return
 
         if hit is not None:
             slot = row[hit]
@@ -186,10 +194,11 @@ class Tables:
             item.reason = RSN_COUNTED
             return
 
-        if not item.admit:
+        way = self.victim(row, held, spare_reported=True) if item.admit else None
+        if way is None:
             item.reason = RSN_UNTRACKED
             return
-        slot = row[self.victim(row, held)]
+        slot = row[way]
         slot[VALID], slot[REPORTED], slot[STAMP], slot[FP], slot[BITMAP] = 1, 0, stamp, item.fp, 0
         if bit.bit_count() >= cfg.threshold:
             self.crossing(item, slot, bit, expiry, gen_now)
@@ -256,7 +265,7 @@ class Tables:
             if op == OP_SK_INSERT:
                 if hit is not None:
                     slot = row[hit]
-                    slot[BITMAP], slot[REPORTED] = item.op_bitmap & mask, 0
+                    slot[BITMAP], slot[REPORTED], slot[STAMP] = item.op_bitmap & mask, 0, item.epoch & 0xFF
                     res["way"] = hit
                 else:
                     way = self.victim(row, held)
