@@ -52,6 +52,7 @@ module shm_hash
   logic [           SK_SET_W-1:0]               sk_set_rem;
   logic [              REM_W-1:0]               fp_rem;
   logic [BM_IDX_W+ADMIT_BITS-1:0]               bit_rem;
+  logic [         ADMIT_BITS-1:0]               admit_bits;
   logic [           BL_SET_W-1:0]               bl_set_rem;
   logic [           BL_SET_W-1:0]               bl_other_set_rem;
 
@@ -89,11 +90,14 @@ module shm_hash
   assign bl_set_rem          = BL_SET_W'(remainder(BL_SET_MATRIX, FIELD_W'(salted_blacklist_key)));
   assign bl_other_set_rem    = BL_SET_W'(remainder(BL_SET_MATRIX, FIELD_W'(salted_other_key)));
 
+  // admission bits, keyed by the fingerprint
+  assign admit_bits          = bit_rem[BM_IDX_W+:ADMIT_BITS] ^ fp_rem[REM_W-1-:ADMIT_BITS];
+
   // results
   assign o_hash.sk_set       = sk_set_rem;
   assign o_hash.fp           = fp_rem[FP_BITS-1:0];
   assign o_hash.bit_index    = bit_rem[BM_IDX_W-1:0];
-  assign o_hash.admit        = (bit_rem[BM_IDX_W+:ADMIT_BITS] == '0);
+  assign o_hash.admit        = (admit_bits == '0);
   assign o_hash.bl_set       = bl_set_rem & BL_SET_MASK;
   assign o_hash.bl_other_set = bl_other_set_rem & BL_SET_MASK;
 

@@ -33,6 +33,13 @@ module shm_sketch
     sk_counts_t          counts;
   } sk_write_t;
 
+  typedef struct packed {
+    logic [SK_WAYS-1:0] fresh;
+    logic [SK_WAYS-1:0] held;
+    logic [SK_WAYS-1:0] hit;
+    logic [SK_WAYS-1:0] expired;
+  } sk_match_t;
+
   if (SK_WAYS != 2) begin : g_ways_check
     $error("shm_sketch chooses between exactly two ways");
   end
@@ -50,68 +57,86 @@ module shm_sketch
     return sum[0];
   endfunction
 
+  function automatic sk_match_t match(sk_row_t r, logic [STAMP_BITS-1:0] epoch,
+                                      logic [FP_BITS-1:0] fp, logic overdue);
+    sk_match_t result;
+    logic [STAMP_BITS-1:0] age;
+    for (int w = 0; w < SK_WAYS; w++) begin
+      age = epoch - r[w].stamp;
+      result.fresh[w] = r[w].valid && !overdue && (r[w].stamp == epoch);
+      result.held[w] = result.fresh[w] ||
+          (r[w].valid && r[w].reported && !overdue && (age < AGE_LIMIT));
+      result.hit[w] = result.held[w] && (r[w].fp == fp);
+      result.expired[w] = r[w].valid && (overdue || (age >= AGE_LIMIT));
+    end
+    return result;
+  endfunction
+
   function automatic logic is_sketch_op(sw_op_e op);
     return (op == OP_SK_INSERT) || (op == OP_SK_DELETE) || (op == OP_SK_READ);
   endfunction
 
-  logic                                       lookup;
-  logic                                       access;
-  logic        [SK_ROW_W-1:0]                 rd_data;
-  sk_row_t                                    rd_row;
+  logic                       lookup;
+  logic                       access;
+  logic        [SK_ROW_W-1:0] rd_data;
+  sk_row_t                    rd_row;
 
-  logic        [    HOPS-1:0]                 wr_en_r;
-  sk_write_t   [    HOPS-1:0]                 wr_r;
-  logic                                       wr_en_nxt;
-  sk_write_t                                  wr_nxt;
+  logic        [    HOPS-1:0] wr_en_r;
+  sk_write_t   [    HOPS-1:0] wr_r;
+  logic                       wr_en_nxt;
+  sk_write_t                  wr_nxt;
 
-  sk_counts_t                                 s7_ram_counts;
-  logic        [    HOPS-1:0]                 s7_match;
-  logic                                       s7_load;
-  sk_row_t                                    s8_row_nxt;
-  sk_counts_t                                 s8_counts_nxt;
-  logic                                       s8_overdue_nxt;
-  logic        [ BM_BITS-1:0]                 s8_bit_mask_nxt;
-  logic        [   CNT_W-1:0]                 s8_sw_count_nxt;
-  sk_row_t                                    s8_row_r;
-  sk_counts_t                                 s8_counts_r;
-  logic                                       s8_overdue_r;
-  logic        [ BM_BITS-1:0]                 s8_bit_mask_r;
-  logic        [   CNT_W-1:0]                 s8_sw_count_r;
+  sk_counts_t                 s7_ram_counts;
+  logic        [    HOPS-1:0] s7_match;
+  logic                       s7_load;
+  sk_row_t                    s8_row_nxt;
+  sk_counts_t                 s8_counts_nxt;
+  logic                       s8_overdue_nxt;
+  logic        [ BM_BITS-1:0] s8_bit_mask_nxt;
+  logic        [   CNT_W-1:0] s8_sw_count_nxt;
+  sk_match_t                  s8_match_nxt;
+  sk_row_t                    s8_row_r;
+  sk_counts_t                 s8_counts_r;
+  logic                       s8_overdue_r;
+  logic        [ BM_BITS-1:0] s8_bit_mask_r;
+  logic        [   CNT_W-1:0] s8_sw_count_r;
+  sk_match_t                  s8_match_r;
 
-  logic                                       hop;
-  sk_row_t                                    row;
-  sk_counts_t                                 counts;
-  logic        [ SK_WAYS-1:0]                 fresh;
-  logic        [ SK_WAYS-1:0]                 hit;
-  logic        [ SK_WAYS-1:0][STAMP_BITS-1:0] age;
-  logic        [ SK_WAYS-1:0]                 expired;
-  logic        [ SK_WAYS-1:0]                 way_bit_seen;
-  logic                                       hit_any;
-  logic                                       stale_any;
-  logic                                       way;
-  sk_slot_t                                   slot;
-  logic        [   CNT_W-1:0]                 slot_count;
-  sk_slot_t                                   freed_slot;
+  logic                       hop;
+  sk_row_t                    row;
+  sk_counts_t                 counts;
+  sk_match_t                  hop_match;
+  sk_match_t                  matched;
+  logic        [ SK_WAYS-1:0] fresh;
+  logic        [ SK_WAYS-1:0] held;
+  logic        [ SK_WAYS-1:0] hit;
+  logic        [ SK_WAYS-1:0] expired;
+  logic        [ SK_WAYS-1:0] way_bit_seen;
+  logic                       hit_any;
+  logic                       way;
+  sk_slot_t                   slot;
+  logic        [   CNT_W-1:0] slot_count;
+  sk_slot_t                   freed_slot;
 
-  logic                                       hdr_active;
-  logic                                       bit_seen;
-  logic        [   CNT_W-1:0]                 hdr_count;
-  logic        [ BM_BITS-1:0]                 hdr_bitmap;
-  logic                                       tracked;
-  logic                                       reported_hit;
-  logic                                       crossing;
-  sk_slot_t                                   hdr_slot;
-  sk_slot_t                                   sw_slot;
-  logic                                       sw_active;
-  logic                                       scan_active;
+  logic                       hdr_active;
+  logic                       bit_seen;
+  logic        [   CNT_W-1:0] hdr_count;
+  logic        [ BM_BITS-1:0] hdr_bitmap;
+  logic                       tracked;
+  logic                       reported_hit;
+  logic                       crossing;
+  sk_slot_t                   hdr_slot;
+  sk_slot_t                   sw_slot;
+  logic                       sw_active;
+  logic                       scan_active;
 
-  sk_outcome_e                                outcome;
-  logic                                       insert_req;
-  logic                                       retry;
-  logic                                       sw_done_nxt;
-  sw_resp_t                                   sw_resp_nxt;
-  logic                                       sw_done_r;
-  sw_resp_t                                   sw_resp_r;
+  sk_outcome_e                outcome;
+  logic                       insert_req;
+  logic                       retry;
+  logic                       sw_done_nxt;
+  sw_resp_t                   sw_resp_nxt;
+  logic                       sw_done_r;
+  sw_resp_t                   sw_resp_r;
 
   // table
   // the blacklist decides sk_read of a header only at s4, so every counted header looks up its
@@ -169,11 +194,12 @@ module shm_sketch
     end
   end
 
-  // set and bit terms kept out of the s8 loop
+  // set, bit and match terms kept out of the s8 loop
   assign s8_overdue_nxt = (i_s7.hash.sk_set < i_s7.ctx.sweep_pos) ? i_s7.ctx.cur_pass_old :
       i_s7.ctx.prev_pass_old;
   assign s8_bit_mask_nxt = BM_BITS'(1'b1) << i_s7.hash.bit_index;
   assign s8_sw_count_nxt = ones(i_sw_cmd.bitmap);
+  assign s8_match_nxt = match(s8_row_nxt, i_s7.ctx.epoch, i_s7.hash.fp, s8_overdue_nxt);
   assign s7_load = i_s7.valid && i_s7.sk_read;
 
   always_ff @(posedge i_clk) begin
@@ -183,34 +209,39 @@ module shm_sketch
       s8_overdue_r <= s8_overdue_nxt;
       s8_bit_mask_r <= s8_bit_mask_nxt;
       s8_sw_count_r <= s8_sw_count_nxt;
+      s8_match_r <= s8_match_nxt;
     end
   end
 
   // last hop
+  // the match terms of the forwarded row are taken beside the set compare, so the s8 loop
+  // holds only the select
   assign hop = wr_en_r[0] && (wr_r[0].set == i_s8.hash.sk_set);
   assign row = hop ? wr_r[0].row : s8_row_r;
   assign counts = hop ? wr_r[0].counts : s8_counts_r;
+  assign hop_match = match(wr_r[0].row, i_s8.ctx.epoch, i_s8.hash.fp, s8_overdue_r);
+  assign matched = hop ? hop_match : s8_match_r;
 
   // match
+  assign fresh = matched.fresh;
+  assign held = matched.held;
+  assign hit = matched.hit;
+  assign expired = matched.expired;
+
   always_comb begin
     for (int w = 0; w < SK_WAYS; w++) begin
-      fresh[w] = row[w].valid && (row[w].stamp == i_s8.ctx.epoch) && !s8_overdue_r;
-      hit[w] = fresh[w] && (row[w].fp == i_s8.hash.fp);
-      age[w] = i_s8.ctx.epoch - row[w].stamp;
-      expired[w] = row[w].valid && (s8_overdue_r || (age[w] >= AGE_LIMIT));
       way_bit_seen[w] = |(row[w].bitmap & s8_bit_mask_r);
     end
   end
 
   // way 1 replaces way 0 only with strictly fewer ones
-  assign hit_any   = |hit;
-  assign stale_any = !(&fresh);
+  assign hit_any = |hit;
   always_comb begin
     if (hit_any) begin
       way = hit[1];
-    end else if (!fresh[0]) begin
+    end else if (!held[0]) begin
       way = 1'b0;
-    end else if (!fresh[1]) begin
+    end else if (!held[1]) begin
       way = 1'b1;
     end else begin
       way = counts[1] < counts[0];
@@ -230,7 +261,7 @@ module shm_sketch
   assign bit_seen = way_bit_seen[way];
   assign hdr_count = hit_any ? slot_count + CNT_W'(!bit_seen) : CNT_W'(1);
   assign hdr_bitmap = hit_any ? (slot.bitmap | s8_bit_mask_r) : s8_bit_mask_r;
-  assign tracked = hit_any || stale_any || i_s8.hash.admit;
+  assign tracked = hit_any || i_s8.hash.admit;
   assign reported_hit = hit_any && slot.reported;
   assign crossing = tracked && !reported_hit && (hdr_count >= i_s8_threshold);
 
@@ -276,6 +307,10 @@ module shm_sketch
         if (i_s8_can_insert) begin
           wr_en_nxt = 1'b1;
           wr_nxt.row[way] = freed_slot;
+        end else begin
+          // an old stamp is renewed so the slot stays held, a current one is left unwritten
+          wr_en_nxt = !fresh[way];
+          wr_nxt.row[way].stamp = i_s8.ctx.epoch;
         end
       end else if (crossing) begin
         outcome = SK_CROSSING;

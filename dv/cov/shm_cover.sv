@@ -61,7 +61,12 @@ module shm_cover_sketch (
     input logic       i_s8_hop,
     input logic       i_s8_header,
     input logic       i_s8_overdue,
-    input logic       i_scan_clear
+    input logic       i_scan_clear,
+    input logic       i_reported_old_hit,
+    input logic       i_restamp,
+    input logic       i_refused_free,
+    input logic       i_held_victim,
+    input logic       i_scan_retire
 );
   default clocking @(posedge i_clk);
   endclocking
@@ -84,6 +89,20 @@ module shm_cover_sketch (
   cover property (i_s8_read && i_s8_header && i_s8_overdue);
   c_overdue_cleared :
   cover property (i_scan_clear && i_s8_overdue);
+
+  // held reported slots and admission
+  c_sk_reported_old_hit :
+  cover property (i_reported_old_hit);
+  c_sk_restamp :
+  cover property (i_restamp);
+  c_sk_restamp_last_hop :
+  cover property (i_restamp && i_s8_hop);
+  c_sk_refused_free :
+  cover property (i_refused_free);
+  c_sk_held_victim :
+  cover property (i_held_victim);
+  c_sk_scan_retire_reported :
+  cover property (i_scan_retire);
 endmodule
 
 module shm_cover_bl (
@@ -201,15 +220,20 @@ bind shm_top shm_cover u_cover (
 );
 
 bind shm_sketch shm_cover_sketch u_cover (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_s7_load   (s7_load),
-    .i_s7_match  (s7_match),
-    .i_s8_read   (i_s8.valid && i_s8.sk_read),
-    .i_s8_hop    (hop),
-    .i_s8_header (i_s8.ctx.kind == shm_pkg::ITEM_HDR),
-    .i_s8_overdue(s8_overdue_r),
-    .i_scan_clear(scan_active && (|expired))
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_s7_load         (s7_load),
+    .i_s7_match        (s7_match),
+    .i_s8_read         (i_s8.valid && i_s8.sk_read),
+    .i_s8_hop          (hop),
+    .i_s8_header       (i_s8.ctx.kind == shm_pkg::ITEM_HDR),
+    .i_s8_overdue      (s8_overdue_r),
+    .i_scan_clear      (scan_active && (|expired)),
+    .i_reported_old_hit(hdr_active && reported_hit && !fresh[way]),
+    .i_restamp         (hdr_active && reported_hit && !i_s8_can_insert && !fresh[way]),
+    .i_refused_free    (hdr_active && !hit_any && !i_s8.hash.admit && !(&held)),
+    .i_held_victim     (hdr_active && !hit_any && i_s8.hash.admit && (|(held & ~fresh))),
+    .i_scan_retire     (scan_active && !s8_overdue_r && (|(expired & {row[1].reported, row[0].reported})))
 );
 
 bind shm_bl shm_cover_bl u_cover (

@@ -7,6 +7,21 @@ module tb_sketch;
   localparam int DRAIN_CYCLES = 12;
   localparam int PHASE_CYCLES = 2500;
   localparam int REPORT_LIMIT = 20;
+  localparam int RAM_DISTANCE = HOPS + 1;
+  localparam sk_case_e HELD_CASES[12] = '{
+      CASE_HIT_REPORTED,
+      CASE_HIT_REPORTED_OLD,
+      CASE_ALLOC_FREE,
+      CASE_ALLOC_REPLACE,
+      CASE_REFUSED_FREE,
+      CASE_RETRY_INSERTED,
+      CASE_RETRY_RESTAMP,
+      CASE_REPORTED_AGED,
+      CASE_OVERDUE_HEADER,
+      CASE_SW_INSERT_MISS,
+      CASE_SW_INSERT_OLD,
+      CASE_SCAN_RETIRED
+  };
 `ifdef SHM_SIZE_FORMAL
   localparam int RANDOM_CYCLES = 200_000;
   localparam int SET_POOL[8] = '{0, 1, 2, 3, 0, 1, 2, 3};
@@ -24,7 +39,7 @@ module tb_sketch;
   localparam int FAST_WINDOWS = 4;
   localparam int SLOW_WINDOWS = 2;
 `endif
-  localparam int WATCHDOG_CYCLES = RANDOM_CYCLES + 16 * SK_SETS + 20_000;
+  localparam int WATCHDOG_CYCLES = RANDOM_CYCLES + 56 * SK_SETS + 40_000;
   localparam logic [FP_BITS-1:0] FP_POOL[5] = '{
       32'h1234_5678,
       32'h1234_5679,
@@ -137,6 +152,7 @@ module tb_sketch;
   int next_tag = 0;
   int case_hits[CASE_COUNT];
   int hop_hits[HOPS+1];
+  int case_distance[CASE_COUNT][HOPS+1];
   int passed = 0;
   int failed = 0;
   longint unsigned rng = 64'h5348_4d53_4b45_5443;
@@ -283,18 +299,22 @@ module tb_sketch;
     end
   endfunction
 
-  // older items that wrote the set of the item at s8, by distance
-  function automatic void cover_hops();
+  // older items that wrote the set of the item at s8, by distance, and the cases taken by the
+  // distance of the youngest of them (0 when the row comes from the ram)
+  function automatic void cover_hops(sk_case_e cases[$]);
     int sharing = 0;
+    int youngest = 0;
     if (!pipe[8].item.valid || !pipe[8].item.sk_read) return;
     for (int d = 1; d <= HOPS; d++) begin
       if (pipe[8+d].item.valid && pipe[8+d].expect_s9.write_must &&
           (pipe[8+d].expect_s9.set == pipe[8].item.hash.sk_set)) begin
         hop_hits[d]++;
         sharing++;
+        if (youngest == 0) youngest = d;
       end
     end
     if (sharing > 1) hop_hits[0]++;
+    foreach (cases[i]) case_distance[cases[i]][youngest]++;
   endfunction
 
   function automatic void check_coverage();
@@ -307,6 +327,15 @@ module tb_sketch;
       else $display("older write to the same set at distance %0d: %0d", d, hop_hits[d]);
       report(hop_hits[d] > 0, $sformatf("no older write at distance %0d", d));
     end
+    foreach (HELD_CASES[i]) begin
+      $write("case %-22s by distance", HELD_CASES[i]);
+      for (int d = 0; d <= HOPS; d++) begin
+        $write(" %0d", case_distance[HELD_CASES[i]][d]);
+        report(case_distance[HELD_CASES[i]][d] > 0, $sformatf(
+               "case %s never taken at distance %0d", HELD_CASES[i], d));
+      end
+      $write("\n");
+    end
   endfunction
 
   function automatic void check_s8();
@@ -317,7 +346,7 @@ module tb_sketch;
     e = model.step(pipe[8].item, pipe[8].listed, pipe[8].can_insert, pipe[8].threshold, sw_cmd);
     pipe[8].expect_s9 = e;
     foreach (e.cases[i]) case_hits[e.cases[i]]++;
-    cover_hops();
+    cover_hops(e.cases);
     ok = (s8_outcome == e.outcome) && (s8_insert_req == e.insert_req) && (s8_retry == e.retry);
     if (pipe[8].item.valid) begin
       report(ok, $sformatf(
@@ -457,6 +486,7 @@ module tb_sketch;
     sp.fp = fp;
     sp.bit_index = bit_index;
     sp.counted = 1;
+    sp.admit = 1;
     sp.can_insert = 1;
     sp.threshold = limit;
     return sp;
@@ -679,7 +709,7 @@ module tb_sketch;
     expect_writes(tags[0], tags[11], 12, "rollover");
     expect_read(tags[12], RES_OK, 0, 6, 0, bits_from(6, 11), "rollover");
 
-    // crossing in the last cycle before the window end
+    // crossing in the last cycle before the window end, and the reported slot kept across it
     list.delete();
     for (int i = 0; i < 11; i++) begin
       list.push_back(header(2, KEY, i, 6));
@@ -690,8 +720,10 @@ module tb_sketch;
     run_list(list, tags);
     for (int i = 0; i < 5; i++) expect_outcome(tags[i], SK_COUNTED, 0, 0, "rollover crossing");
     expect_outcome(tags[5], SK_CROSSING, 1, 0, "rollover crossing");
-    for (int i = 6; i < 11; i++) expect_outcome(tags[i], SK_COUNTED, 0, 0, "rollover crossing");
-    expect_read(tags[11], RES_OK, 0, 5, 0, bits_from(6, 10), "rollover crossing");
+    for (int i = 6; i < 11; i++) expect_outcome(tags[i], SK_REPORTED, 1, 1, "rollover crossing");
+    expect_writes(tags[6], tags[6], 1, "rollover crossing restamp");
+    expect_writes(tags[7], tags[10], 0, "rollover crossing");
+    expect_read(tags[11], RES_OK, 0, 6, 1, bits_from(0, 5), "rollover crossing");
   endtask
 
   // crossing followed at once by the same source
@@ -860,6 +892,248 @@ module tb_sketch;
     expect_writes(tags[131], tags[131], 0, "scan age");
   endtask
 
+  // gap bubbles put the next item gap + 1 behind the last one, and five or more reach the ram
+  function automatic void pad(ref spec_t list[$], input int gap, input bit window_end = 0);
+    for (int i = 0; i < gap; i++) begin
+      list.push_back(bubble());
+      if (window_end && (i == 0)) list[$].window_end = 1;
+    end
+  endfunction
+
+  // a refused crossing leaves a reported slot in way 0
+  function automatic void report_source(ref spec_t list[$], input int set,
+                                        input logic [FP_BITS-1:0] fp, input int first);
+    for (int i = 0; i < 3; i++) begin
+      list.push_back(header(set, fp, first + i, 3));
+      list[$].can_insert = 0;
+    end
+  endfunction
+
+  // a reported slot is hit across windows, restamped once per window and freed by a retry
+  task automatic directed_reported(int distance);
+    spec_t list[$];
+    int tags[$];
+    int at[6];
+    string name;
+    localparam logic [FP_BITS-1:0] KEY = 32'h0bad_f00d;
+
+    name = $sformatf("reported at distance %0d", distance);
+    restart();
+    at[0] = list.size();
+    list.push_back(header(1, KEY, 0, 1));
+    list[$].can_insert = 0;
+    for (int i = 1; i < 6; i++) begin
+      pad(list, distance - 1);
+      at[i] = list.size();
+      list.push_back(header(1, KEY, i, 1));
+      list[$].admit = 0;
+      list[$].can_insert = i == 4;
+      list[$].window_end = i inside {1, 3, 4};
+    end
+    list.push_back(software(OP_SK_READ, 1, KEY, '0));
+    run_list(list, tags);
+    expect_outcome(tags[at[0]], SK_CROSSING, 1, 0, name);
+    for (int i = 1; i < 5; i++) expect_outcome(tags[at[i]], SK_REPORTED, 1, 1, name);
+    expect_outcome(tags[at[5]], SK_UNTRACKED, 0, 0, name);
+    expect_writes(tags[at[1]], tags[at[1]], 1, {name, " restamp"});
+    expect_writes(tags[at[2]], tags[at[2]], 0, {name, " same stamp"});
+    expect_writes(tags[at[3]], tags[at[3]], 1, {name, " restamp"});
+    expect_writes(tags[at[4]], tags[at[4]], 1, {name, " freed"});
+    expect_writes(tags[at[5]], tags[at[5]], 0, {name, " untracked"});
+    expect_read(tags[$], RES_NOT_FOUND, 0, 0, 0, '0, name);
+  endtask
+
+  // every miss needs admission, free ways included
+  task automatic directed_every_miss(int distance);
+    spec_t list[$];
+    int tags[$];
+    int at[7];
+    string name;
+    localparam logic [FP_BITS-1:0] KEY_B = 32'hb0b0_0001;
+    localparam logic [FP_BITS-1:0] KEY_C = 32'hc0c0_0002;
+    localparam logic [FP_BITS-1:0] KEY_D = 32'hd0d0_0003;
+    localparam logic [FP_BITS-1:0] KEYS[7] = '{KEY_B, KEY_B, KEY_C, KEY_C, KEY_B, KEY_D, KEY_D};
+    localparam bit ADMIT[7] = '{0, 1, 0, 1, 0, 0, 1};
+
+    name = $sformatf("every miss at distance %0d", distance);
+    restart();
+    for (int i = 0; i < 7; i++) begin
+      if (i != 0) pad(list, distance - 1);
+      at[i] = list.size();
+      list.push_back(header(2, KEYS[i], 3 + i, BM_BITS));
+      list[$].admit = ADMIT[i];
+      list[$].window_end = i == 5;
+    end
+    pad(list, STAGES);
+    list.push_back(software(OP_SK_READ, 2, KEY_B, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_C, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_D, '0));
+    run_list(list, tags);
+    expect_outcome(tags[at[0]], SK_UNTRACKED, 0, 0, name);
+    expect_outcome(tags[at[1]], SK_COUNTED, 0, 0, name);
+    expect_outcome(tags[at[2]], SK_UNTRACKED, 0, 0, name);
+    expect_outcome(tags[at[3]], SK_COUNTED, 0, 0, name);
+    expect_outcome(tags[at[4]], SK_COUNTED, 0, 0, name);
+    expect_outcome(tags[at[5]], SK_UNTRACKED, 0, 0, name);
+    expect_outcome(tags[at[6]], SK_COUNTED, 0, 0, name);
+    expect_writes(tags[at[0]], tags[at[6]], 4, name);
+    expect_read(tags[$-2], RES_NOT_FOUND, 0, 0, 0, '0, name);
+    expect_read(tags[$-1], RES_NOT_FOUND, 0, 0, 0, '0, name);
+    expect_read(tags[$], RES_OK, 0, 1, 0, bits_from(9, 9), name);
+  endtask
+
+  // a reported slot with an old stamp is held, so it is not the first choice of a miss
+  task automatic directed_victim(int distance);
+    spec_t list[$];
+    int tags[$];
+    int at[5];
+    string name;
+    localparam logic [FP_BITS-1:0] KEY_A = 32'ha1a1_0001;
+    localparam logic [FP_BITS-1:0] KEY_B = 32'hb2b2_0002;
+    localparam logic [FP_BITS-1:0] KEY_D = 32'hd4d4_0004;
+    localparam logic [FP_BITS-1:0] KEY_E = 32'he5e5_0005;
+
+    name = $sformatf("victim at distance %0d", distance);
+    restart();
+    report_source(list, 3, KEY_A, 0);
+    pad(list, distance - 1);
+    at[0] = list.size();
+    list.push_back(header(3, KEY_B, 0, BM_BITS));
+    list[$].window_end = 1;
+    pad(list, distance - 1);
+    list.push_back(header(3, KEY_B, 1, BM_BITS));
+    pad(list, distance - 1);
+    at[1] = list.size();
+    list.push_back(header(3, KEY_D, 7, BM_BITS));
+    pad(list, distance - 1);
+    at[2] = list.size();
+    list.push_back(header(3, KEY_A, 8, BM_BITS));
+    list[$].admit = 0;
+    list[$].can_insert = 0;
+    pad(list, distance - 1);
+    at[3] = list.size();
+    list.push_back(header(3, KEY_E, 9, BM_BITS));
+    list[$].window_end = 1;
+    pad(list, STAGES);
+    list.push_back(software(OP_SK_READ, 3, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 3, KEY_E, '0));
+    list.push_back(software(OP_SK_READ, 3, KEY_D, '0));
+    run_list(list, tags);
+    expect_outcome(tags[at[0]], SK_COUNTED, 0, 0, name);
+    expect_outcome(tags[at[1]], SK_COUNTED, 0, 0, name);
+    expect_outcome(tags[at[2]], SK_REPORTED, 1, 1, name);
+    expect_writes(tags[at[2]], tags[at[2]], 1, {name, " restamp"});
+    expect_outcome(tags[at[3]], SK_COUNTED, 0, 0, name);
+    expect_read(tags[$-1], RES_OK, 1, 1, 0, bits_from(9, 9), name);
+    expect_read(tags[$], RES_NOT_FOUND, 0, 0, 0, '0, name);
+  endtask
+
+  // software inserts skip admission and choose their way like headers
+  task automatic directed_software(int distance);
+    spec_t list[$];
+    int tags[$];
+    int at[4];
+    string name;
+    localparam logic [FP_BITS-1:0] KEY_A = 32'h5a5a_0001;
+    localparam logic [FP_BITS-1:0] KEY_B = 32'h5b5b_0002;
+    localparam logic [FP_BITS-1:0] KEY_C = 32'h5c5c_0003;
+
+    name = $sformatf("software at distance %0d", distance);
+    restart();
+    report_source(list, 0, KEY_A, 0);
+    list.push_back(header(0, KEY_C, 4, BM_BITS));
+    list[$].window_end = 1;
+    pad(list, distance - 1);
+    at[0] = list.size();
+    list.push_back(software(OP_SK_INSERT, 0, KEY_B, bits_from(0, 9)));
+    list[$].admit = 0;
+    pad(list, STAGES + 1, 1);
+    list.push_back(header(0, KEY_C, 5, BM_BITS));
+    pad(list, distance - 1);
+    at[1] = list.size();
+    list.push_back(software(OP_SK_INSERT, 0, KEY_A, bits_from(10, 12)));
+    list[$].admit = 0;
+    pad(list, distance - 1);
+    at[2] = list.size();
+    list.push_back(header(0, KEY_A, 13, BM_BITS));
+    list[$].admit = 0;
+    pad(list, STAGES);
+    list.push_back(software(OP_SK_READ, 0, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 0, KEY_B, '0));
+    run_list(list, tags);
+    report(seen.exists(tags[at[0]]) && (seen[tags[at[0]]].sw_resp.way == 2'd1),
+           {name, ": insert without admission takes way 1"});
+    report(seen.exists(tags[at[1]]) && (seen[tags[at[1]]].sw_resp.way == 2'd0),
+           {name, ": insert over the reported slot takes way 0"});
+    expect_outcome(tags[at[2]], SK_COUNTED, 0, 0, name);
+    expect_read(tags[$-1], RES_OK, 0, 4, 0, bits_from(10, 13), name);
+    expect_read(tags[$], RES_NOT_FOUND, 0, 0, 0, '0, name);
+  endtask
+
+  // a reported slot is retired by the age rule and dropped by an overdue set
+  task automatic directed_retire(int distance);
+    spec_t list[$];
+    int tags[$];
+    int at[4];
+    string name;
+    spec_t scan;
+    localparam logic [FP_BITS-1:0] KEY_A = 32'h7e7e_0001;
+    localparam logic [FP_BITS-1:0] KEY_B = 32'h2e7e_0002;
+
+    scan = bubble();
+    scan.bubble = 0;
+    scan.kind = ITEM_SCAN;
+    name = $sformatf("retire at distance %0d", distance);
+
+    // ages held at zero so that only the stamp age counts, with the reported slot in way 1
+    restart();
+    hold_ages = 1;
+    list.push_back(header(0, KEY_B, 9, BM_BITS));
+    report_source(list, 0, KEY_A, 0);
+    for (int i = 0; i < 128; i++) begin
+      list.push_back(bubble());
+      list[$].window_end = 1;
+    end
+    list.push_back(header(0, KEY_B, 3, BM_BITS));
+    pad(list, distance - 1);
+    at[0] = list.size();
+    list.push_back(header(0, KEY_A, 4, BM_BITS));
+    list[$].admit = 0;
+    list.push_back(header(0, KEY_B, 6, BM_BITS));
+    pad(list, distance - 1);
+    at[1] = list.size();
+    list.push_back(scan);
+    pad(list, distance - 1);
+    at[2] = list.size();
+    list.push_back(header(0, KEY_A, 5, BM_BITS));
+    list[$].admit = 0;
+    run_list(list, tags);
+    hold_ages = 0;
+    expect_outcome(tags[at[0]], SK_UNTRACKED, 0, 0, {name, " aged"});
+    expect_writes(tags[at[0]], tags[at[0]], 0, {name, " aged"});
+    expect_writes(tags[at[1]], tags[at[1]], 1, {name, " scan"});
+    expect_outcome(tags[at[2]], SK_UNTRACKED, 0, 0, {name, " retired"});
+
+    // restamped every window until the set turns overdue
+    restart();
+    list.delete();
+    report_source(list, 2, KEY_A, 0);
+    for (int i = 0; i < 127; i++) begin
+      list.push_back(header(2, KEY_A, 3, BM_BITS));
+      list[$].can_insert = 0;
+      list[$].window_end = 1;
+    end
+    pad(list, distance - 1);
+    at[3] = list.size();
+    list.push_back(header(2, KEY_A, 4, BM_BITS));
+    list[$].admit = 0;
+    list[$].window_end = 1;
+    run_list(list, tags);
+    expect_outcome(tags[at[3]-distance], SK_REPORTED, 1, 1, {name, " restamped"});
+    expect_writes(tags[at[3]-distance], tags[at[3]-distance], 1, {name, " restamped"});
+    expect_outcome(tags[at[3]], SK_UNTRACKED, 0, 0, {name, " overdue"});
+  endtask
+
   // random items in phases, with resets of one to three cycles in mid-traffic
   task automatic random_run();
     bit starve;
@@ -896,6 +1170,13 @@ module tb_sketch;
     directed_bit_set();
     directed_admission();
     directed_scan();
+    for (int distance = 1; distance <= RAM_DISTANCE; distance++) begin
+      directed_reported(distance);
+      directed_every_miss(distance);
+      directed_victim(distance);
+      directed_software(distance);
+      directed_retire(distance);
+    end
     random_run();
 
     check_coverage();

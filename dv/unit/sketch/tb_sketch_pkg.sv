@@ -8,13 +8,17 @@ package tb_sketch_pkg;
     CASE_HIT_NEW_BIT,
     CASE_HIT_BIT_SET,
     CASE_HIT_REPORTED,
-    CASE_ALLOC_STALE,
-    CASE_ALLOC_ADMITTED,
+    CASE_HIT_REPORTED_OLD,
+    CASE_ALLOC_FREE,
+    CASE_ALLOC_REPLACE,
+    CASE_REFUSED_FREE,
     CASE_UNTRACKED,
     CASE_CROSS_INSERTED,
     CASE_CROSS_REFUSED,
     CASE_RETRY_INSERTED,
     CASE_RETRY_REFUSED,
+    CASE_RETRY_RESTAMP,
+    CASE_REPORTED_AGED,
     CASE_OVERDUE_HEADER,
     CASE_SW_INSERT_HIT,
     CASE_SW_INSERT_MISS,
@@ -23,9 +27,11 @@ package tb_sketch_pkg;
     CASE_SW_READ_HIT,
     CASE_SW_READ_MISS,
     CASE_SW_BLACKLIST,
+    CASE_SW_INSERT_OLD,
     CASE_SCAN_CLEARED,
     CASE_SCAN_UNCHANGED,
     CASE_SCAN_OVERDUE,
+    CASE_SCAN_RETIRED,
     CASE_INIT,
     CASE_COUNT
   } sk_case_e;
@@ -90,10 +96,10 @@ package tb_sketch_pkg;
       undefined_reads = 0;
     endfunction
 
-    // lowest way that is not fresh, else the way with fewer ones, way 0 on a tie
-    local function int victim(sk_row_t r, bit fresh[SK_WAYS]);
+    // lowest way that is not held, else the way with fewer ones, way 0 on a tie
+    local function int victim(sk_row_t r, bit held[SK_WAYS]);
       for (int w = 0; w < SK_WAYS; w++) begin
-        if (!fresh[w]) return w;
+        if (!held[w]) return w;
       end
       return ($countones(r[1].bitmap) < $countones(r[0].bitmap)) ? 1 : 0;
     endfunction
@@ -105,7 +111,9 @@ package tb_sketch_pkg;
       sk_row_t r;
       sk_row_t prior;
       sk_slot_t fresh_slot;
-      bit fresh[SK_WAYS];
+      bit held[SK_WAYS];
+      bit stamp_old[SK_WAYS];
+      bit aged[SK_WAYS];
       bit overdue;
       logic [SK_SET_W-1:0] set;
       int hit_way;
@@ -130,13 +138,15 @@ package tb_sketch_pkg;
       r = rows[set];
       prior = r;
 
-      // freshness and hit
+      // held slots and hit
       if (item.hash.sk_set < item.ctx.sweep_pos) overdue = item.ctx.cur_pass_old;
       else overdue = item.ctx.prev_pass_old;
       hit_way = -1;
       for (int w = 0; w < SK_WAYS; w++) begin
-        fresh[w] = r[w].valid && (r[w].stamp == item.ctx.epoch) && !overdue;
-        if (fresh[w] && (r[w].fp == item.hash.fp) && (hit_way < 0)) hit_way = w;
+        stamp_old[w] = r[w].stamp != item.ctx.epoch;
+        aged[w] = 8'(item.ctx.epoch - r[w].stamp) >= 8'd128;
+        held[w] = r[w].valid && !overdue && (!stamp_old[w] || (r[w].reported && !aged[w]));
+        if (held[w] && (r[w].fp == item.hash.fp) && (hit_way < 0)) hit_way = w;
       end
 
       fresh_slot.valid = 1;
@@ -156,7 +166,8 @@ package tb_sketch_pkg;
           if (item.ctx.scan_sk) begin
             if (overdue) e.cases.push_back(CASE_SCAN_OVERDUE);
             for (int w = 0; w < SK_WAYS; w++) begin
-              if (r[w].valid && (overdue || (8'(item.ctx.epoch - r[w].stamp) >= 8'd128))) begin
+              if (r[w].valid && (overdue || aged[w])) begin
+                if (r[w].reported && !overdue) e.cases.push_back(CASE_SCAN_RETIRED);
                 r[w].valid = 0;
               end
             end
@@ -177,11 +188,15 @@ package tb_sketch_pkg;
               e.sw_resp.result = RES_OK;
               e.write_may = 1;
               if (hit_way >= 0) begin
+                // the stamp is renewed as well, because a reported slot with an old stamp would
+                // otherwise read as empty once its flag is cleared
+                if (stamp_old[hit_way]) e.cases.push_back(CASE_SW_INSERT_OLD);
                 r[hit_way].bitmap = cmd.bitmap;
                 r[hit_way].reported = 0;
+                r[hit_way].stamp = item.ctx.epoch;
                 e.sw_resp.way = 2'(hit_way);
               end else begin
-                way = victim(r, fresh);
+                way = victim(r, held);
                 r[way] = fresh_slot;
                 r[way].bitmap = cmd.bitmap;
                 e.sw_resp.way = 2'(way);
@@ -211,34 +226,40 @@ package tb_sketch_pkg;
           if (item.counted && !listed) begin
             e.cases.delete();
             if (overdue) e.cases.push_back(CASE_OVERDUE_HEADER);
+            for (int w = 0; w < SK_WAYS; w++) begin
+              if (r[w].valid && r[w].reported && (r[w].fp == item.hash.fp) && !overdue && aged[w])
+                e.cases.push_back(CASE_REPORTED_AGED);
+            end
             if ((hit_way >= 0) && r[hit_way].reported) begin
-              e.cases.push_back(CASE_HIT_REPORTED);
-              e.cases.push_back(can_insert ? CASE_RETRY_INSERTED : CASE_RETRY_REFUSED);
+              e.cases.push_back(stamp_old[hit_way] ? CASE_HIT_REPORTED_OLD : CASE_HIT_REPORTED);
               e.outcome = SK_REPORTED;
               e.insert_req = 1;
               e.retry = 1;
               if (can_insert) begin
+                e.cases.push_back(CASE_RETRY_INSERTED);
                 r[hit_way].valid = 0;
                 e.write_may = 1;
+              end else if (stamp_old[hit_way]) begin
+                e.cases.push_back(CASE_RETRY_RESTAMP);
+                r[hit_way].stamp = item.ctx.epoch;
+                e.write_may = 1;
+              end else begin
+                e.cases.push_back(CASE_RETRY_REFUSED);
               end
             end else begin
               way = hit_way;
-              if (way < 0) begin
-                for (int w = SK_WAYS - 1; w >= 0; w--) begin
-                  if (!fresh[w]) way = w;
-                end
-                if ((way < 0) && item.hash.admit) way = victim(r, fresh);
-                if (way >= 0) r[way] = fresh_slot;
+              if ((way < 0) && item.hash.admit) begin
+                way = victim(r, held);
+                e.cases.push_back(held[way] ? CASE_ALLOC_REPLACE : CASE_ALLOC_FREE);
+                r[way] = fresh_slot;
               end
               if (way < 0) begin
-                e.cases.push_back(CASE_UNTRACKED);
+                e.cases.push_back((held[0] && held[1]) ? CASE_UNTRACKED : CASE_REFUSED_FREE);
                 e.outcome = SK_UNTRACKED;
               end else begin
                 if (hit_way >= 0) begin
                   e.cases.push_back(
                       r[way].bitmap[item.hash.bit_index] ? CASE_HIT_BIT_SET : CASE_HIT_NEW_BIT);
-                end else begin
-                  e.cases.push_back(fresh[way] ? CASE_ALLOC_ADMITTED : CASE_ALLOC_STALE);
                 end
                 // every tracked header writes its slot unless its bit was already set
                 e.write_may = (hit_way < 0) || !r[way].bitmap[item.hash.bit_index];
