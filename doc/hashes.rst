@@ -268,8 +268,8 @@ searching onward from the candidate after the previous choice:
 The script confirms with galois that every generator is irreducible. It
 repeats the invertibility tests with galois matrices for every rotation up to
 the last one in each table, and checks that exactly the listed rotations pass.
-It stops with an error if a test disagrees or fewer than 16 rotations pass.
-The search takes about two minutes.
+It stops with an error if a test disagrees, fewer than 16 rotations pass or
+the sweep or admission checks below fail. The search takes about two minutes.
 
 Sweep check
 -----------
@@ -286,6 +286,34 @@ set to each table index and the other salt bits zero. Every rotation reaches
      - 0 to 15
    * - Distinct bits
      - 128 for each
+
+Admission check
+---------------
+
+The admission bits are h[2:0] XOR R_P2(sk)[31:29], so they depend on both
+the source and the destination. The script checks with galois that, for every
+``FIELD_ROT`` entry, the 4 low address bits (field[19:16]) and the 4 low port
+bits (field[3:0]) each map onto h[2:0] with rank 3. Every aligned block of 16
+consecutive addresses or ports then takes each value of h[2:0] exactly twice,
+so every source is admitted on exactly two destinations of each block. The
+script also counts the admitted destinations directly, for the address sweep
+above and for a sweep of ports 0 to 127 in port mode, at every W[7:4] and for
+each of the eight values of R_P2(sk)[31:29].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - Rank of h[2:0] over the 4 low address or port bits
+     - 3 for all 16 rotations
+   * - Admitted destinations per aligned block of 16
+     - 2 in each of the 256 sweep, rotation and key cases
+   * - Admitted destinations per sweep of 128
+     - 16 in each case
+
+For the key of 192.0.2.1 (0x0001_0000_C000_0201) with W = 0, R_P2(sk)[31:29]
+is 5 and the first admitted destination of the address sweep is 10.0.0.5.
 
 Examples
 --------
@@ -330,8 +358,9 @@ key of 2001:db8::1 with destination 2001:db8::2 and port 443 in pair mode).
      - 0x165F_7DD0
      - 0x249
 
-The bitmap bit is h[6:0] and admission is h[9:7] = 0, so the three examples
-give bits 17, 125 and 80, none of them admitted.
+The bitmap bit is h[6:0], so the three examples give bits 17, 125 and 80.
+Their admission bits, h[2:0] ^ R_P2(sk)[31:29], are 4, 0 and 3, so only the
+second example is admitted.
 
 Checks
 ------

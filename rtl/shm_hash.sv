@@ -29,6 +29,10 @@ module shm_hash
   localparam rem_matrix_t BM_BIT_MATRIX = remainder_matrix(POLY_BM_BIT);
   localparam rem_matrix_t BL_SET_MATRIX = remainder_matrix(POLY_BL_SET);
 
+  if (BM_IDX_W < ADMIT_BITS) begin : g_admit_check
+    $error("admission needs at least %0d bitmap index bits", ADMIT_BITS);
+  end
+
   // rotation tables
   for (genvar s = 0; s < ROT_ENTRIES; s++) begin : g_rot_check
     if (KEY_ROT[s] < 0 || KEY_ROT[s] >= KEY_BITS) begin : g_key_range
@@ -39,22 +43,22 @@ module shm_hash
     end
   end
 
-  logic [        ROT_ENTRIES-1:0][KEY_BITS-1:0] key_options;
-  logic [        ROT_ENTRIES-1:0][ FIELD_W-1:0] field_options;
-  logic [           KEY_BITS-1:0]               other_rotated;
-  logic [          ROT_SEL_W-1:0]               window_key_sel;
-  logic [          ROT_SEL_W-1:0]               blacklist_key_sel;
-  logic [          ROT_SEL_W-1:0]               field_sel;
-  logic [           KEY_BITS-1:0]               salted_key;
-  logic [           KEY_BITS-1:0]               salted_blacklist_key;
-  logic [           KEY_BITS-1:0]               salted_other_key;
-  logic [            FIELD_W-1:0]               salted_field;
-  logic [           SK_SET_W-1:0]               sk_set_rem;
-  logic [              REM_W-1:0]               fp_rem;
-  logic [BM_IDX_W+ADMIT_BITS-1:0]               bit_rem;
-  logic [         ADMIT_BITS-1:0]               admit_bits;
-  logic [           BL_SET_W-1:0]               bl_set_rem;
-  logic [           BL_SET_W-1:0]               bl_other_set_rem;
+  logic [ROT_ENTRIES-1:0][KEY_BITS-1:0] key_options;
+  logic [ROT_ENTRIES-1:0][ FIELD_W-1:0] field_options;
+  logic [   KEY_BITS-1:0]               other_rotated;
+  logic [  ROT_SEL_W-1:0]               window_key_sel;
+  logic [  ROT_SEL_W-1:0]               blacklist_key_sel;
+  logic [  ROT_SEL_W-1:0]               field_sel;
+  logic [   KEY_BITS-1:0]               salted_key;
+  logic [   KEY_BITS-1:0]               salted_blacklist_key;
+  logic [   KEY_BITS-1:0]               salted_other_key;
+  logic [    FIELD_W-1:0]               salted_field;
+  logic [   SK_SET_W-1:0]               sk_set_rem;
+  logic [      REM_W-1:0]               fp_rem;
+  logic [   BM_IDX_W-1:0]               bit_rem;
+  logic [ ADMIT_BITS-1:0]               admit_bits;
+  logic [   BL_SET_W-1:0]               bl_set_rem;
+  logic [   BL_SET_W-1:0]               bl_other_set_rem;
 
   // salt rotations
   always_comb begin
@@ -86,12 +90,12 @@ module shm_hash
   // remainders
   assign sk_set_rem          = SK_SET_W'(remainder(SK_SET_MATRIX, FIELD_W'(salted_key)));
   assign fp_rem              = remainder(FP_MATRIX, FIELD_W'(salted_key));
-  assign bit_rem             = (BM_IDX_W + ADMIT_BITS)'(remainder(BM_BIT_MATRIX, salted_field));
+  assign bit_rem             = BM_IDX_W'(remainder(BM_BIT_MATRIX, salted_field));
   assign bl_set_rem          = BL_SET_W'(remainder(BL_SET_MATRIX, FIELD_W'(salted_blacklist_key)));
   assign bl_other_set_rem    = BL_SET_W'(remainder(BL_SET_MATRIX, FIELD_W'(salted_other_key)));
 
   // admission bits, keyed by the fingerprint
-  assign admit_bits          = bit_rem[BM_IDX_W+:ADMIT_BITS] ^ fp_rem[REM_W-1-:ADMIT_BITS];
+  assign admit_bits          = bit_rem[ADMIT_BITS-1:0] ^ fp_rem[REM_W-1-:ADMIT_BITS];
 
   // results
   assign o_hash.sk_set       = sk_set_rem;

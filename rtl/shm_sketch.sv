@@ -36,6 +36,7 @@ module shm_sketch
   typedef struct packed {
     logic [SK_WAYS-1:0] fresh;
     logic [SK_WAYS-1:0] held;
+    logic [SK_WAYS-1:0] held_reported;
     logic [SK_WAYS-1:0] hit;
     logic [SK_WAYS-1:0] expired;
   } sk_match_t;
@@ -66,6 +67,7 @@ module shm_sketch
       result.fresh[w] = r[w].valid && !overdue && (r[w].stamp == epoch);
       result.held[w] = result.fresh[w] ||
           (r[w].valid && r[w].reported && !overdue && (age < AGE_LIMIT));
+      result.held_reported[w] = result.held[w] && r[w].reported;
       result.hit[w] = result.held[w] && (r[w].fp == fp);
       result.expired[w] = r[w].valid && (overdue || (age >= AGE_LIMIT));
     end
@@ -109,6 +111,7 @@ module shm_sketch
   sk_match_t                  matched;
   logic        [ SK_WAYS-1:0] fresh;
   logic        [ SK_WAYS-1:0] held;
+  logic        [ SK_WAYS-1:0] held_reported;
   logic        [ SK_WAYS-1:0] hit;
   logic        [ SK_WAYS-1:0] expired;
   logic        [ SK_WAYS-1:0] way_bit_seen;
@@ -118,6 +121,7 @@ module shm_sketch
   logic        [   CNT_W-1:0] slot_count;
   sk_slot_t                   freed_slot;
 
+  logic                       hdr_item;
   logic                       hdr_active;
   logic                       bit_seen;
   logic        [   CNT_W-1:0] hdr_count;
@@ -139,11 +143,11 @@ module shm_sketch
   sw_resp_t                   sw_resp_r;
 
   // table
-  // the blacklist decides sk_read of a header only at s4, so every counted header looks up its
-  // live copy there and the items that turn out not to read skip the macro access at s6
+  // the blacklist decides sk_read of a header only at s4, so every header looks up its live copy
+  // there and the items that turn out not to read skip the macro access at s6
   always_comb begin
     case (i_s4.ctx.kind)
-      ITEM_HDR:  lookup = i_s4.valid && i_s4.counted;
+      ITEM_HDR:  lookup = i_s4.valid;
       ITEM_SW:   lookup = i_s4.valid && is_sketch_op(i_sw_cmd.op);
       ITEM_SCAN: lookup = i_s4.valid && i_s4.ctx.scan_sk;
       default:   lookup = 1'b0;
@@ -225,6 +229,7 @@ module shm_sketch
   // match
   assign fresh = matched.fresh;
   assign held = matched.held;
+  assign held_reported = matched.held_reported;
   assign hit = matched.hit;
   assign expired = matched.expired;
 
@@ -234,8 +239,9 @@ module shm_sketch
     end
   end
 
-  // way 1 replaces way 0 only with strictly fewer ones
-  assign hit_any = |hit;
+  // a header spares a held reported way, and way 1 replaces way 0 only with strictly fewer ones
+  assign hit_any  = |hit;
+  assign hdr_item = i_s8.ctx.kind == ITEM_HDR;
   always_comb begin
     if (hit_any) begin
       way = hit[1];
@@ -243,6 +249,8 @@ module shm_sketch
       way = 1'b0;
     end else if (!held[1]) begin
       way = 1'b1;
+    end else if (hdr_item && (^held_reported)) begin
+      way = held_reported[0];
     end else begin
       way = counts[1] < counts[0];
     end
@@ -257,11 +265,11 @@ module shm_sketch
   end
 
   // header update
-  assign hdr_active = i_s8.valid && (i_s8.ctx.kind == ITEM_HDR) && i_s8.counted && !i_s8_listed;
+  assign hdr_active = i_s8.valid && hdr_item && !i_s8_listed;
   assign bit_seen = way_bit_seen[way];
   assign hdr_count = hit_any ? slot_count + CNT_W'(!bit_seen) : CNT_W'(1);
   assign hdr_bitmap = hit_any ? (slot.bitmap | s8_bit_mask_r) : s8_bit_mask_r;
-  assign tracked = hit_any || i_s8.hash.admit;
+  assign tracked = hit_any || (i_s8.hash.admit && !(&held_reported));
   assign reported_hit = hit_any && slot.reported;
   assign crossing = tracked && !reported_hit && (hdr_count >= i_s8_threshold);
 
@@ -297,10 +305,9 @@ module shm_sketch
     sw_done_nxt = 1'b0;
     sw_resp_nxt = '0;
 
+    // a header that is not counted only acts on a reported slot
     if (hdr_active) begin
-      if (!tracked) begin
-        outcome = SK_UNTRACKED;
-      end else if (reported_hit) begin
+      if (reported_hit) begin
         outcome = SK_REPORTED;
         insert_req = 1'b1;
         retry = 1'b1;
@@ -308,10 +315,14 @@ module shm_sketch
           wr_en_nxt = 1'b1;
           wr_nxt.row[way] = freed_slot;
         end else begin
-          // an old stamp is renewed so the slot stays held, a current one is left unwritten
+          // restamp only an old stamp, to avoid a write on every header
           wr_en_nxt = !fresh[way];
           wr_nxt.row[way].stamp = i_s8.ctx.epoch;
         end
+      end else if (!i_s8.counted) begin
+        outcome = SK_SKIPPED;
+      end else if (!tracked) begin
+        outcome = SK_UNTRACKED;
       end else if (crossing) begin
         outcome = SK_CROSSING;
         insert_req = 1'b1;

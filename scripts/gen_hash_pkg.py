@@ -21,6 +21,8 @@ SALT_W = 64
 ADMIT_BITS = 3
 SWEEP_BASE = 0x0A000000
 SWEEP_COUNT = 128
+EXAMPLE_KEY = 0x0001_0000_C000_0201
+ADMIT_BLOCK_BITS = 4
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PKG_IN = ROOT / "rtl" / "shm_pkg.sv"
@@ -327,6 +329,63 @@ def sweep(bm_poly, field_rot, bm_idx_w):
     return counts
 
 
+def admission_bits(bm_poly, field_rot, salt_index, field):
+    salted = rotl(field, field_rot[salt_index], FIELD_W) ^ (salt_index << 4)
+    return remainder(salted, bm_poly) & ((1 << ADMIT_BITS) - 1)
+
+
+def admission_rank(bm_poly, field_rot):
+    """Field rotations whose low ADMIT_BLOCK address or port bits do not reach every admission bit."""
+    failing = []
+    for rotation in field_rot:
+        for positions in (address_positions, port_positions):
+            matrix = np.zeros((ADMIT_BITS, ADMIT_BLOCK_BITS), dtype=np.uint8)
+            for j, position in enumerate(positions(rotation, ADMIT_BLOCK_BITS)):
+                column = remainder(1 << position, bm_poly)
+                for i in range(ADMIT_BITS):
+                    matrix[i, j] = (column >> i) & 1
+            if int(np.linalg.matrix_rank(GF2(matrix))) != ADMIT_BITS:
+                failing.append((rotation, positions.__name__))
+    return failing
+
+
+def admission(bm_poly, field_rot):
+    """Admitted destinations in each aligned block of the address and port sweeps, per field
+    rotation and key term."""
+    block = 1 << ADMIT_BLOCK_BITS
+    counts = []
+    sweeps = (("address", SWEEP_BASE, PORT_BITS), ("port", 0, 0))
+    for salt_index in range(ROT_ENTRIES):
+        for name, base, shift in sweeps:
+            bits = [
+                admission_bits(bm_poly, field_rot, salt_index, (base + offset) << shift)
+                for offset in range(SWEEP_COUNT)
+            ]
+            for key_term in range(1 << ADMIT_BITS):
+                per_block = [
+                    bits[first : first + block].count(key_term)
+                    for first in range(0, SWEEP_COUNT, block)
+                ]
+                counts.append((salt_index, name, key_term, per_block))
+    return counts
+
+
+def first_admitted(chosen, key_rot, field_rot, salt_index):
+    """First admitted destination of the address sweep for the example key, W = index << 4."""
+    wsalt = salt_index << 4
+    salted_key = rotl(EXAMPLE_KEY, key_rot[wsalt & 0xF], KEY_BITS) ^ wsalt
+    key_term = remainder(salted_key, chosen["POLY_FP"][1]) >> (DEGREE - ADMIT_BITS)
+    for offset in range(SWEEP_COUNT):
+        field = (SWEEP_BASE + offset) << PORT_BITS
+        if admission_bits(chosen["POLY_BM_BIT"][1], field_rot, salt_index, field) == key_term:
+            return key_term, SWEEP_BASE + offset
+    return key_term, None
+
+
+def dotted(address):
+    return ".".join(str((address >> shift) & 0xFF) for shift in (24, 16, 8, 0))
+
+
 # package text
 
 
@@ -408,7 +467,7 @@ def vectors(path, count, profile, chosen, key_rot, field_rot, seed):
             h = remainder(salted_field, poly["POLY_BM_BIT"])
             bm_idx_w = profile["BM_IDX_W"]
             bit_index = h & ((1 << bm_idx_w) - 1)
-            admit = int(((h >> bm_idx_w) & ((1 << ADMIT_BITS) - 1)) == 0)
+            admit = int(((h ^ (fp >> (DEGREE - ADMIT_BITS))) & ((1 << ADMIT_BITS) - 1)) == 0)
             blacklist_key = rotl(key, key_rot[bsalt & 0xF], KEY_BITS) ^ bsalt
             bl_set = remainder(blacklist_key, poly["POLY_BL_SET"])
             bl_set &= ((1 << profile["BL_SET_W"]) - 1) & (profile["BL_SETS"] - 1)
@@ -448,6 +507,31 @@ def main():
     print(f"sweep of {SWEEP_COUNT} destinations, distinct bits per field rotation: {counts}")
     if any(count != SWEEP_COUNT for count in counts):
         fail("a field rotation leaves bitmap bits unreached by the sweep")
+
+    # admission, one destination in eight for every key term
+    bm_poly = chosen["POLY_BM_BIT"][1]
+    failing = admission_rank(bm_poly, field_rot)
+    if failing:
+        fail(f"field rotations without full admission rank: {failing}")
+    print(f"admission rank {ADMIT_BITS} over the low {ADMIT_BLOCK_BITS} address and port bits, every rotation")
+    per_block = 1 << (ADMIT_BLOCK_BITS - ADMIT_BITS)
+    results = admission(bm_poly, field_rot)
+    for salt_index, name, key_term, counts in results:
+        if any(count != per_block for count in counts):
+            fail(
+                f"{name} sweep admits {counts} per block at W[7:4] = {salt_index}, "
+                f"key term {key_term}"
+            )
+    print(
+        f"admission sweeps: {per_block} of every aligned {1 << ADMIT_BLOCK_BITS}, "
+        f"{SWEEP_COUNT >> ADMIT_BITS} of {SWEEP_COUNT}, in each of {len(results)} "
+        "rotation, sweep and key term cases"
+    )
+    for salt_index in range(ROT_ENTRIES):
+        key_term, first = first_admitted(chosen, key_rot, field_rot, salt_index)
+        if first is None:
+            fail(f"the example key admits nothing at W[7:4] = {salt_index}")
+        print(f"example key, W[7:4] = {salt_index}: key term {key_term}, first admitted {dotted(first)}")
 
     args.out.write_text(package_text(chosen, key_rot, field_rot))
     print(f"wrote {args.out}")

@@ -66,6 +66,8 @@ module shm_cover_sketch (
     input logic       i_restamp,
     input logic       i_refused_free,
     input logic       i_held_victim,
+    input logic       i_both_reported,
+    input logic       i_uncounted_reported,
     input logic       i_scan_retire
 );
   default clocking @(posedge i_clk);
@@ -101,6 +103,10 @@ module shm_cover_sketch (
   cover property (i_refused_free);
   c_sk_held_victim :
   cover property (i_held_victim);
+  c_sk_both_reported :
+  cover property (i_both_reported);
+  c_sk_uncounted_reported :
+  cover property (i_uncounted_reported);
   c_sk_scan_retire_reported :
   cover property (i_scan_retire);
 endmodule
@@ -220,20 +226,22 @@ bind shm_top shm_cover u_cover (
 );
 
 bind shm_sketch shm_cover_sketch u_cover (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_s7_load         (s7_load),
-    .i_s7_match        (s7_match),
-    .i_s8_read         (i_s8.valid && i_s8.sk_read),
-    .i_s8_hop          (hop),
-    .i_s8_header       (i_s8.ctx.kind == shm_pkg::ITEM_HDR),
-    .i_s8_overdue      (s8_overdue_r),
-    .i_scan_clear      (scan_active && (|expired)),
-    .i_reported_old_hit(hdr_active && reported_hit && !fresh[way]),
-    .i_restamp         (hdr_active && reported_hit && !i_s8_can_insert && !fresh[way]),
-    .i_refused_free    (hdr_active && !hit_any && !i_s8.hash.admit && !(&held)),
-    .i_held_victim     (hdr_active && !hit_any && i_s8.hash.admit && (|(held & ~fresh))),
-    .i_scan_retire     (scan_active && !s8_overdue_r && (|(expired & {row[1].reported, row[0].reported})))
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_s7_load           (s7_load),
+    .i_s7_match          (s7_match),
+    .i_s8_read           (i_s8.valid && i_s8.sk_read),
+    .i_s8_hop            (hop),
+    .i_s8_header         (i_s8.ctx.kind == shm_pkg::ITEM_HDR),
+    .i_s8_overdue        (s8_overdue_r),
+    .i_scan_clear        (scan_active && (|expired)),
+    .i_reported_old_hit  (hdr_active && reported_hit && !fresh[way]),
+    .i_restamp           (hdr_active && reported_hit && !i_s8_can_insert && !fresh[way]),
+    .i_refused_free      (hdr_active && i_s8.counted && !hit_any && !i_s8.hash.admit && !(&held)),
+    .i_held_victim       (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && (|(held & ~fresh))),
+    .i_both_reported     (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && (&held_reported)),
+    .i_uncounted_reported(hdr_active && !i_s8.counted && reported_hit),
+    .i_scan_retire       (scan_active && !s8_overdue_r && (|(expired & {row[1].reported, row[0].reported})))
 );
 
 bind shm_bl shm_cover_bl u_cover (

@@ -8,12 +8,15 @@ module tb_sketch;
   localparam int PHASE_CYCLES = 2500;
   localparam int REPORT_LIMIT = 20;
   localparam int RAM_DISTANCE = HOPS + 1;
-  localparam sk_case_e HELD_CASES[12] = '{
+  localparam sk_case_e HELD_CASES[15] = '{
       CASE_HIT_REPORTED,
       CASE_HIT_REPORTED_OLD,
       CASE_ALLOC_FREE,
       CASE_ALLOC_REPLACE,
       CASE_REFUSED_FREE,
+      CASE_SPARED_REPORTED,
+      CASE_BOTH_REPORTED,
+      CASE_UNCOUNTED_REPORTED,
       CASE_RETRY_INSERTED,
       CASE_RETRY_RESTAMP,
       CASE_REPORTED_AGED,
@@ -254,7 +257,7 @@ module tb_sketch;
     end
 
     // live-copy lookup at s4 for every item that may read the row
-    lookup = pipe[4].item.valid && ((pipe[4].item.ctx.kind == ITEM_HDR) ? pipe[4].item.counted :
+    lookup = pipe[4].item.valid && ((pipe[4].item.ctx.kind == ITEM_HDR) ? 1'b1 :
         (pipe[4].item.ctx.kind == ITEM_SW) ? pipe[4].item.sk_read :
         (pipe[4].item.ctx.kind == ITEM_SCAN) ? pipe[4].item.ctx.scan_sk : 1'b0);
     ok = (dut.u_ram.i_rd_en == lookup) &&
@@ -415,7 +418,7 @@ module tb_sketch;
         st.item.hash.fp = sp.fp;
         st.item.hash.bit_index = BM_IDX_W'(sp.bit_index);
         st.item.hash.admit = sp.admit;
-        st.item.sk_read = sp.counted && (!sp.listed || sp.read_listed);
+        st.item.sk_read = !sp.listed || sp.read_listed;
         seq++;
       end
       ITEM_SW: begin
@@ -909,37 +912,45 @@ module tb_sketch;
     end
   endfunction
 
-  // a reported slot is hit across windows, restamped once per window and freed by a retry
+  // a reported slot is hit across windows by counted and uncounted headers, restamped once per
+  // window and freed by a retry
   task automatic directed_reported(int distance);
     spec_t list[$];
     int tags[$];
-    int at[6];
+    int at[7];
     string name;
     localparam logic [FP_BITS-1:0] KEY = 32'h0bad_f00d;
+    localparam bit COUNTED[7] = '{1, 1, 0, 0, 1, 0, 1};
+    localparam bit WINDOW_END[7] = '{0, 1, 0, 1, 0, 0, 0};
+    localparam sk_outcome_e OUTCOME[7] = '{
+        SK_CROSSING,
+        SK_REPORTED,
+        SK_REPORTED,
+        SK_REPORTED,
+        SK_REPORTED,
+        SK_SKIPPED,
+        SK_UNTRACKED
+    };
+    localparam int WRITES[7] = '{1, 1, 0, 1, 1, 0, 0};
 
     name = $sformatf("reported at distance %0d", distance);
     restart();
-    at[0] = list.size();
-    list.push_back(header(1, KEY, 0, 1));
-    list[$].can_insert = 0;
-    for (int i = 1; i < 6; i++) begin
-      pad(list, distance - 1);
+    for (int i = 0; i < 7; i++) begin
+      if (i != 0) pad(list, distance - 1);
       at[i] = list.size();
       list.push_back(header(1, KEY, i, 1));
-      list[$].admit = 0;
+      list[$].admit = i == 0;
+      list[$].counted = COUNTED[i];
       list[$].can_insert = i == 4;
-      list[$].window_end = i inside {1, 3, 4};
+      list[$].window_end = WINDOW_END[i];
     end
     list.push_back(software(OP_SK_READ, 1, KEY, '0));
     run_list(list, tags);
-    expect_outcome(tags[at[0]], SK_CROSSING, 1, 0, name);
-    for (int i = 1; i < 5; i++) expect_outcome(tags[at[i]], SK_REPORTED, 1, 1, name);
-    expect_outcome(tags[at[5]], SK_UNTRACKED, 0, 0, name);
-    expect_writes(tags[at[1]], tags[at[1]], 1, {name, " restamp"});
-    expect_writes(tags[at[2]], tags[at[2]], 0, {name, " same stamp"});
-    expect_writes(tags[at[3]], tags[at[3]], 1, {name, " restamp"});
-    expect_writes(tags[at[4]], tags[at[4]], 1, {name, " freed"});
-    expect_writes(tags[at[5]], tags[at[5]], 0, {name, " untracked"});
+    for (int i = 0; i < 7; i++) begin
+      expect_outcome(tags[at[i]], OUTCOME[i], OUTCOME[i] inside {SK_CROSSING, SK_REPORTED},
+                     OUTCOME[i] == SK_REPORTED, $sformatf("%s item %0d", name, i));
+      expect_writes(tags[at[i]], tags[at[i]], WRITES[i], $sformatf("%s item %0d", name, i));
+    end
     expect_read(tags[$], RES_NOT_FOUND, 0, 0, 0, '0, name);
   endtask
 
@@ -982,7 +993,8 @@ module tb_sketch;
     expect_read(tags[$], RES_OK, 0, 1, 0, bits_from(9, 9), name);
   endtask
 
-  // a reported slot with an old stamp is held, so it is not the first choice of a miss
+  // a reported slot with an old stamp is held and spared by an admitted miss, and two reported
+  // ways take no miss at all
   task automatic directed_victim(int distance);
     spec_t list[$];
     int tags[$];
@@ -990,18 +1002,20 @@ module tb_sketch;
     string name;
     localparam logic [FP_BITS-1:0] KEY_A = 32'ha1a1_0001;
     localparam logic [FP_BITS-1:0] KEY_B = 32'hb2b2_0002;
+    localparam logic [FP_BITS-1:0] KEY_C = 32'hc3c3_0003;
     localparam logic [FP_BITS-1:0] KEY_D = 32'hd4d4_0004;
     localparam logic [FP_BITS-1:0] KEY_E = 32'he5e5_0005;
+    localparam logic [FP_BITS-1:0] KEY_F = 32'hf6f6_0006;
 
     name = $sformatf("victim at distance %0d", distance);
     restart();
     report_source(list, 3, KEY_A, 0);
-    pad(list, distance - 1);
-    at[0] = list.size();
-    list.push_back(header(3, KEY_B, 0, BM_BITS));
-    list[$].window_end = 1;
-    pad(list, distance - 1);
-    list.push_back(header(3, KEY_B, 1, BM_BITS));
+    for (int i = 0; i < 4; i++) begin
+      pad(list, distance - 1);
+      if (i == 0) at[0] = list.size();
+      list.push_back(header(3, KEY_B, i, BM_BITS));
+      list[$].window_end = i == 0;
+    end
     pad(list, distance - 1);
     at[1] = list.size();
     list.push_back(header(3, KEY_D, 7, BM_BITS));
@@ -1014,18 +1028,29 @@ module tb_sketch;
     at[3] = list.size();
     list.push_back(header(3, KEY_E, 9, BM_BITS));
     list[$].window_end = 1;
+
+    report_source(list, 2, KEY_A, 0);
+    report_source(list, 2, KEY_C, 4);
+    pad(list, distance - 1);
+    at[4] = list.size();
+    list.push_back(header(2, KEY_F, 9, BM_BITS));
+
     pad(list, STAGES);
     list.push_back(software(OP_SK_READ, 3, KEY_A, '0));
     list.push_back(software(OP_SK_READ, 3, KEY_E, '0));
     list.push_back(software(OP_SK_READ, 3, KEY_D, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_C, '0));
     run_list(list, tags);
     expect_outcome(tags[at[0]], SK_COUNTED, 0, 0, name);
     expect_outcome(tags[at[1]], SK_COUNTED, 0, 0, name);
     expect_outcome(tags[at[2]], SK_REPORTED, 1, 1, name);
     expect_writes(tags[at[2]], tags[at[2]], 1, {name, " restamp"});
     expect_outcome(tags[at[3]], SK_COUNTED, 0, 0, name);
-    expect_read(tags[$-1], RES_OK, 1, 1, 0, bits_from(9, 9), name);
-    expect_read(tags[$], RES_NOT_FOUND, 0, 0, 0, '0, name);
+    expect_outcome(tags[at[4]], SK_UNTRACKED, 0, 0, {name, " both reported"});
+    expect_writes(tags[at[4]], tags[at[4]], 0, {name, " both reported"});
+    expect_read(tags[$-2], RES_OK, 1, 1, 0, bits_from(9, 9), name);
+    expect_read(tags[$-1], RES_NOT_FOUND, 0, 0, 0, '0, name);
+    expect_read(tags[$], RES_OK, 1, 3, 1, bits_from(4, 6), name);
   endtask
 
   // software inserts skip admission and choose their way like headers

@@ -12,6 +12,9 @@ package tb_sketch_pkg;
     CASE_ALLOC_FREE,
     CASE_ALLOC_REPLACE,
     CASE_REFUSED_FREE,
+    CASE_SPARED_REPORTED,
+    CASE_BOTH_REPORTED,
+    CASE_UNCOUNTED_REPORTED,
     CASE_UNTRACKED,
     CASE_CROSS_INSERTED,
     CASE_CROSS_REFUSED,
@@ -102,6 +105,15 @@ package tb_sketch_pkg;
         if (!held[w]) return w;
       end
       return ($countones(r[1].bitmap) < $countones(r[0].bitmap)) ? 1 : 0;
+    endfunction
+
+    // a header also spares a reported way, and finds no way when both are held and reported
+    local function int header_victim(sk_row_t r, bit held[SK_WAYS]);
+      if (held[0] && held[1]) begin
+        if (r[0].reported && r[1].reported) return -1;
+        if (r[0].reported != r[1].reported) return r[0].reported ? 1 : 0;
+      end
+      return victim(r, held);
     endfunction
 
     /* verilator lint_off UNUSEDSIGNAL */  // items and commands carry fields of other units
@@ -223,7 +235,7 @@ package tb_sketch_pkg;
 
         default: begin
           e.cases.push_back(CASE_SKIPPED);
-          if (item.counted && !listed) begin
+          if (!listed) begin
             e.cases.delete();
             if (overdue) e.cases.push_back(CASE_OVERDUE_HEADER);
             for (int w = 0; w < SK_WAYS; w++) begin
@@ -232,6 +244,7 @@ package tb_sketch_pkg;
             end
             if ((hit_way >= 0) && r[hit_way].reported) begin
               e.cases.push_back(stamp_old[hit_way] ? CASE_HIT_REPORTED_OLD : CASE_HIT_REPORTED);
+              if (!item.counted) e.cases.push_back(CASE_UNCOUNTED_REPORTED);
               e.outcome = SK_REPORTED;
               e.insert_req = 1;
               e.retry = 1;
@@ -246,15 +259,24 @@ package tb_sketch_pkg;
               end else begin
                 e.cases.push_back(CASE_RETRY_REFUSED);
               end
+            end else if (!item.counted) begin
+              e.cases.push_back(CASE_SKIPPED);
             end else begin
               way = hit_way;
               if ((way < 0) && item.hash.admit) begin
-                way = victim(r, held);
-                e.cases.push_back(held[way] ? CASE_ALLOC_REPLACE : CASE_ALLOC_FREE);
-                r[way] = fresh_slot;
+                way = header_victim(r, held);
+                if (way < 0) begin
+                  e.cases.push_back(CASE_BOTH_REPORTED);
+                end else begin
+                  e.cases.push_back(held[way] ? CASE_ALLOC_REPLACE : CASE_ALLOC_FREE);
+                  if (held[way] && r[1-way].reported) e.cases.push_back(CASE_SPARED_REPORTED);
+                  r[way] = fresh_slot;
+                end
               end
               if (way < 0) begin
-                e.cases.push_back((held[0] && held[1]) ? CASE_UNTRACKED : CASE_REFUSED_FREE);
+                if (!item.hash.admit) begin
+                  e.cases.push_back((held[0] && held[1]) ? CASE_UNTRACKED : CASE_REFUSED_FREE);
+                end
                 e.outcome = SK_UNTRACKED;
               end else begin
                 if (hit_way >= 0) begin
