@@ -250,7 +250,7 @@ module shm_top
     end
 
     case (stage[4].ctx.kind)
-      ITEM_HDR:  stage_in[5].sk_read = stage[4].counted && !(s4_listed && !bl_delete_inflight);
+      ITEM_HDR:  stage_in[5].sk_read = !(s4_listed && !bl_delete_inflight);
       ITEM_SW:   stage_in[5].sk_read = sketch_op(sw_cmd.op);
       ITEM_SCAN: stage_in[5].sk_read = stage[4].ctx.scan_sk;
       default:   stage_in[5].sk_read = 1'b0;
@@ -361,7 +361,7 @@ module shm_top
     if (outcome_s10_r.listed) begin
       verdict_s10.action = block_action;
       verdict_s10.reason = RSN_LISTED;
-    end else if (!stage[10].counted) begin
+    end else if (!stage[10].counted && (outcome_s10_r.outcome != SK_REPORTED)) begin
       verdict_s10.reason = RSN_NOT_COUNTED;
     end else begin
       case (outcome_s10_r.outcome)
@@ -577,10 +577,6 @@ module shm_top
   // verdicts wait in the fifo only behind a stall, so the hold flag is set
   backlog_holds_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !vfifo_empty |-> hold_r);
-
-  sketch_read_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage[5].valid && (stage[5].ctx.kind == ITEM_HDR) && stage[5].sk_read |-> stage[5].counted);
 
   listed_skips_sketch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
