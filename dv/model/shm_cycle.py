@@ -119,6 +119,7 @@ class CycleModel:
         self.wsel = 0
         self.wsalt_pending = False
         self.wsalt_staged = 0
+        self.wsalt_stage_cycle = -1
         self.bsalt = 0
         self.gen = 0
 
@@ -342,6 +343,7 @@ class CycleModel:
             if action[1] & 2:
                 self.wsalt_pending = True
                 self.wsalt_staged = self.regs["WSALT_HI"] << 32 | self.regs["WSALT_LO"]
+                self.wsalt_stage_cycle = cycle
         elif kind == "bsalt":
             if action[1] == "BSALT_LO":
                 self.bsalt = (self.bsalt & ~M32) | action[2]
@@ -640,7 +642,8 @@ class CycleModel:
                 res.trace["window_end"].append(cycle)
                 self.epoch = (self.epoch + 1) & 0xFFFF
                 self.wcount = 0
-                if self.wsalt_pending:
+                # a window end in the staging cycle itself leaves the salt for the next one
+                if self.wsalt_pending and cycle > self.wsalt_stage_cycle:
                     self.wsalt[1 - self.wsel] = self.wsalt_staged
                     self.wsel ^= 1
                     self.wsalt_pending = False
