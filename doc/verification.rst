@@ -712,7 +712,9 @@ stress variant is blocked either. Counted over every benign header of the
 stress variant, the extra ones included, the writes are 0.20 per header,
 because an extra source sends to each destination once and repeats none.
 
-The RTL has not run the trace under the current admission rule.
+The RTL ran the trace of seed 1 (``accuracy_1``) with every verdict equal to
+the model's, so its figures for that seed are the model's. The other seeds
+and the stress variant were run on the model only.
 
 Mutants
 -------
