@@ -136,7 +136,9 @@ an error when any of these fails:
 * in every profile, the admission bit of random keys, fields and salts agrees
   with one computed from galois remainders, and every aligned block of 16
   addresses or ports in a sweep of 128 admits exactly 2 under each of the 16
-  field rotations.
+  field rotations,
+* the first admitted address of the sweep from 10.0.0.0 for the IPv4 key of
+  192.0.2.1 with a zero salt is 10.0.0.5, as the Hashes document states.
 
 ``dv/run_tests.py`` runs the same check on 500 vectors before it generates
 anything and generates nothing if it fails.

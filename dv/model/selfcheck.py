@@ -161,6 +161,10 @@ def run(vectors=2000, quiet=False, seed=2024):
             for block in range(0, 128, 16):
                 count = sum(admitted[block:block + 16])
                 expect(count == 2, f"aligned block of 16 in field mode {mode} under W[7:4] = {index} admits {count}")
+    fp = hasher.sketch_index(EXAMPLES[0][0], 0)[1]
+    sweep = [make_desc(0xC0000201, 0x0A000000 + low, True) for low in range(128)]
+    first = next(low for low, desc in enumerate(sweep) if hasher.bit_index(desc, 0, 0, fp)[1])
+    expect(fp >> 29 == 5 and first == 5, f"first admitted address of the example key is 10.0.0.{first}")
     say("admission agrees with galois, every aligned block of 16 admits 2 under every field rotation")
     return True
 
