@@ -168,12 +168,13 @@ in cycle t is valid in cycle t + 11, for every descriptor.
    * - 1
      - untracked
      - pass
-     - The header missed the sketch and the admission rule did not admit
-       it
+     - The header missed the sketch, and the admission rule did not admit
+       it or both ways of its set held reported slots
    * - 2
      - not counted
      - pass
-     - The counted field is a port and the protocol carries no ports
+     - The counted field is a port, the protocol carries no ports and the
+       header did not hit a reported slot
    * - 3
      - listed
      - block
