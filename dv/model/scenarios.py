@@ -2,8 +2,8 @@ import random
 
 from shm_params import (
     PROFILES, REG, REG_NAME, OP_BL_INSERT, OP_BL_DELETE, OP_BL_READ, OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ,
-    RSN_COUNTED, RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED, RSN_NOT_COUNTED,
-    REC_INSERT, REC_RELEASE, REC_OVERFLOW,
+    RSN_COUNTED, RSN_UNTRACKED, RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED, RSN_NOT_COUNTED,
+    REC_INSERT, REC_RELEASE, REC_OVERFLOW, RES_OK, RES_NOT_FOUND, FIELD_PORT,
 )
 from shm_cycle import CycleModel
 from stimfile import Stim, make_desc
@@ -39,20 +39,39 @@ class Source:
     def bl_set(self, bsalt=0, **mode):
         return self.builder.hasher.blacklist_index(self.key(**mode), bsalt)
 
-    def bit(self, dst, wsalt=0, field=0, dst_port=80, protocol=6):
-        return self.builder.hasher.bit_index(self.desc(dst, dst_port, protocol), field, wsalt)[0]
+    def fingerprint(self, wsalt=0, **mode):
+        return self.builder.hasher.sketch_index(self.key(**mode), wsalt)[1]
 
-    def distinct_dsts(self, count, wsalt=0, field=0, avoid=()):
-        """Destinations whose bitmap bits differ from each other and from avoid."""
-        rng = self.builder.rng
+    def bit(self, dst, wsalt=0, field=0, dst_port=80, protocol=6):
+        return self.builder.hasher.bit_index(self.desc(dst, dst_port, protocol), field, wsalt, 0)[0]
+
+    def admitted(self, dst, wsalt=0, field=0, dst_port=80, protocol=6, **mode):
+        desc = self.desc(dst, dst_port, protocol)
+        return self.builder.hasher.bit_index(desc, field, wsalt, self.fingerprint(wsalt, **mode))[1]
+
+    def admitted_addr(self, wsalt=0, field=0, **mode):
+        while True:
+            dst = self.builder.random_addr(self.ipv4)
+            if self.admitted(dst, wsalt, field, **mode):
+                return dst
+
+    def distinct_dsts(self, count, wsalt=0, field=0, avoid=(), admitted=(0,), **mode):
+        """Destinations whose bitmap bits differ from each other and from avoid, admitted at the listed
+        positions."""
+        # an admitted destination sets one of the bits whose low three bits match the fingerprint
+        if len(set(admitted)) > self.builder.prof.bm_bits // 8:
+            raise ScenarioError("more admitted destinations of distinct bits than a key allows")
         used = set(avoid)
         out = []
         while len(out) < count:
             dst = self.builder.random_addr(self.ipv4)
             bit = self.bit(dst, wsalt, field)
-            if bit not in used:
-                used.add(bit)
-                out.append(dst)
+            if bit in used:
+                continue
+            if len(out) in admitted and not self.admitted(dst, wsalt, field, **mode):
+                continue
+            used.add(bit)
+            out.append(dst)
         return out
 
 
@@ -291,8 +310,11 @@ def rollover(b, windows=12, threshold=28):
     dsts = src.distinct_dsts(30)
     start = b.done
     count = windows * 25
+    # every window starts with a miss, so its first header goes to the admitted destination
+    ends = set(b.probe(start + count).trace["window_end"])
     for offset in range(count):
-        b.header(start + offset, src.desc(dsts[offset % len(dsts)]))
+        dst = dsts[0] if offset == 0 or start + offset - 1 in ends else dsts[offset % len(dsts)]
+        b.header(start + offset, src.desc(dst))
     b.sw(OP_SK_READ, src.key(), at=start + count - 10)
     b.sw_results(start + count + 40, slot=True)
 
@@ -313,7 +335,7 @@ def crossing_rollover(b, threshold=12):
     first = b.source()
     second = b.find(lambda s: s.sketch_set() != first.sketch_set())
     first_dsts = first.distinct_dsts(threshold + 4)
-    second_dsts = second.distinct_dsts(2 * threshold + 2)
+    second_dsts = second.distinct_dsts(2 * threshold + 2, admitted=(0, threshold - 1))
     for index in range(threshold):
         b.header(end - 2 * (threshold - 1) + 2 * index, first.desc(first_dsts[index]))
     for index in range(threshold + 2):
@@ -707,7 +729,7 @@ def sw_interleave(b, threshold=8):
     b.configure(threshold=threshold)
     src = b.source()
     neighbour = b.partner(src)
-    dsts = src.distinct_dsts(3 * threshold)
+    dsts = src.distinct_dsts(3 * threshold, admitted=(0, threshold + 1))
     ndsts = neighbour.distinct_dsts(threshold)
     start = b.done + 40
     b.sw(OP_BL_DELETE, src.key(), at=start - 20)
@@ -873,7 +895,7 @@ def starve_formal(b):
     target = b.source()
     victim_set = target.sketch_set()
     fillers = [b.find(lambda s: s.sketch_set() != victim_set) for _ in range(3)]
-    dsts = target.distinct_dsts(b.prof.threshold_reset)
+    dsts = target.distinct_dsts(b.prof.threshold_reset, admitted=(0, b.prof.threshold_reset - 1))
     probe = b.probe(b.done + 200)
     start = first_window_end(probe, b.done + 40) + 1
     for index in range(b.prof.threshold_reset - 1):
@@ -890,6 +912,8 @@ def starve_formal(b):
     ends = probe.trace["window_end"]
     aliased = ends[epoch_start + windows - 1] + 1
     b.check(aliased < fill_end, "traffic too short for the alias window")
+    # the target's header replaces the filler of that cycle, so its verdict is the one checked
+    b.stim.lines = [line for line in b.stim.lines if not (line[0] == "H" and line[1] == aliased)]
     b.header(aliased, target.desc(dsts[-1]))
     b.reads(["STICKY", "CNT_SCAN_WAIT", "EPOCH"], fill_end + 2)
     b.write("STICKY", 2, fill_end + 300)
@@ -1133,7 +1157,7 @@ EDGE_REGISTERS = (
 )
 
 
-def counter_reads(b, cycles=4000, sources=20, threshold=3, fill=True, optional=("BSALT_GEN",)):
+def counter_reads(b, cycles=4000, sources=20, threshold=3, fill=True, optional=("BSALT_GEN",), admitted_share=0):
     b.note("back-to-back register reads in the cycles around counter and status changes under traffic")
     b.watch = EDGE_REGISTERS
     inc = 40_000
@@ -1156,13 +1180,18 @@ def counter_reads(b, cycles=4000, sources=20, threshold=3, fill=True, optional=(
     for index, src in enumerate(crowd[:4] if fill else ()):
         b.sw(OP_BL_INSERT, src.key(), b.done + 16 * index, arg=0x7FFFFFFF)
 
-    # traffic in bursts
+    # traffic in bursts, where admitted_share of the headers go to an admitted destination of the source
     pool = [b.source(ipv4=b.rng.random() < 0.7) for _ in range(sources)] + crowd[4:]
+    admitted = {id(src): src.admitted_addr() for src in pool} if admitted_share else {}
     cycle = start
     while cycle < end:
         for _ in range(b.rng.randint(1, 40)):
             src = b.rng.choice(pool)
-            b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+            if admitted_share and b.rng.random() < admitted_share:
+                dst = admitted[id(src)]
+            else:
+                dst = b.random_addr(src.ipv4)
+            b.header(cycle, src.desc(dst))
             cycle += 1
         cycle += b.rng.choice([0, 1, 2, 3, 6])
 
@@ -1296,8 +1325,8 @@ def sequential_sweep(b, port_threshold=120):
     b.configure(threshold=b.prof.bm_bits)
 
     # address sweep, all 128 bits needed
-    first = b.source()
     sweep = [0x0A000000 + index for index in range(128)]
+    first = b.find(lambda s: s.admitted(sweep[0]))
     bits = [first.bit(dst) for dst in sweep]
     b.check(len(set(bits)) == 128, f"address sweep sets {len(set(bits))} distinct bits")
     start = b.done + 10
@@ -1320,8 +1349,8 @@ def sequential_sweep(b, port_threshold=120):
     flip = applied[0]
     b.check(flip in probe.trace["wsalt_flip"] and flip in probe.trace["window_end"],
             "salt flip and window end not at the field commit")
-    second = b.find(lambda s: s.sketch_set(salt) != first.sketch_set(salt))
     server = b.random_addr(True)
+    second = b.find(lambda s: s.sketch_set(salt) != first.sketch_set(salt) and s.admitted(server, salt, 1, 1))
     port_bits = [second.bit(server, salt, 1, port) for port in range(1, 129)]
     b.check(len(set(port_bits[:127])) == 127, "ports 1 to 127 do not set 127 distinct bits")
     seen = set()
@@ -1506,37 +1535,42 @@ def collector_stall_sweep(b, threshold=3, windows=300):
     inc = 50_000
     b.time(0, TIME_BASE_NS, inc)
     b.ready(0, 1, 0)
-    b.configure(threshold=threshold, window_ms=1, scan_interval=4)
+    b.configure(threshold=threshold, window_ms=1, scan_interval=4, block_ms=1)
     probe = b.probe(b.done + (windows + 20) * 20)
     ends = probe.trace["window_end"]
     b.check(len(ends) > windows, "too few window ends")
+
+    # two sources cross in every early window and list for 1 ms, so their inserts, and the releases of the
+    # expired ways they take, fill the event FIFO; refused sources would stay reported and record nothing more
+    churn_windows = range(2, 42)
+    churn = []
+    crossings = []
+    for window_index in churn_windows:
+        window = ends[window_index]
+        for offset in range(2):
+            src = b.source()
+            churn.append(src)
+            for index, dst in enumerate(src.distinct_dsts(threshold)):
+                b.header(window + 2 + 2 * index + offset, src.desc(dst))
+            crossings.append(window + 2 + 2 * (threshold - 1) + offset)
+    b.configure(at=ends[churn_windows[-1] + 1] + 2, block_ms=60000)
 
     listed = []
     while len(listed) < b.prof.bl_ways:
         src = b.source()
         if src.key() not in [s.key() for s in listed]:
             listed.append(src)
-    refused = b.source()
-    set_a = refused.sketch_set()
-    partner = b.partner(refused, blacklist=False)
-    late = b.find(lambda s: s.sketch_set() != set_a)
-    keys = {src.key() for src in listed + [refused, partner, late]}
-    b.check(len(keys) == 7, "keys not distinct")
+    late = b.source()
+    late_set = late.sketch_set()
 
-    # fill the blacklist set
+    # fill the blacklist set for good
     for index, src in enumerate(listed):
-        window = ends[2 + index]
+        window = ends[churn_windows[-1] + 4 + index]
         for offset, dst in enumerate(src.distinct_dsts(threshold)):
             b.header(window + 2 + offset, src.desc(dst))
-
-    # refused sources crossing in every window
-    first_window = 8
-    late_window = first_window + 40 + 140
-    for window_index in range(first_window, windows):
-        window = ends[window_index]
-        for offset, src in enumerate((refused, partner)):
-            for index, dst in enumerate(src.distinct_dsts(threshold)):
-                b.header(window + 2 + 2 * index + offset, src.desc(dst))
+    keys = {src.key() for src in listed + churn + [late]}
+    b.check(len(keys) == len(listed) + len(churn) + 1, "keys not distinct")
+    late_window = 188
     late_dsts = late.distinct_dsts(threshold + 3)
     window = ends[late_window]
     for index, dst in enumerate(late_dsts):
@@ -1549,6 +1583,8 @@ def collector_stall_sweep(b, threshold=3, windows=300):
 
     def check(result):
         b.check(result.trace["window_end"][:windows] == ends[:windows], "window ends moved")
+        for at in crossings:
+            b.check(reason_of(verdict_at(result, at)) == RSN_CROSSING, f"early source in cycle {at} not listed")
         full_scans = [entry[0] for entry in result.trace["scan"] if entry[2] is not None]
         last_full = max(cycle for cycle in full_scans if cycle < late_crossing)
         passed = sum(1 for cycle in ends if last_full < cycle < late_crossing)
@@ -1576,7 +1612,7 @@ def expiry_edge(b, threshold=6, block_ms=3):
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, block_ms=block_ms, mode=mode_word(action=2))
     src = b.source()
-    dsts = src.distinct_dsts(threshold + 14)
+    dsts = src.distinct_dsts(threshold + 14, admitted=(0, threshold + 11))
     start = b.done + 10
     for index in range(threshold):
         b.header(start + index, src.desc(dsts[index]))
@@ -1673,7 +1709,7 @@ def mode_change_mid_scan(b, old_threshold=20, new_threshold=8):
     scanner = b.source()
     sibling = Source(b, scanner.addr ^ (b.rng.randrange(1, 256)), True, b.rng.getrandbits(136))
     b.check(sibling.key(v4_prefix24=1) == scanner.key(v4_prefix24=1), "sibling outside the /24")
-    dsts = scanner.distinct_dsts(16 + new_threshold + 4)
+    dsts = scanner.distinct_dsts(16) + scanner.distinct_dsts(new_threshold + 4, v4_prefix24=1)
     old = list(range(flip - 15, flip + 1))
     for index, at in enumerate(old):
         b.header(at, scanner.desc(dsts[index]))
@@ -1708,7 +1744,7 @@ def mode_change_mid_scan(b, old_threshold=20, new_threshold=8):
 def listed_across_commit(b, start, scanner, old, new, actions, at_flip, blocked, free, threshold, block_ms):
     """One key mode change with a live entry of the old key, which must list through the other key."""
     old_action, action = actions
-    dsts = scanner.distinct_dsts(threshold)
+    dsts = scanner.distinct_dsts(threshold, **old)
     if not at_flip:
         for index in range(threshold):
             b.header(start + index, scanner.desc(dsts[index]))
@@ -1748,7 +1784,7 @@ def listed_across_commit(b, start, scanner, old, new, actions, at_flip, blocked,
             cycle += 1
     for src in free:
         for _ in range(3):
-            b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+            b.header(cycle, src.desc(src.admitted_addr(**new)))
             expected[cycle] = (RSN_COUNTED, 0)
             cycle += 1
     middle = (cycle + expiry_tick) // 2
@@ -1766,7 +1802,7 @@ def listed_across_commit(b, start, scanner, old, new, actions, at_flip, blocked,
         cycle += 1
     for _ in range(2):
         for src in group:
-            b.header(cycle, src.desc(b.random_addr(src.ipv4)))
+            b.header(cycle, src.desc(src.admitted_addr(**new)))
             expected[cycle] = (RSN_COUNTED, 0)
             timed.append(cycle)
             cycle += 1
@@ -1849,7 +1885,7 @@ def sw_delete_in_flight(b, threshold=8):
     second = b.find(lambda s: s.bl_set() != first.bl_set() and s.sketch_set() != first.sketch_set())
     filler = b.find(lambda s: s.bl_set() not in (first.bl_set(), second.bl_set())
                     and s.sketch_set() not in (first.sketch_set(), second.sketch_set()))
-    dsts = first.distinct_dsts(2 * threshold + 6)
+    dsts = first.distinct_dsts(2 * threshold + 6, admitted=(0, threshold))
 
     # delete right behind the crossing
     start = b.done + 40
@@ -1963,6 +1999,441 @@ def reset_first_cycle(b, threshold=4):
     b.checks.append(check)
 
 
+def op_result(value):
+    return (value >> 4) & 0xF
+
+
+def epoch_at(result, cycle):
+    return sum(1 for end in result.trace["window_end"] if end < cycle)
+
+
+def sketch_read(b, key, at):
+    """Sketch read of key, then its OP_STATUS and OP_RES_SLOT reads. Returns the cycles of those two reads."""
+    b.sw(OP_SK_READ, key, at=at)
+    last = b.sw_results(b.wnext + 24, slot=True)
+    return last - 12, last - 8
+
+
+def full_blacklist_set(b, cycle, fillers, short_ms=None):
+    """Software inserts of the fillers, the last one with its own block time when short_ms is given."""
+    for index, src in enumerate(fillers):
+        arg = short_ms if short_ms is not None and index == len(fillers) - 1 else 0
+        cycle = b.sw(OP_BL_INSERT, src.key(), cycle, arg=arg) + 16
+    return cycle
+
+
+def port_admission(b, threshold=8):
+    b.note("two sources send to port 443 in port mode and are admitted on their own keys")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(field=FIELD_PORT))
+    server = b.random_addr(True)
+    first = b.find(lambda s: s.admitted(server, field=FIELD_PORT, dst_port=443))
+    second = b.find(lambda s: s.sketch_set() != first.sketch_set()
+                    and not s.admitted(server, field=FIELD_PORT, dst_port=443))
+    bit_443 = first.bit(server, field=FIELD_PORT, dst_port=443)
+    b.check(second.bit(server, field=FIELD_PORT, dst_port=443) == bit_443, "port bit depends on the source")
+    other = None
+    while other is None:
+        port = b.rng.randrange(1024, 65536)
+        if (second.admitted(server, field=FIELD_PORT, dst_port=port)
+                and not first.admitted(server, field=FIELD_PORT, dst_port=port)
+                and first.bit(server, field=FIELD_PORT, dst_port=port) != bit_443):
+            other = port
+
+    # port 443 from both, the second source refused on every revisit
+    start = b.done + 10
+    plan = [(first, 443, RSN_COUNTED), (second, 443, RSN_UNTRACKED), (second, 443, RSN_UNTRACKED)]
+    for index, (src, port, _) in enumerate(plan):
+        b.header(start + index, src.desc(server, dst_port=port))
+    empty_status, _ = sketch_read(b, second.key(), start + 10)
+
+    # the other port admits the second source, which then counts its earlier port too
+    later = b.wnext + 40
+    plan_later = [(first, other, RSN_COUNTED), (second, other, RSN_COUNTED), (second, 443, RSN_COUNTED),
+                  (first, 443, RSN_COUNTED)]
+    for index, (src, port, _) in enumerate(plan_later):
+        b.header(later + index, src.desc(server, dst_port=port))
+    first_status, first_slot = sketch_read(b, first.key(), later + 10)
+    second_status, second_slot = sketch_read(b, second.key(), b.rnext + 10)
+
+    def check(result):
+        for offset, (_, _, reason) in enumerate(plan):
+            verdict = verdict_at(result, start + offset)
+            b.check(reason_of(verdict) == reason and verdict & 3 == 0, f"port 443 header {offset}: reason")
+        for offset, (_, _, reason) in enumerate(plan_later):
+            verdict = verdict_at(result, later + offset)
+            b.check(reason_of(verdict) == reason and verdict & 3 == 0, f"later header {offset}: reason")
+        b.check(op_result(read_value(result, empty_status)) == RES_NOT_FOUND, "refused source holds a slot")
+        for status, slot in ((first_status, first_slot), (second_status, second_slot)):
+            b.check(op_result(read_value(result, status)) == RES_OK, "admitted source holds no slot")
+            b.check(read_value(result, slot) & 0xFF == 2, "slot does not hold both ports")
+        b.check(not records(result), "records from counted headers")
+    b.checks.append(check)
+
+
+def sweep_admission(b, distinct=64, lowest_first=3):
+    b.note("an in-order sweep of 10.0.0.0/25 under a converted threshold, untracked until its first admitted"
+           " address and blocked after")
+    import accuracy
+    threshold = accuracy.ones_threshold(distinct, b.prof.bm_bits)
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=2))
+    sweep = [0x0A000000 + index for index in range(128)]
+
+    def first_admitted(src):
+        for index, dst in enumerate(sweep):
+            if src.admitted(dst):
+                return index
+        return None
+
+    scanner = b.find(lambda s: (first_admitted(s) or 0) >= lowest_first)
+    first = first_admitted(scanner)
+    b.note(f"threshold {threshold}, first admitted address 10.0.0.{first}")
+    admitted = [index for index, dst in enumerate(sweep) if scanner.admitted(dst)]
+    b.check(len(admitted) == 16, f"{len(admitted)} of the sweep admitted")
+    b.check(len({scanner.bit(dst) for dst in sweep}) == 128, "sweep bits not distinct")
+    crossing_index = first + threshold - 1
+    b.check(crossing_index < 127, "sweep too short to cross")
+    start = b.done + 10
+    for index, dst in enumerate(sweep):
+        b.header(start + index, scanner.desc(dst))
+    b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], start + 200)
+
+    def check(result):
+        for index in range(128):
+            verdict = verdict_at(result, start + index)
+            if index < first:
+                expected, action = RSN_UNTRACKED, 0
+            elif index < crossing_index:
+                expected, action = RSN_COUNTED, 0
+            elif index == crossing_index:
+                expected, action = RSN_CROSSING, 2
+            else:
+                expected, action = RSN_LISTED, 2
+            b.check(reason_of(verdict) == expected and verdict & 3 == action,
+                    f"sweep address {index}: reason {reason_of(verdict)}, expected {expected}")
+        keys = [record_key(value) for value in records(result, REC_INSERT)]
+        b.check(keys == [scanner.key()], "insert records")
+    b.checks.append(check)
+
+
+def refused_across_windows(b, threshold=6, short_ms=8):
+    b.note("a scanner refused by a full blacklist set stays blocked across window ends and inserts once"
+           " when a way expires")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, block_ms=1000, mode=mode_word(action=2))
+    # a set the scanner will not reach during the test
+    scanner = b.find(lambda s: s.bl_set() >= b.prof.bl_sets // 2)
+    target = scanner.bl_set()
+    fillers = [b.find(lambda s: s.bl_set() == target) for _ in range(4)]
+    b.check(len({src.key() for src in fillers + [scanner]}) == 5, "keys not distinct")
+    filled = full_blacklist_set(b, b.done, fillers, short_ms)
+    b.read("BL_OCCUPANCY", filled)
+
+    probe = b.probe(filled + 100)
+    start = first_window_end(probe, filled + 4) + 2
+    dsts = scanner.distinct_dsts(threshold + 120)
+    for index in range(threshold):
+        b.header(start + index, scanner.desc(dsts[index]))
+    crossing = start + threshold - 1
+    probe = b.probe(crossing + 20 * (short_ms + 4))
+    short = [record_fields(v) for v in records(probe, REC_INSERT) if record_key(v) == fillers[-1].key()]
+    b.check(len(short) == 1, "short entry not inserted")
+    expiry = short[0]["expiry"]
+    expiry_tick = probe.trace["tick"][expiry - 1]
+
+    # headers every third cycle leave room for sketch reads, then every cycle around the expiry tick
+    retries = list(range(crossing + 1, expiry_tick - 3, 3)) + list(range(expiry_tick - 3, expiry_tick + 5))
+    for index, at in enumerate(retries):
+        b.header(at, scanner.desc(dsts[threshold + index % 120]))
+    success = expiry_tick + 1
+    probe = b.probe(expiry_tick + 40)
+    ends = [end for end in probe.trace["window_end"] if crossing < end < success]
+    b.check(len(ends) >= 4, f"only {len(ends)} window ends between the refusal and the free way")
+    held_status, held_slot = sketch_read(b, scanner.key(), ends[2] + 8)
+    freed_status, _ = sketch_read(b, scanner.key(), expiry_tick + 20)
+    b.reads(["CNT_OVERFLOW", "CNT_INSERT", "BL_OCCUPANCY"], b.rnext + 20)
+
+    def check(result):
+        b.check(result.trace["tick"][expiry - 1] == expiry_tick, "expiry tick moved")
+        verdict = verdict_at(result, crossing)
+        b.check(reason_of(verdict) == RSN_REFUSED and verdict & 3 == 2, "crossing into the full set not refused")
+        for at in retries:
+            verdict = verdict_at(result, at)
+            if at < success:
+                expected = RSN_REPORTED
+            elif at == success:
+                expected = RSN_CROSSING
+            else:
+                expected = RSN_LISTED
+            b.check(reason_of(verdict) == expected and verdict & 3 == 2,
+                    f"header in cycle {at} (epoch {epoch_at(result, at)}): reason {reason_of(verdict)}")
+        own = [record_fields(v) for v in records(result) if record_key(v) == scanner.key()]
+        b.check([(f["kind"], f["cause"]) for f in own] == [(REC_OVERFLOW, 0), (REC_INSERT, 2)],
+                "records of the scanner")
+        released = [record_fields(v) for v in records(result, REC_RELEASE)]
+        b.check(len(released) == 1 and released[0]["key"] == fillers[-1].key() and released[0]["cause"] == 2,
+                "release of the expired way")
+        b.check(own[1]["way"] == released[0]["way"], "insert not in the freed way")
+        injected = [cycle for cycle in result.trace["sw"] if ends[2] < cycle < ends[3]]
+        b.check(len(injected) == 1, "sketch read not in the window after the second window end")
+        slot = read_value(result, held_slot)
+        b.check(op_result(read_value(result, held_status)) == RES_OK and slot >> 8 & 1, "reported slot not held")
+        b.check(slot >> 16 & 0xFF == epoch_at(result, injected[0]) & 0xFF, "reported slot not restamped")
+        b.check(op_result(read_value(result, freed_status)) == RES_NOT_FOUND, "slot not freed by the insert")
+    b.checks.append(check)
+
+
+def reported_slot_retired(b, threshold=6, cycles_per_ms=625):
+    b.note("a refused source stops sending, its reported slot is held below age 128 and retired by the scanner"
+           " before its stamp comes round again")
+    inc = 1_000_000 // cycles_per_ms
+    b.time(0, TIME_BASE_NS, inc)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, scan_interval=4, mode=mode_word(action=2))
+    scanner = b.source()
+    target = scanner.bl_set()
+    fillers = [b.find(lambda s: s.bl_set() == target) for _ in range(4)]
+    b.check(len({src.key() for src in fillers + [scanner]}) == 5, "keys not distinct")
+    filled = full_blacklist_set(b, b.done, fillers)
+    dsts = scanner.distinct_dsts(threshold + 1, admitted=(0, threshold))
+    refused_dst = None
+    while refused_dst is None:
+        candidate = b.random_addr(True)
+        if not scanner.admitted(candidate) and scanner.bit(candidate) not in {scanner.bit(d) for d in dsts}:
+            refused_dst = candidate
+
+    probe = b.probe(filled + 2 * cycles_per_ms)
+    start = first_window_end(probe, filled + 4) + 10
+    for index in range(threshold):
+        b.header(start + index, scanner.desc(dsts[index]))
+    crossing = start + threshold - 1
+    stamp_epoch = epoch_at(probe, crossing)
+
+    # one window before the slot reaches age 128, and the window in which its stamp comes round again
+    horizon = crossing + 260 * cycles_per_ms
+    probe = b.probe(horizon)
+    ends = probe.trace["window_end"]
+    last_held = ends[stamp_epoch + 126] + cycles_per_ms // 3
+    held_status, held_slot = sketch_read(b, scanner.key(), last_held)
+    wrapped = ends[stamp_epoch + 255] + cycles_per_ms // 3
+    gone_status, _ = sketch_read(b, scanner.key(), wrapped)
+    again = b.rnext + 20
+    b.header(again, scanner.desc(refused_dst))
+    b.header(again + 1, scanner.desc(dsts[threshold]))
+    b.reads(["STICKY", "CNT_OVERFLOW", "CNT_INSERT"], again + 40)
+
+    def check(result):
+        sk_set = scanner.sketch_set()
+        verdict = verdict_at(result, crossing)
+        b.check(reason_of(verdict) == RSN_REFUSED and verdict & 3 == 2, "crossing into the full set not refused")
+        reads = [cycle for cycle in result.trace["sw"] if cycle > crossing]
+        b.check(epoch_at(result, reads[0]) - stamp_epoch == 127, "first sketch read not at age 127")
+        b.check(epoch_at(result, reads[1]) - stamp_epoch == 256, "second sketch read not at age 256")
+        slot = read_value(result, held_slot)
+        b.check(op_result(read_value(result, held_status)) == RES_OK and slot >> 8 & 1, "reported slot not held")
+        b.check(slot >> 16 & 0xFF == stamp_epoch & 0xFF, "stamp changed while the source was quiet")
+        visits = [entry[0] for entry in result.trace["scan"]
+                  if entry[1] == sk_set and epoch_at(result, entry[0]) - stamp_epoch >= 128]
+        b.check(visits and visits[0] < reads[1], "no scan visit at age 128 before the stamp came round")
+        b.check(op_result(read_value(result, gone_status)) == RES_NOT_FOUND, "retired slot found")
+        verdict = verdict_at(result, again)
+        b.check(reason_of(verdict) == RSN_UNTRACKED and verdict & 3 == 0, "source not untracked after retirement")
+        verdict = verdict_at(result, again + 1)
+        b.check(reason_of(verdict) == RSN_COUNTED and verdict & 3 == 0, "source not counted afresh")
+        b.check(read_value(result, again + 40) & 2 == 0, "overdue flag set")
+        own = [record_fields(v)["kind"] for v in records(result) if record_key(v) == scanner.key()]
+        b.check(own == [REC_OVERFLOW], "records of the refused source")
+    b.checks.append(check)
+
+
+def sweep_unaligned(b, distinct=64, cycles_per_ms=400, within=31):
+    b.note("192.0.2.1 sweeps 10.0.0.192 to 10.0.1.63 under a window salt with W[7:4] = 1, admitted within its"
+           " first 31 addresses and blocked")
+    import accuracy
+    threshold = accuracy.ones_threshold(distinct, b.prof.bm_bits)
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, mode=mode_word(action=2))
+    salt = 0x9E37_79B9_7F4A_7C15
+    b.check((salt >> 4) & 0xF == 1, "salt does not select the second field rotation")
+    staged = b.write("WSALT_LO", salt & MASK32, b.done)
+    b.write("WSALT_HI", salt >> 32, staged)
+    staged = b.write("CTRL", 2, staged)
+    probe = b.probe(staged + 3 * cycles_per_ms)
+    flip = first_window_end(probe, staged + 1)
+    b.check(flip in probe.trace["wsalt_flip"], "salt did not flip at the first window end")
+
+    scanner = Source(b, 0xC000_0201, True, b.rng.getrandbits(136))
+    sweep = [0x0A00_00C0 + index for index in range(128)]
+    admitted = [index for index, dst in enumerate(sweep) if scanner.admitted(dst, salt)]
+    first = admitted[0]
+    b.note(f"threshold {threshold}, first admitted address at sweep index {first}")
+    b.check(first < within, f"first admitted address at index {first}")
+    bits = set()
+    crossing_index = None
+    for index in range(first, 128):
+        bits.add(scanner.bit(sweep[index], salt))
+        if len(bits) == threshold:
+            crossing_index = index
+            break
+    b.check(crossing_index is not None, "sweep never reaches the threshold")
+    start = flip + 10
+    for index, dst in enumerate(sweep):
+        b.header(start + index, scanner.desc(dst))
+    b.check(epoch_at(probe, start) == epoch_at(probe, start + 200), "sweep crosses a window end")
+    b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], start + 200)
+
+    def check(result):
+        b.check(flip in result.trace["wsalt_flip"], "salt flip moved")
+        for index in range(128):
+            verdict = verdict_at(result, start + index)
+            if index < first:
+                expected, action = RSN_UNTRACKED, 0
+            elif index < crossing_index:
+                expected, action = RSN_COUNTED, 0
+            elif index == crossing_index:
+                expected, action = RSN_CROSSING, 2
+            else:
+                expected, action = RSN_LISTED, 2
+            b.check(reason_of(verdict) == expected and verdict & 3 == action,
+                    f"sweep address {index}: reason {reason_of(verdict)}, expected {expected}")
+        keys = [record_key(value) for value in records(result, REC_INSERT)]
+        b.check(keys == [scanner.key()], "insert records")
+    b.checks.append(check)
+
+
+def distinct_ports(src, server, count):
+    """Ports of distinct bitmap bits, the first one admitted for src."""
+    rng = src.builder.rng
+    used = set()
+    out = []
+    while len(out) < count:
+        port = rng.randrange(1, 65536)
+        bit = src.bit(server, field=FIELD_PORT, dst_port=port)
+        if bit in used or (not out and not src.admitted(server, field=FIELD_PORT, dst_port=port)):
+            continue
+        used.add(bit)
+        out.append(port)
+    return out
+
+
+def refused_other_protocol(b, threshold=6, icmp=1):
+    b.note("port mode, a scanner refused by a full blacklist set is blocked on ICMP headers too, across window"
+           " ends, and inserts from an ICMP header once a way is deleted")
+    b.time(0, TIME_BASE_NS, 50_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, block_ms=1000, mode=mode_word(field=FIELD_PORT, action=2))
+    # a set the scanner will not reach during the test
+    scanner = b.find(lambda s: s.bl_set() >= b.prof.bl_sets // 2)
+    target = scanner.bl_set()
+    fillers = [b.find(lambda s: s.bl_set() == target) for _ in range(4)]
+    bystander = b.find(lambda s: s.sketch_set() != scanner.sketch_set())
+    b.check(len({src.key() for src in fillers + [scanner, bystander]}) == 6, "keys not distinct")
+    filled = full_blacklist_set(b, b.done, fillers)
+    server = b.random_addr(True)
+    ports = distinct_ports(scanner, server, threshold)
+
+    probe = b.probe(filled + 100)
+    start = first_window_end(probe, filled + 4) + 2
+    plan = {start: (scanner, 0, icmp, RSN_NOT_COUNTED, 0), start + 1: (bystander, 0, icmp, RSN_NOT_COUNTED, 0)}
+    for index, port in enumerate(ports):
+        plan[start + 2 + index] = (scanner, port, 6, RSN_COUNTED, 0)
+    crossing = start + 1 + threshold
+    plan[crossing] = (scanner, ports[-1], 6, RSN_REFUSED, 2)
+
+    # ICMP from the scanner in every third cycle over three window ends, one bystander header per window
+    probe = b.probe(crossing + 200)
+    ends = [end for end in probe.trace["window_end"] if end > crossing][:3]
+    for at in range(crossing + 1, ends[2] + 10, 3):
+        plan[at] = (scanner, 0, icmp, RSN_REPORTED, 2)
+    for end in ends:
+        plan[end + 2] = (bystander, 0, icmp, RSN_NOT_COUNTED, 0)
+    deleted = b.sw(OP_BL_DELETE, fillers[0].key(), ends[2] + 12)
+    retry = deleted + 20
+    plan[retry] = (scanner, 0, icmp, RSN_CROSSING, 2)
+    plan[retry + 1] = (scanner, 0, 17, RSN_LISTED, 2)
+    plan[retry + 2] = (scanner, 0, icmp, RSN_LISTED, 2)
+    for at, (src, port, protocol, _, _) in sorted(plan.items()):
+        b.header(at, src.desc(server, dst_port=port, protocol=protocol))
+    b.reads(["CNT_OVERFLOW", "CNT_INSERT", "CNT_DROP"], retry + 40)
+
+    def check(result):
+        b.check(all(end in result.trace["window_end"] for end in ends), "window ends moved")
+        for at, (_, _, _, reason, action) in sorted(plan.items()):
+            verdict = verdict_at(result, at)
+            b.check(reason_of(verdict) == reason and verdict & 3 == action,
+                    f"header in cycle {at}: reason {reason_of(verdict)} action {verdict & 3},"
+                    f" expected {reason} and {action}")
+        own = [record_fields(v) for v in records(result) if record_key(v) == scanner.key()]
+        b.check([(f["kind"], f["cause"]) for f in own] == [(REC_OVERFLOW, 0), (REC_INSERT, 2)],
+                "records of the scanner")
+    b.checks.append(check)
+
+
+def two_reported_one_set(b, threshold=6, cycles_per_ms=40):
+    b.note("two refused scanners hold both ways of one sketch set, an admitted miss of a third source leaves"
+           " both and is untracked, in the window of the crossings and the next")
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, block_ms=1000, mode=mode_word(action=3))
+    # a set the scanner will not reach during the test
+    first = b.find(lambda s: s.bl_set() >= b.prof.bl_sets // 2)
+    second = b.partner(first)
+    third = b.partner(first, blacklist=False)
+    b.check(second.sketch_set() == third.sketch_set() == first.sketch_set(), "sources not in one sketch set")
+    b.check(second.bl_set() == first.bl_set(), "scanners not in one blacklist set")
+    fillers = [b.find(lambda s: s.bl_set() == first.bl_set()) for _ in range(4)]
+    b.check(len({src.key() for src in fillers + [first, second, third]}) == 7, "keys not distinct")
+    filled = full_blacklist_set(b, b.done, fillers)
+
+    probe = b.probe(filled + 4 * cycles_per_ms)
+    start = first_window_end(probe, filled + 4) + 2
+    plan = {}
+    for offset, src in ((0, first), (8, second)):
+        for index, dst in enumerate(src.distinct_dsts(threshold)):
+            reason, action = (RSN_REFUSED, 3) if index == threshold - 1 else (RSN_COUNTED, 0)
+            plan[start + offset + index] = (src, dst, reason, action)
+    third_dsts = [third.admitted_addr() for _ in range(3)]
+    plan[start + 18] = (third, third_dsts[0], RSN_UNTRACKED, 0)
+    plan[start + 20] = (third, third_dsts[1], RSN_UNTRACKED, 0)
+    plan[start + 22] = (first, b.random_addr(True), RSN_REPORTED, 3)
+    plan[start + 24] = (second, b.random_addr(True), RSN_REPORTED, 3)
+    probe = b.probe(start + 4 * cycles_per_ms)
+    following = first_window_end(probe, start + 25)
+    plan[following + 2] = (third, third_dsts[2], RSN_UNTRACKED, 0)
+    plan[following + 4] = (first, b.random_addr(True), RSN_REPORTED, 3)
+    plan[following + 6] = (second, b.random_addr(True), RSN_REPORTED, 3)
+    plan[following + 8] = (third, third_dsts[0], RSN_UNTRACKED, 0)
+    for at, (src, dst, _, _) in sorted(plan.items()):
+        b.header(at, src.desc(dst))
+    first_status, first_slot = sketch_read(b, first.key(), following + 12)
+    second_status, second_slot = sketch_read(b, second.key(), b.rnext + 4)
+    third_status, _ = sketch_read(b, third.key(), b.rnext + 4)
+
+    def check(result):
+        b.check(following in result.trace["window_end"], "window end moved")
+        for at, (_, _, reason, action) in sorted(plan.items()):
+            verdict = verdict_at(result, at)
+            b.check(reason_of(verdict) == reason and verdict & 3 == action,
+                    f"header in cycle {at}: reason {reason_of(verdict)} action {verdict & 3},"
+                    f" expected {reason} and {action}")
+        ways = set()
+        for status, slot in ((first_status, first_slot), (second_status, second_slot)):
+            value = read_value(result, status)
+            b.check(op_result(value) == RES_OK and read_value(result, slot) >> 8 & 1, "reported slot lost")
+            ways.add(value >> 8 & 3)
+        b.check(ways == {0, 1}, "scanners do not hold both ways")
+        b.check(op_result(read_value(result, third_status)) == RES_NOT_FOUND, "third source holds a slot")
+        overflows = [record_key(v) for v in records(result, REC_OVERFLOW)]
+        b.check(overflows == [first.key(), second.key()], "overflow records")
+        b.check(not records(result, REC_INSERT)[4:], "insert records after the fill")
+    b.checks.append(check)
+
+
 GENERATORS = {
     "stream": stream,
     "rollover": rollover,
@@ -1999,6 +2470,13 @@ GENERATORS = {
     "mode_change_listed": mode_change_listed,
     "sw_delete_in_flight": sw_delete_in_flight,
     "reset_first_cycle": reset_first_cycle,
+    "port_admission": port_admission,
+    "sweep_admission": sweep_admission,
+    "refused_across_windows": refused_across_windows,
+    "reported_slot_retired": reported_slot_retired,
+    "sweep_unaligned": sweep_unaligned,
+    "refused_other_protocol": refused_other_protocol,
+    "two_reported_one_set": two_reported_one_set,
 }
 
 

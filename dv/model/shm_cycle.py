@@ -119,6 +119,7 @@ class CycleModel:
         self.wsel = 0
         self.wsalt_pending = False
         self.wsalt_staged = 0
+        self.wsalt_stage_cycle = -1
         self.bsalt = 0
         self.gen = 0
 
@@ -342,6 +343,7 @@ class CycleModel:
             if action[1] & 2:
                 self.wsalt_pending = True
                 self.wsalt_staged = self.regs["WSALT_HI"] << 32 | self.regs["WSALT_LO"]
+                self.wsalt_stage_cycle = cycle
         elif kind == "bsalt":
             if action[1] == "BSALT_LO":
                 self.bsalt = (self.bsalt & ~M32) | action[2]
@@ -412,7 +414,7 @@ class CycleModel:
         hasher = self.hasher
         item.sk_set, item.fp = hasher.sketch_index(item.key, wsalt)
         if item.kind == "hdr":
-            item.bit, item.admit = hasher.bit_index(item.desc, item.cfg.field, wsalt)
+            item.bit, item.admit = hasher.bit_index(item.desc, item.cfg.field, wsalt, item.fp)
             item.bl_other_set = hasher.blacklist_index(item.other_key, self.bsalt)
         item.bl_set = hasher.blacklist_index(item.key, self.bsalt)
 
@@ -646,7 +648,8 @@ class CycleModel:
                 res.trace["window_end"].append(cycle)
                 self.epoch = (self.epoch + 1) & 0xFFFF
                 self.wcount = 0
-                if self.wsalt_pending:
+                # a window end in the staging cycle itself leaves the salt for the next one
+                if self.wsalt_pending and cycle > self.wsalt_stage_cycle:
                     self.wsalt[1 - self.wsel] = self.wsalt_staged
                     self.wsel ^= 1
                     self.wsalt_pending = False
