@@ -218,8 +218,7 @@ module shm_sketch
   end
 
   // last hop
-  // the match terms of the forwarded row are taken beside the set compare, so the s8 loop
-  // holds only the select
+  // the forwarded row is matched beside the set compare to keep the compares out of the s8 loop
   assign hop = wr_en_r[0] && (wr_r[0].set == i_s8.hash.sk_set);
   assign row = hop ? wr_r[0].row : s8_row_r;
   assign counts = hop ? wr_r[0].counts : s8_counts_r;
