@@ -132,7 +132,11 @@ an error when any of these fails:
   recomputation of its salted remainder,
 * the worked examples of the Hashes document are reproduced,
 * the sweep of 10.0.0.0 to 10.0.0.127 sets 128 distinct bits under each of the
-  16 field rotations.
+  16 field rotations,
+* in every profile, the admission bit of random keys, fields and salts agrees
+  with one computed from galois remainders, and every aligned block of 16
+  addresses or ports in a sweep of 128 admits exactly 2 under each of the 16
+  field rotations.
 
 ``dv/run_tests.py`` runs the same check on 500 vectors before it generates
 anything and generates nothing if it fails.
@@ -246,6 +250,13 @@ own output that the scenario reaches its case (for example that a crossing
 falls into the window end cycle), and refuses to write a scenario that
 misses it.
 
+Every miss is subject to admission. A scenario that needs a source tracked
+from a given header therefore uses destinations that the model's hash admits
+for that source's key and window salt, usually for its first header and for
+the first header after a window end, a delete or an expiry. An admitted
+destination of a key sets one of 16 bitmap bits (2 of 16 at the formal size),
+so a source cannot have more admitted destinations of distinct bits.
+
 .. list-table::
    :header-rows: 1
 
@@ -262,7 +273,8 @@ misses it.
    * - ``rollover``
      - full
      - One source sends every cycle for 12 windows of 1 ms (25 cycles) with
-       30 destinations of distinct bits against a threshold of 28. Its count
+       30 destinations of distinct bits against a threshold of 28. The first
+       header of every window goes to the one admitted destination. Its count
        restarts at every window end, so it never crosses. A sketch read of
        its slot follows.
    * - ``crossing_rollover``
@@ -408,14 +420,17 @@ misses it.
    * - ``counter_reads_formal``
      - formal
      - The same at the formal size without the software fill, where the one
-       blacklist set fills, overflows and is released by scan ops.
+       blacklist set fills, overflows and is released by scan ops. Three
+       headers in ten go to an admitted destination of their source, so
+       sources keep crossing and the collector stalls lose records.
    * - ``sequential_sweep``
      - full
-     - A source sweeps 10.0.0.0 to 10.0.0.127 in order at a threshold of 128,
-       so it crosses only if every address sets its own bit, and is listed
-       after. A field commit to port mode then starts a window with a new
-       window salt, and a second source sweeps destination ports 1 to 128 at
-       a threshold of 120. Ports 1 to 127 must set 127 distinct bits.
+     - A source whose key admits 10.0.0.0 sweeps 10.0.0.0 to 10.0.0.127 in
+       order at a threshold of 128, so it crosses only if every address sets
+       its own bit, and is listed after. A field commit to port mode then
+       starts a window with a new window salt, and a second source, whose key
+       admits port 1, sweeps destination ports 1 to 128 at a threshold of
+       120. Ports 1 to 127 must set 127 distinct bits.
    * - ``reported_retry``
      - full
      - A crossing into a set of four live entries is refused (reason 5,
@@ -434,10 +449,14 @@ misses it.
        ``STICKY`` read zero during and after the releases.
    * - ``collector_stall_sweep``
      - formal
-     - Windows of 1 ms, 20 cycles each, with the collector never ready. Two
-       refused sources cross in every window, so the event FIFO fills and
-       records are lost. After more than 128 windows without a blacklist
-       visit, a new source crosses at its third distinct destination and is
+     - Windows of 1 ms, 20 cycles each, with the collector never ready. In
+       each of 40 early windows two new sources cross with a block time of
+       1 ms, so their insert records, and the release records of the expired
+       ways they take, fill the event FIFO and records are lost. A commit then
+       sets a block time of 60 s and four sources fill the blacklist set.
+       Refused sources would not serve here, because a refused source stays
+       reported and two reported slots close a sketch set to new sources.
+       After more than 128 windows without a blacklist visit, a new source crosses at its third distinct destination and is
        blocked (reason 5, then 6), because sketch-only scan ops kept the
        sweep going. Its overflow record is lost. The overdue flag stays
        clear.
@@ -493,6 +512,72 @@ misses it.
        descriptor is presented and a write and a read are taken. Reset values
        are read back, the descriptor is accepted at initialization done with
        sequence number 0, and no old verdict or record leaves.
+   * - ``port_admission``
+     - full
+     - Port mode. Two sources send to port 443 of one server. The first
+       source's key admits the port and the second's does not, so the first
+       is counted and the second is untracked on both of its headers and holds
+       no slot (a sketch read finds nothing). A port admitted only for the
+       second source is then counted for both, and the second source's next
+       header to port 443 is counted, so a sketch read of each slot gives a
+       ones-count of 2.
+   * - ``sweep_admission``
+     - full
+     - A source sweeps 10.0.0.0 to 10.0.0.127 in order under the threshold
+       converted from 64 distinct destinations (46). Exactly 16 of the
+       addresses are admitted for its key, the first of them at least the
+       fourth. The headers before the first admitted address are untracked,
+       the following ones are counted, the 46th counted address crosses with
+       the drop action and every later header is listed, with one insert
+       record.
+   * - ``refused_across_windows``
+     - full
+     - Windows of 1 ms (20 cycles). A scanner crosses into a blacklist set
+       of four live entries and is refused (reason 5, one overflow record).
+       It sends in every third cycle, then in every cycle around the expiry
+       tick of one entry 8 ms after it was inserted, across at least four
+       window ends. Every header gets reason 6 with the drop action and no
+       record. A sketch read after the third window end finds the slot
+       reported and restamped with the current epoch. The first header of the
+       expiry millisecond inserts (reason 4) with a release record (cause 2)
+       and an insert record (cause 2) in the freed way, a later sketch read
+       finds the slot freed, and later headers are listed.
+   * - ``reported_slot_retired``
+     - full
+     - Windows of 1 ms (625 cycles) at scan interval 4, so a sketch pass
+       takes about 52 windows. A scanner is refused by a full blacklist set
+       and stops sending. A sketch read at age 127 finds its reported slot
+       with the stamp of the crossing. A scan op clears the slot at its first
+       visit from age 128. At age 256, when the stamp would match again, a
+       sketch read finds nothing, and the source's next headers are untracked
+       (a destination that is not admitted) and counted (an admitted one).
+       The overdue flag stays clear.
+   * - ``sweep_unaligned``
+     - full
+     - A window salt with W[7:4] = 1 (field rotation 19) is staged and takes
+       effect at a window end. Then 192.0.2.1 sweeps 10.0.0.192 to 10.0.1.63
+       in order under the threshold converted from 64 distinct destinations.
+       The sweep crosses a /24 boundary and no aligned block, and the first
+       admitted address must lie within the first 31. Headers before it are
+       untracked, the following ones are counted, the crossing comes at the
+       46th distinct bit with the drop action, and later headers are listed.
+   * - ``refused_other_protocol``
+     - full
+     - Port mode with 1 ms windows. Before it crosses, a scanner's ICMP header
+       is not counted and passes. The scanner crosses into a blacklist set of
+       four live entries and is refused. Its ICMP headers in every third
+       cycle over three window ends then get reason 6 with the drop action
+       and no record, while ICMP from another source still passes. After a
+       software delete frees a way, its next ICMP header inserts (reason 4,
+       insert cause 2) and later UDP and ICMP headers are listed.
+   * - ``two_reported_one_set``
+     - full
+     - Two scanners share a sketch set and a full blacklist set and are both
+       refused, so both ways hold reported slots. A third source of that
+       sketch set sends admitted destinations and is untracked, in that
+       window and in the next, while both scanners get reason 6 (mirror). A
+       sketch read finds the scanners in ways 0 and 1, still reported, and
+       nothing for the third source.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,
@@ -522,9 +607,8 @@ built by ``dv/model/accuracy.py`` from a seed. The seeds are 1, 2, 3, 4 and 5.
   IPv4 /32 and counted field destination address, all within one window of
   1 s.
 
-A distinct count of 64 is converted to the expected ones-count of a 128-bit
-bitmap after 64 uniformly hashed destinations, 128 x (1 - (127/128)^64) =
-50.5, rounded down to a threshold of 50.
+A distinct count of 64 is converted by the specification's rule for
+admission, 128 x (1 - (127/128)^(64 - 7)) = 46.1, to a threshold of 46.
 
 Sources are scored against their exact distinct counts. A source with at
 least 64 distinct destinations (every scanner) should be blocked, and a source
@@ -536,60 +620,99 @@ of benign headers for the benign part. The worst of the five seeds is the
 result. The targets are at least 99% of scanners blocked, at most 0.1% of
 benign sources blocked and at most 0.15 sketch writes per benign header.
 
+The stress variant (``--stress``) keeps the trace, its scoring and the
+targets, and adds 55,000 benign sources that fill the sketch. They are drawn
+like the trace's benign sources, from a second random stream of the seed and
+with addresses apart from the trace's. Each sends to each of its destinations
+once, and their headers are placed at random positions in the trace with the
+trace's own order kept, about 394,000 headers in all. The figures are those
+of the trace's own sources and headers.
+
 Accuracy results
 ----------------
 
-The figures below were measured on the model with ``python3
-dv/model/accuracy.py``. The RTL ran the trace of seed 1 (``accuracy_1``) with
-every verdict equal to the model's, so its figures for that seed are the same.
-The other seeds were run on the model only.
+``make accuracy`` runs ``python3 dv/model/accuracy.py --stress`` on the model,
+the trace and then the stress variant for every seed. Occupancy is the share
+of the 16,384 sketch slots that are valid at the end.
 
 .. list-table::
    :header-rows: 1
 
-   * - Seed
+   * - Trace
+     - Seed
      - Scanners blocked
      - Benign sources blocked
      - Sketch writes per benign header
-     - Distinct destinations per benign header
-   * - 1
+     - Occupancy at the end
+   * - Accuracy
+     - 1
      - 100%
      - 0
-     - 0.220
-     - 0.253
-   * - 2
+     - 0.111
+     - 27.1%
+   * - Accuracy
+     - 2
      - 100%
      - 0
-     - 0.225
-     - 0.255
-   * - 3
+     - 0.113
+     - 27.6%
+   * - Accuracy
+     - 3
      - 100%
      - 0
-     - 0.222
-     - 0.254
-   * - 4
+     - 0.114
+     - 27.7%
+   * - Accuracy
+     - 4
      - 100%
      - 0
-     - 0.224
-     - 0.256
-   * - 5
+     - 0.113
+     - 27.1%
+   * - Accuracy
+     - 5
      - 100%
      - 0
-     - 0.222
-     - 0.255
-   * - Worst
+     - 0.115
+     - 27.7%
+   * - Stress
+     - 1
      - 100%
      - 0
-     - 0.225
-     - 0.256
+     - 0.120
+     - 86.0%
+   * - Stress
+     - 2
+     - 100%
+     - 0
+     - 0.123
+     - 85.6%
+   * - Stress
+     - 3
+     - 100%
+     - 0
+     - 0.123
+     - 85.5%
+   * - Stress
+     - 4
+     - 100%
+     - 0
+     - 0.122
+     - 86.0%
+   * - Stress
+     - 5
+     - 100%
+     - 0
+     - 0.124
+     - 86.1%
 
-The detection targets are met. The write target of 0.15 is missed on every
-seed. A tracked source writes once for every new bitmap bit, so the
-distinct destinations per benign header bound the writes of a sketch that
-tracks every benign source, and this trace gives about 0.25. The model stays
-below that bound only because the admission rule leaves some sources
-untracked. About 66% of the sketch slots hold a valid slot at the end of the
-trace.
+Every target is met on every seed of both. The worst figures are 100% of
+the scanners blocked, no benign source blocked, and 0.115 sketch writes per
+benign header on the trace and 0.124 under stress. No extra source of the
+stress variant is blocked either. Counted over every benign header of the
+stress variant, the extra ones included, the writes are 0.20 per header,
+because an extra source sends to each destination once and repeats none.
+
+The RTL has not run the trace under the current admission rule.
 
 Mutants
 -------
