@@ -445,8 +445,8 @@ Verdicts
 --------
 
 The verdict is formed at S10 from the outcome at S8. A blacklisted header
-gets reason 3. A header that is not counted gets reason 2. Otherwise the
-sketch outcome decides, as listed in the reason table of the interface
+gets reason 3. A header that is not counted gets reason 2 unless it hits a
+reported slot. Otherwise the sketch outcome decides, as listed in the reason table of the interface
 document. ``CNT_PASS`` to ``CNT_MIRROR`` count verdicts as they are formed.
 
 Reset
