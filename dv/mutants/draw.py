@@ -71,17 +71,41 @@ def shuf(items, count, seed):
     return [items[int(i)] for i in result.stdout.split()]
 
 
+def drawn_lines(table):
+    rows = [line.split("\t") for line in table.read_text().splitlines()[2:] if line.strip()]
+    return {(row[1], " ".join(row[5].split())) for row in rows}, max(int(row[0][1:]) for row in rows)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default="shamisen")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--add", action="store_true", help="append a later draw to the table")
+    parser.add_argument("--control-only", action="store_true")
     args = parser.parse_args()
 
     pool = [c for unit in UNITS for c in candidates(unit)]
+    table = pathlib.Path(args.table)
+
+    # a later draw adds rows on lines not drawn before and never rewrites the table
+    if args.add:
+        if not table.exists():
+            sys.exit(f"{table} is missing")
+        taken, last = drawn_lines(table)
+        pool = [c for c in pool if (c[0], " ".join(c[2].split())) not in taken]
+        if args.control_only:
+            pool = [c for c in pool if c[4]]
+        rows = shuf(pool, args.count, args.seed + ":added")
+        with table.open("a") as handle:
+            for index, (path, number, old, new, is_control) in enumerate(rows, start=last + 1):
+                kind = "control" if is_control else "data"
+                handle.write(f"M{index:02d}\t{path}\t{number}\t{kind}\t{UNITS[path]}\t{old.strip()}\t{new.strip()}\n")
+        print(f"added {len(rows)} faults to {table}")
+        return
+
     control = shuf([c for c in pool if c[4]], args.count // 2, args.seed + ":control")
     data = shuf([c for c in pool if not c[4]], args.count - args.count // 2, args.seed + ":data")
-    table = pathlib.Path(args.table)
     if table.exists():
         sys.exit(f"{table} exists: a draw is made once, later draws only add rows")
     with table.open("w") as handle:
