@@ -5,18 +5,23 @@ SYN_PDK_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_CELLS   := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
                SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
 SYN_MACROS  := fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
-SYN_ENV     := TMPDIR=/tmp SHM_SYN_LIB=$(SYN_OUT)/lib SHM_SYN_OUT=$(SYN_OUT)
+SYN_ENV     := TMPDIR=/tmp SHM_SYN_LIB=$(SYN_OUT)/lib SHM_SYN_OUT=$(SYN_OUT) SHM_SYN_MACROS="$(SYN_MACROS)"
+
+# unpack the liberty files into folder $(1)
+define syn_libs
+	mkdir -p $(1)
+	@set -e; for c in $(SYN_CELLS); do \
+	  f=$(SYN_PDK_LIB)/asap7sc7p5t_$$c.lib; \
+	  if [ -f $$f.gz ]; then zcat $$f.gz > $(1)/asap7sc7p5t_$$c.lib; else cp $$f $(1)/; fi; \
+	done
+	@set -e; for m in $(SYN_MACROS); do cp $(SYN_PDK_LIB)/$$m.lib $(1)/; done
+endef
 
 .PHONY: synth
 
 synth:
 	rm -rf $(SYN_OUT)
-	mkdir -p $(SYN_OUT)/lib
-	@set -e; for c in $(SYN_CELLS); do \
-	  f=$(SYN_PDK_LIB)/asap7sc7p5t_$$c.lib; \
-	  if [ -f $$f.gz ]; then zcat $$f.gz > $(SYN_OUT)/lib/asap7sc7p5t_$$c.lib; else cp $$f $(SYN_OUT)/lib/; fi; \
-	done
-	@set -e; for m in $(SYN_MACROS); do cp $(SYN_PDK_LIB)/$$m.lib $(SYN_OUT)/lib/; done
+	$(call syn_libs,$(SYN_OUT)/lib)
 	$(SYN_ENV) yosys -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
 	set -o pipefail; $(SYN_ENV) sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(SYN_OUT)/sta.log
 	@grep -q '^PASS:' $(SYN_OUT)/sta.log

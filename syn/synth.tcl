@@ -9,7 +9,7 @@ set out_dir [file normalize $::env(SHM_SYN_OUT)]
 set cell_libs [lsort [glob -directory $lib_dir asap7sc7p5t_*.lib]]
 set macro_libs [lsort [glob -directory $lib_dir fake*.lib]]
 set seq_lib [glob -directory $lib_dir asap7sc7p5t_SEQ_*.lib]
-set macros {fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64}
+set macros $::env(SHM_SYN_MACROS)
 
 # clock period from the constraints
 set sdc [open syn/shm.sdc r]
@@ -41,8 +41,14 @@ foreach lib [concat $cell_libs $macro_libs] {
   read_liberty -lib $lib
 }
 
-# design
-read_slang -D SYNTHESIS --top shm_top -f rtl/shm.f
+# design, with an optional size profile
+set defines {-D SYNTHESIS}
+if {[info exists ::env(SHM_SYN_DEFINES)]} {
+  foreach define $::env(SHM_SYN_DEFINES) {
+    lappend defines -D $define
+  }
+}
+read_slang {*}$defines --top shm_top -f rtl/shm.f
 hierarchy -check -top shm_top
 foreach macro $macros {
   select -assert-min 1 t:$macro
