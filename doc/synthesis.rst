@@ -159,3 +159,85 @@ clock and no buffering of high-fanout nets other than what ``abc`` inserts.
 Only the slow corner is run. Hold is reported but not judged, because it
 depends on the clock tree. The layout flow times the design again with all
 of these.
+
+Gate-level run
+--------------
+
+``make gls`` simulates a synthesized netlist of the top level. The netlist is
+made by ``syn/synth.tcl`` with the ``SHM_SIZE_LAYOUT`` define, which gives
+2,048 sketch sets and 256 blacklist sets, and is written to
+``build/gls/synth/shm_top.v``. At this size the live bits of the sketch sit in
+flops, so the netlist contains ``fakeram7_2048x39`` and ``fakeram7_256x256``
+but no ``fakeregfile_128x64``. The netlist is not timed.
+
+Both simulations read the platform's cell models (``*RVT*.v`` and
+``empty.v`` in ``platforms/asap7/verilog/stdcell`` of the flow) where they
+lie, together with the behavioural macro models of ``rtl/models``. Both run
+with zero delay.
+
+The first run builds the top-level testbench ``tb_top`` in Verilator on the
+netlist instead of the RTL. The property binds are left out because they
+need the RTL hierarchy. The testbench runs the scenario
+``sw_interleave_layout`` from ``dv/tests/cases/gls`` against the files that
+the model writes, as ``make test`` runs a scenario, with every flop and
+memory word starting from a random value. The scenario interleaves software
+insert, delete and read of both tables with traffic on the same keys. It
+contains a threshold crossing, a delete while the key's insert is in flight,
+insert and release records, and counter reads. It is kept in its own folder
+because ``make test`` has no layout-size build.
+
+The second run checks reset from X in Icarus Verilog, where every flop,
+memory word and input starts at X. ``dv/gls/run_reset.sh`` installs the apt
+package ``iverilog`` when no ``iverilog`` is on the path, and fails unless the
+version is 13 or later. Icarus 12, which is the version of the apt package on
+Debian 13, leaves the delayed clock and data of the platform flop models
+undriven, so every flop would stay X. The testbench ``dv/gls/tb_reset.sv``
+drives the inputs as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Cycles
+     - Inputs
+     - Check on every control output
+   * - start
+     - first half period
+     - X, except the clock
+     - none
+   * - reset
+     - 16
+     - ``i_rst_n`` low, every valid 0, every ready 1, data and addresses 0
+     - 0 from the second reset cycle on
+   * - after reset
+     - 2,600
+     - as in reset, with ``i_rst_n`` high
+     - 0 or 1, never X or Z
+
+The control outputs are ``o_s_axis_desc_tready``,
+``o_m_axis_verdict_tvalid``, ``o_m_axis_event_tvalid`` and the five AXI4-Lite
+handshakes (``o_s_axi_cfg_awready``, ``wready``, ``bvalid``, ``arready`` and
+``rvalid``). They are sampled a quarter period before each rising edge.
+``i_time_ns`` advances by 10,000 ns a cycle, so the millisecond clock moves
+every 100 cycles and the window and scan logic run during the check. The
+2,600 cycles cover initialization, which ends at cycle 2,059 at this size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - netlist at layout size
+     - 135,791 cells, 26 macros (18 ``fakeram7_2048x39``, 8
+       ``fakeram7_256x256``)
+   * - ``sw_interleave_layout`` on the netlist (Verilator)
+     - pass
+   * - control outputs after reset from X (Icarus)
+     - pass, known in all 2,600 cycles
+
+These results were measured by ``make gls``. A run takes about ... minutes.
+
+Note that Icarus compiles the macro models with the ``SYNTHESIS`` define,
+which drops their assertions, because it cannot parse concurrent
+assertions. Verilator ignores the ``specify`` blocks of the cell models, and
+neither run checks timing.

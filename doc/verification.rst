@@ -237,6 +237,9 @@ scenario passes only when the simulator exits with zero and prints
 counts as a failure, and the runner exits with 1 when anything failed.
 ``--only`` picks scenarios, ``--generate-only`` stops after the files, and
 ``--unit-results`` adds the lines of a unit test summary to the count.
+The case in ``dv/tests/cases/gls`` is not read by default, because it runs on
+the synthesized netlist (see Synthesis and timing, Gate-level run), where
+``--cases`` and ``--sim-layout`` point the runner at it.
 
 Scenarios that fail on the current RTL are listed in
 ``dv/tests/known_failures.txt``, one a line as the name and the reason. A

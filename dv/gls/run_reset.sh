@@ -14,10 +14,19 @@ if ! command -v iverilog >/dev/null; then
   $sudo apt-get install -y iverilog
 fi
 command -v iverilog >/dev/null || { echo "FAIL reset_from_x: iverilog missing"; exit 1; }
+
+# Icarus 12 leaves the delayed clock and data of the platform flop models undriven, so every flop
+# stays X. Version 13 copies them from the pins.
+version=$(iverilog -V 2>/dev/null | sed -n '1s/^Icarus Verilog version \([0-9]*\).*/\1/p')
+if [ -z "$version" ] || [ "$version" -lt 13 ]; then
+  echo "FAIL reset_from_x: Icarus Verilog 13 or later needed, found '$(iverilog -V 2>&1 | head -n 1)'"
+  exit 1
+fi
+
+# inputs
 [ -f "$netlist" ] || { echo "FAIL reset_from_x: no netlist $netlist"; exit 1; }
 ls "$cells"/*RVT*.v "$cells"/empty.v >/dev/null || { echo "FAIL reset_from_x: no cell models in $cells"; exit 1; }
 
-# compile
 # SYNTHESIS drops the concurrent assertions of the macro models, which Icarus cannot parse.
 mkdir -p "$out"
 iverilog -V 2>/dev/null | head -n 1 | tee "$out/build.log"
