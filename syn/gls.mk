@@ -6,9 +6,10 @@ GLS_CASE   := sw_interleave_layout
 # the live bits of the layout size sit in flops, so the register file macro is not used
 GLS_MACROS := fakeram7_2048x39 fakeram7_256x256
 
-# The platform cell models raise warnings of their own, so warnings do not stop this build.
+# The platform cell models raise warnings of their own, so warnings do not stop this build. The C++
+# is compiled at -O0 because compiling the flat netlist takes far longer than the short run.
 GLS_VERILATE := verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
-	-O3 -CFLAGS -O1 --timescale 1ns/1ps -j 4 --top-module tb_top
+	-O3 -CFLAGS -O0 --timescale 1ns/1ps -j 4 --top-module tb_top
 
 .PHONY: gls
 
