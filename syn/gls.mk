@@ -1,10 +1,10 @@
-GLS_OUT    := $(BUILD)/gls
-GLS_SYN    := $(GLS_OUT)/synth
-GLS_SRC    := $(shell cat rtl/shm.f) syn/synth.tcl syn/shm.sdc
-GLS_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_CASE   := sw_interleave_layout
+GLS_OUT     := $(BUILD)/gls
+GLS_SYN     := $(GLS_OUT)/synth
+GLS_SOURCES := $(shell cat rtl/shm.f) syn/synth.tcl syn/shm.sdc
+GLS_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CASE    := sw_interleave_layout
 # the live bits of the layout size sit in flops, so the register file macro is not used
-GLS_MACROS := fakeram7_2048x39 fakeram7_256x256
+GLS_MACROS  := fakeram7_2048x39 fakeram7_256x256
 
 # The platform cell models raise warnings of their own, so warnings do not stop this build. The C++
 # is compiled at -O0 because compiling the flat netlist takes far longer than the short run.
@@ -21,7 +21,7 @@ gls: $(GLS_OUT)/tb/Vtb_top
 	dv/gls/run_reset.sh $(GLS_SYN)/shm_top.v $(GLS_OUT)/reset || status=1; \
 	exit $$status
 
-$(GLS_SYN)/shm_top.v: $(GLS_SRC)
+$(GLS_SYN)/shm_top.v: $(GLS_SOURCES)
 	rm -rf $(GLS_SYN)
 	$(call syn_libs,$(GLS_SYN)/lib)
 	TMPDIR=/tmp SHM_SYN_LIB=$(GLS_SYN)/lib SHM_SYN_OUT=$(GLS_SYN) SHM_SYN_MACROS="$(GLS_MACROS)" \
