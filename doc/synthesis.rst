@@ -228,14 +228,17 @@ every 100 cycles and the window and scan logic run during the check. The
    * - Check
      - Result
    * - netlist at layout size
-     - 135,791 cells, 26 macros (18 ``fakeram7_2048x39``, 8
+     - 135,791 cells including 26 macros (18 ``fakeram7_2048x39``, 8
        ``fakeram7_256x256``)
    * - ``sw_interleave_layout`` on the netlist (Verilator)
      - pass
    * - control outputs after reset from X (Icarus)
      - pass, known in all 2,600 cycles
 
-These results were measured by ``make gls``. A run takes about ... minutes.
+These results were measured by ``make gls``. A run from a clean build folder
+took 24 minutes on an 8-core machine under other load: 9 for synthesis, 12 to
+build the netlist testbench in Verilator, 40 seconds for the scenario and 2
+minutes for the Icarus run.
 
 Note that Icarus compiles the macro models with the ``SYNTHESIS`` define,
 which drops their assertions, because it cannot parse concurrent
