@@ -107,7 +107,6 @@ module shm_formal
   logic s10_live;
   logic [SEQ_W-1:0] sent_seq;
   logic [7:0] owed;
-  logic premise;
   logic release_late;
   logic bank_flip_busy;
   action_e s10_action;
@@ -134,7 +133,8 @@ module shm_formal
     .i_s8_ms         (s8_item.ctx.ms),
     .i_ms            (u_dut.ms_now),
     .i_scan_interval (u_dut.bank_cfg[u_dut.active_bank].scan_interval),
-    .i_event_ready   (i_m_axis_event_tready),
+    .i_sw_take       (u_dut.sw_take),
+    .i_scan_short    (u_dut.inject && (u_dut.age_ctx.kind == ITEM_SCAN) && !u_dut.age_ctx.scan_bl),
     .i_bank          (u_dut.active_bank),
     .i_bank_inflight (u_dut.bank_inflight),
     .i_action        (u_dut.bank_cfg[u_dut.active_bank].action),
@@ -145,7 +145,6 @@ module shm_formal
     .o_s10_live      (s10_live),
     .o_sent_seq      (sent_seq),
     .o_owed          (owed),
-    .o_premise       (premise),
     .o_release_late  (release_late),
     .o_bank_flip_busy(bank_flip_busy),
     .o_s10_action    (s10_action),
@@ -266,13 +265,6 @@ module shm_formal
 `endif
 
 `ifdef CHECK_RELEASE
-  assume property (@(posedge i_clk) !i_rst_n || premise);
-
-  // free cycles go to scan ops: no software op waits and every scan op has event room
-  assume property (@(posedge i_clk) !i_rst_n || !u_dut.sw_pending);
-  assume property (@(posedge i_clk)
-    !(i_rst_n && u_dut.inject && (u_dut.age_ctx.kind == ITEM_SCAN)) || u_dut.age_ctx.scan_bl);
-
   f_release_bound :
   assert property (@(posedge i_clk) !i_rst_n || !release_late);
 `endif

@@ -8,7 +8,6 @@ module shm_props
   input logic                 i_verdict_valid,
   input logic                 i_verdict_ready,
   input logic [SEQ_W-1:0]     i_verdict_seq,
-  input logic                 i_event_ready,
   // table writes at s9
   input logic                 i_sk_wr_en,
   input logic [SK_SET_W-1:0]  i_sk_wr_set,
@@ -33,6 +32,8 @@ module shm_props
   // time base and configuration
   input logic [MS_BITS-1:0]   i_ms,
   input logic [11:0]          i_scan_interval,
+  input logic                 i_sw_take,
+  input logic                 i_scan_short,
   input logic                 i_bank,
   input logic [1:0]           i_bank_inflight,
   input action_e              i_action,
@@ -45,7 +46,6 @@ module shm_props
   logic s10_live;
   logic [SEQ_W-1:0] sent_seq;
   logic [7:0] owed;
-  logic premise;
   logic release_late;
   logic bank_flip_busy;
   action_e s10_action;
@@ -77,7 +77,8 @@ module shm_props
     .i_s8_ms         (i_s8.ctx.ms),
     .i_ms            (i_ms),
     .i_scan_interval (i_scan_interval),
-    .i_event_ready   (i_event_ready),
+    .i_sw_take       (i_sw_take),
+    .i_scan_short    (i_scan_short),
     .i_bank          (i_bank),
     .i_bank_inflight (i_bank_inflight),
     .i_action        (i_action),
@@ -88,7 +89,6 @@ module shm_props
     .o_s10_live      (s10_live),
     .o_sent_seq      (sent_seq),
     .o_owed          (owed),
-    .o_premise       (premise),
     .o_release_late  (release_late),
     .o_bank_flip_busy(bank_flip_busy),
     .o_s10_action    (s10_action),
@@ -145,7 +145,7 @@ module shm_props
   p_verdict_listed :
   assert property (s10_hdr && (i_s10_reason == RSN_LISTED) |-> s10_live);
   p_release_bound :
-  assert property (premise |-> !release_late);
+  assert property (!release_late);
 
   // commit
   p_flip_idle :
@@ -164,7 +164,6 @@ bind shm_top shm_props u_props (
   .i_verdict_valid(o_m_axis_verdict_tvalid),
   .i_verdict_ready(i_m_axis_verdict_tready),
   .i_verdict_seq  (o_m_axis_verdict_tdata[VERDICT_W-1-:SEQ_W]),
-  .i_event_ready  (i_m_axis_event_tready),
   .i_sk_wr_en     (u_sketch.u_ram.i_wr_en),
   .i_sk_wr_set    (u_sketch.u_ram.i_wr_addr),
   .i_sk_wr_row    (u_sketch.u_ram.i_wr_data),
@@ -185,6 +184,8 @@ bind shm_top shm_props u_props (
   .i_s10_reason   (verdict_s10.reason),
   .i_ms           (ms_now),
   .i_scan_interval(bank_cfg[active_bank].scan_interval),
+  .i_sw_take      (sw_take),
+  .i_scan_short   (inject && (age_ctx.kind == ITEM_SCAN) && !age_ctx.scan_bl),
   .i_bank         (active_bank),
   .i_bank_inflight(bank_inflight),
   .i_action       (bank_cfg[active_bank].action),

@@ -25,7 +25,8 @@ module shm_shadow
   // scanner premise
   input  logic [MS_BITS-1:0]    i_ms,
   input  logic [11:0]           i_scan_interval,
-  input  logic                  i_event_ready,
+  input  logic                  i_sw_take,
+  input  logic                  i_scan_short,
   // configuration
   input  logic                  i_bank,
   input  logic [1:0]            i_bank_inflight,
@@ -42,7 +43,6 @@ module shm_shadow
   output logic [SEQ_W-1:0]      o_sent_seq,
   output logic [7:0]            o_owed,
   // release bound
-  output logic                  o_premise,
   output logic                  o_release_late,
   // commit
   output logic                  o_bank_flip_busy,
@@ -52,6 +52,8 @@ module shm_shadow
 
   localparam int WAIT_W = 32;
   localparam int RUN_W = 12;
+  localparam int FREE_WINDOW = 16;
+  localparam int RELEASE_MARGIN = 23;
   localparam int ACTION_STAGE = 10;
   localparam int THRESHOLD_STAGE = 8;
 
@@ -121,26 +123,31 @@ module shm_shadow
   assign o_owed = owed_r;
 
   // free-cycle premise
-  // the premise holds while fewer than one scan interval of back-to-back headers has passed and
-  // the collector takes every record
+  // scan ops are SCAN_GAP cycles apart at least, so a free cycle within three cycles of the previous
+  // scan op is of no use to a waiting op. the premise therefore asks for a free cycle in every
+  // min(16, interval - 3) cycles and for the blacklist part of every scan op.
   logic [RUN_W-1:0] busy_run_r;
+  logic busy;
+  logic premise;
+
+  assign busy = i_hdr_accept || i_sw_take;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_hdr_accept) begin
+    if (!i_rst_n || !busy) begin
       busy_run_r <= '0;
     end else if (busy_run_r != '1) begin
       busy_run_r <= busy_run_r + RUN_W'(1);
     end
   end
 
-  assign o_premise = i_event_ready && ({1'b0, busy_run_r} < {1'b0, i_scan_interval});
+  assign premise = !i_scan_short && (busy_run_r < RUN_W'(FREE_WINDOW)) &&
+      (({1'b0, busy_run_r} + (RUN_W + 1)'(SCAN_GAP - 1)) < {1'b0, i_scan_interval});
 
   // release bound
-  // an entry is released by the first blacklist scan of its set that starts after it expired.
-  // with the premise held, scan ops start at most 2 * interval - 1 cycles apart and the write
-  // lands 10 cycles after the start, so every entry waits at most
-  // BL_SETS * (2 * interval - 1) + 8 cycles past the first cycle it reads as expired.
+  // the wait of an entry runs from the first cycle in which it reads as expired, so a write that
+  // puts another entry into the way (a refresh or replacement that is expired on arrival) restarts it
   logic [BL_SETS-1:0][BL_WAYS-1:0] expired;
+  logic [BL_SETS-1:0][BL_WAYS-1:0] replaced;
   logic [BL_SETS-1:0][BL_WAYS-1:0][WAIT_W-1:0] wait_r;
   logic [BL_SETS-1:0][BL_WAYS-1:0] premise_r;
   logic [BL_SETS-1:0][BL_WAYS-1:0][11:0] interval_r;
@@ -151,8 +158,9 @@ module shm_shadow
     for (int s = 0; s < BL_SETS; s++) begin
       for (int w = 0; w < BL_WAYS; w++) begin
         expired[s][w] = bl_table_r[s][w].valid && !expiry_live(bl_table_r[s][w].expiry, i_ms);
-        bound[s][w] = WAIT_W'(BL_SETS) * (WAIT_W'(2) * WAIT_W'(interval_r[s][w]) - WAIT_W'(1)) +
-            WAIT_W'(8);
+        replaced[s][w] = i_bl_wr_en && (i_bl_wr_set == BL_SET_W'(s)) &&
+            (i_bl_wr_row[w] != bl_table_r[s][w]);
+        bound[s][w] = WAIT_W'(BL_SETS) * WAIT_W'(interval_r[s][w]) + WAIT_W'(RELEASE_MARGIN);
         o_release_late |= expired[s][w] && premise_r[s][w] && (wait_r[s][w] > bound[s][w]);
       end
     end
@@ -161,7 +169,7 @@ module shm_shadow
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < BL_SETS; s++) begin
       for (int w = 0; w < BL_WAYS; w++) begin
-        if (!i_rst_n || !expired[s][w]) begin
+        if (!i_rst_n || !expired[s][w] || replaced[s][w]) begin
           wait_r[s][w] <= '0;
           premise_r[s][w] <= 1'b1;
           interval_r[s][w] <= i_scan_interval;
@@ -169,7 +177,7 @@ module shm_shadow
           if (wait_r[s][w] != '1) begin
             wait_r[s][w] <= wait_r[s][w] + WAIT_W'(1);
           end
-          premise_r[s][w] <= premise_r[s][w] && o_premise;
+          premise_r[s][w] <= premise_r[s][w] && premise;
           if (i_scan_interval > interval_r[s][w]) begin
             interval_r[s][w] <= i_scan_interval;
           end

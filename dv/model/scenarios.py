@@ -3,7 +3,7 @@ import random
 from shm_params import (
     PROFILES, REG, OP_BL_INSERT, OP_BL_DELETE, OP_BL_READ, OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ,
     RSN_COUNTED, RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED, RSN_NOT_COUNTED,
-    REC_INSERT, REC_RELEASE, REC_OVERFLOW,
+    REC_INSERT, REC_RELEASE, REC_OVERFLOW, CAUSE_REL_REFRESH,
 )
 from shm_cycle import CycleModel
 from stimfile import Stim, make_desc
@@ -1057,6 +1057,71 @@ def random_mixed(b, cycles=6000, sources=60, ops=True, reset=False):
              "CNT_OVERFLOW", "CNT_EVT_LOSS", "BL_OCCUPANCY"], tail)
 
 
+def release_random(b, segments=12, sources=5, event_stalls=True):
+    b.note("random release traffic at the formal size: header runs up to the free-cycle premise, a tick "
+           "every few cycles, short block durations, scan interval commits and event backpressure")
+    b.time(0, TIME_BASE_NS, b.rng.choice([1_000_000, 500_000, 250_000]))
+    b.ready(0, 1, 1)
+    intervals = [4, 5, 6, 8, 12, 19, 24]
+    interval = b.rng.choice(intervals)
+    b.configure(threshold=b.rng.randint(2, 4), block_ms=b.rng.randint(1, 10), scan_interval=interval)
+    pool = [b.source(ipv4=b.rng.random() < 0.7) for _ in range(sources)]
+    dsts = {id(src): [b.random_addr(src.ipv4) for _ in range(8)] for src in pool}
+    cycle = b.done + 5
+    for _ in range(segments):
+        length = b.rng.randint(150, 400)
+        end = cycle + length
+        if b.rng.random() < 0.7:
+            new = b.rng.choice(intervals)
+            b.configure(at=cycle, scan_interval=new, block_ms=b.rng.randint(1, 10))
+        else:
+            new = interval
+            b.time(cycle, TIME_BASE_NS + cycle * 1_000_000, b.rng.choice([1_000_000, 500_000, 250_000]))
+        # runs stay within the premise of both intervals, since the commit applies a few cycles later
+        longest = min(15, min(interval, new) - 4)
+        interval = new
+        while cycle < end:
+            for _ in range(b.rng.randint(0, longest)):
+                src = b.rng.choice(pool)
+                b.header(cycle, src.desc(b.rng.choice(dsts[id(src)])))
+                cycle += 1
+            cycle += b.rng.choice([1, 1, 1, 2, 5])
+        if event_stalls and b.rng.random() < 0.3:
+            stall = b.rng.randint(cycle - length, cycle - 20)
+            b.ready(stall, event=0)
+            b.ready(stall + b.rng.randint(1, 40), event=1)
+        cycle = max(cycle, b.wnext)
+    b.reads(["CNT_INSERT", "CNT_RELEASE", "BL_OCCUPANCY", "CNT_EVT_LOSS"], cycle + 300)
+
+def refresh_expired(b, block_ms=8, interval=19, headers=1200):
+    b.note("a source refreshes its own entry again and again with entries that are expired on arrival, "
+           "while scan ops sampled before each refresh see the new entry live")
+    b.time(0, TIME_BASE_NS, 1_000_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=1, block_ms=block_ms, scan_interval=interval)
+    src = b.source()
+    dsts = []
+    while len(dsts) < 32:
+        dst = b.random_addr(True)
+        if b.hasher.bit_index(src.desc(dst), 0, 0)[1]:
+            dsts.append(dst)
+    # runs of 15 headers and one free cycle, the longest the release premise allows
+    cycle = b.done + 20
+    for index in range(headers):
+        b.header(cycle, src.desc(dsts[index % len(dsts)]))
+        cycle += 2 if index % 15 == 14 else 1
+    b.reads(["CNT_INSERT", "CNT_RELEASE", "BL_OCCUPANCY"], cycle + 200)
+
+    def check(result):
+        kinds = [(value & 0xF, (value >> 4) & 0xF) for value in records(result) if record_key(value) == src.key()]
+        chained = sum(1 for index in range(3, len(kinds))
+                      if kinds[index - 3:index + 1] == [(REC_RELEASE, CAUSE_REL_REFRESH), (REC_INSERT, 0),
+                                                        (REC_RELEASE, CAUSE_REL_REFRESH), (REC_INSERT, 0)])
+        b.note(f"{chained} refreshes of an entry that was itself a refresh")
+        b.check(chained >= 10, f"only {chained} chained refreshes")
+        b.check(insert_release_pairs(result), "insert without exactly one release")
+    b.checks.append(check)
+
 def latency_trace(b, headers=200_000, sources=3000):
     b.note("200,000 headers at one per clock with verdict ready high, no stall and latency 11")
     b.time(0, TIME_BASE_NS, 3)
@@ -1799,6 +1864,8 @@ GENERATORS = {
     "reset_mid": reset_mid,
     "regmap": regmap,
     "random_mixed": random_mixed,
+    "release_random": release_random,
+    "refresh_expired": refresh_expired,
     "latency_trace": latency_trace,
     "accuracy_trace": accuracy_trace,
     "sequential_sweep": sequential_sweep,
