@@ -340,10 +340,44 @@ not overdue cannot hold an aliased slot, and stamp aliasing is impossible
 rather than unlikely. ``STICKY[1]`` is set in every cycle in which the second
 flag is set, or the first flag is set with the pointer above zero.
 
-Maintenance uses free cycles only. At a sustained one header per clock, scan
-ops and software ops wait and are never lost. Release within the scan period
-after expiry holds when a free cycle comes at least once per scan interval.
-This residual is accepted and listed among the known issues.
+Release bound
+~~~~~~~~~~~~~
+
+An entry expires in the first cycle in which it is valid and not live at
+``MS_NOW``. That is the cycle after the tick that reaches its expiry, or the
+cycle after its write when a refresh or replacement stores it already
+expired. It is released in the cycle in which the scan op that removes it
+writes the blacklist at S9. The scan period is one blacklist pass of 1,024
+scan ops at one per scan interval, 1,024 x ``SCAN_INTERVAL`` cycles.
+
+Every expired entry is released at most one scan period plus 23 cycles after
+it expires, provided that from its expiry until its release:
+
+* no run of consecutive cycles in which a header is accepted or a software
+  op is injected is longer than 15 cycles or longer than
+  ``SCAN_INTERVAL`` - 4 cycles, and
+* every scan op has its blacklist part.
+
+The 23 cycles are the 9 cycles from S0 to the write at S9 and up to 15
+cycles in which a due scan op waits for a free cycle, less one cycle because
+the previous visit to the set comes before the expiry. A free cycle within
+three cycles of the previous scan op cannot take a waiting op, because scan
+ops are at least 4 cycles apart, so one free cycle per scan interval would
+let the due ops fall behind without limit. At the 200GbE rate about one
+cycle in nine is free, so an input that spreads its idle cycles evenly meets
+the premise at scan intervals of 13 cycles and more. At the shortest
+interval of 4 cycles the premise allows no header at all.
+
+When a commit changes the scan interval while an entry waits, the bound uses
+the largest scan interval in force from the cycle before the entry expires
+until its release. The timer keeps its count across the commit, so after a
+shorter interval is applied an op falls due at once when the timer has
+already reached it.
+
+Outside the premise, scan ops and software ops wait and are never lost, and
+``CNT_SCAN_WAIT`` counts the cycles in which due scan ops waited. Release
+within the scan period then holds only when free cycles come. This residual
+is accepted and listed among the known issues.
 
 Configuration and commit
 ------------------------

@@ -50,10 +50,10 @@ module shm_shadow
   output logic [CNT_W-1:0]      o_s8_threshold
 );
 
-  localparam int WAIT_W = 32;
   localparam int RUN_W = 12;
   localparam int FREE_WINDOW = 16;
   localparam int RELEASE_MARGIN = 23;
+  localparam int WAIT_W = $clog2(BL_SETS * SCAN_INTERVAL_MAX + RELEASE_MARGIN + 2);
   localparam int ACTION_STAGE = 10;
   localparam int THRESHOLD_STAGE = 8;
 

@@ -3,13 +3,14 @@ import random
 from shm_params import (
     PROFILES, REG, OP_BL_INSERT, OP_BL_DELETE, OP_BL_READ, OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ,
     RSN_COUNTED, RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED, RSN_NOT_COUNTED,
-    REC_INSERT, REC_RELEASE, REC_OVERFLOW, CAUSE_REL_REFRESH,
+    REC_INSERT, REC_RELEASE, REC_OVERFLOW, CAUSE_REL_EXPIRY, CAUSE_REL_REFRESH,
 )
 from shm_cycle import CycleModel
 from stimfile import Stim, make_desc
 
 TIME_BASE_NS = 0x0000_1234_5678_0000
 MASK32 = 0xFFFFFFFF
+RELEASE_MARGIN = 23
 
 
 class ScenarioError(Exception):
@@ -240,6 +241,40 @@ def insert_release_pairs(result):
                 return False
             del live[entry]
     return not live
+
+
+def release_delays(result):
+    """Cycles from the first cycle an entry reads as expired to the S9 write of the scan op that removes it.
+
+    Only for entries written before their expiry and runs without a reset."""
+    ticks = result.trace["tick"]
+    visits = [(cycle, bl_set) for cycle, _, bl_set, _ in result.trace["scan"] if bl_set is not None]
+    delays = []
+    for value in records(result, REC_RELEASE):
+        if (value >> 4) & 0xF != CAUSE_REL_EXPIRY:
+            continue
+        bl_set = (value >> 16) & 0xFFFF
+        expired = ticks[(value >> 96) - 1] + 1
+        visit = next(cycle for cycle, visited in visits if visited == bl_set and cycle >= expired)
+        delays.append((expired, visit + 9 - expired))
+    return delays
+
+
+def check_release_bound(b, result, interval_at):
+    """interval_at(first, last) is the largest scan interval in force over those cycles."""
+    delays = release_delays(result)
+    b.check(delays, "no release by a scan op")
+    worst = max(delays, key=lambda entry: entry[1])
+    worst_bound = 0
+    for expired, delay in delays:
+        bound = b.prof.bl_sets * interval_at(expired - 1, expired + delay) + RELEASE_MARGIN
+        b.check(delay <= bound, f"entry expired in cycle {expired} released {delay} cycles later, bound {bound}")
+        if (expired, delay) == worst:
+            worst_bound = bound
+    report = f"worst release delay {worst[1]} cycles, bound {worst_bound} ({len(delays)} scan releases)"
+    b.note(report)
+    print(f"{b.name}: {report}", flush=True)
+    return delays
 
 
 # scenarios
@@ -719,6 +754,7 @@ def release(b, threshold=6):
         b.check(reason_of(verdict_at(result, expiry_tick + 1)) != RSN_LISTED, "entry blocked after expiry")
         b.check(insert_release_pairs(result), "insert without exactly one release")
         b.check(len(records(result, REC_INSERT)) == 8, "insert count")
+        check_release_bound(b, result, lambda first, last: 4)
     b.checks.append(check)
 
 
@@ -754,6 +790,7 @@ def expire_4096(b):
         b.check(len(result.trace["sw"]) == len(keys), "software op count")
         b.check(len(records(result, REC_RELEASE)) == len(keys), "release count")
         b.check(insert_release_pairs(result), "insert without exactly one release")
+        check_release_bound(b, result, lambda first, last: 4)
     b.checks.append(check)
 
 
@@ -1120,6 +1157,79 @@ def refresh_expired(b, block_ms=8, interval=19, headers=1200):
         b.note(f"{chained} refreshes of an entry that was itself a refresh")
         b.check(chained >= 10, f"only {chained} chained refreshes")
         b.check(insert_release_pairs(result), "insert without exactly one release")
+    b.checks.append(check)
+
+def software_entries(b, count, arg, cycle):
+    """Blacklist inserts by software of count IPv4 keys, 13 cycles apart from cycle on."""
+    keys = [(0x0001 << 48) | b.rng.getrandbits(32) for _ in range(count)]
+    b.write("OP_KEY_HI", keys[0] >> 32, cycle)
+    b.write("OP_ARG", arg, cycle)
+    cycle = b.wnext + 2
+    for key in keys:
+        b.write("OP_KEY_LO", key & MASK32, cycle)
+        b.write("OP_CMD", OP_BL_INSERT, cycle + 2)
+        cycle += 13
+    return keys, cycle
+
+
+def interval_lookup(result, settings):
+    """Largest scan interval in force over a span of cycles, from the commits in their order."""
+    applied = result.trace["commit"]
+
+    def lookup(first, last):
+        largest = 0
+        value = 64
+        for index, cycle in enumerate(applied):
+            if cycle >= last:
+                break
+            if cycle >= first:
+                largest = max(largest, value)
+            value = settings[index]
+        return max(largest, value)
+    return lookup
+
+
+def release_commit(b, sets_per_group=32):
+    b.note("scan interval commits from 4 to 16 and back to 4 while entries wait for release")
+    b.time(0, TIME_BASE_NS, 100_000)
+    b.ready(0, 1, 1)
+    b.configure(scan_interval=4)
+    first, cycle = software_entries(b, sets_per_group, 2, b.done + 10)
+    widen = b.configure(at=cycle + 1500, scan_interval=16)
+    second, cycle = software_entries(b, sets_per_group, 2, widen + 50)
+    narrow = b.configure(at=cycle + 8000, scan_interval=4)
+    b.reads(["CNT_RELEASE", "BL_OCCUPANCY", "CNT_EVT_LOSS"], narrow + 4 * b.prof.bl_sets + 600)
+
+    def check(result):
+        b.check(len(result.trace["commit"]) == 3, "commit count")
+        b.check(len(records(result, REC_RELEASE)) == len(first) + len(second), "release count")
+        b.check(insert_release_pairs(result), "insert without exactly one release")
+        delays = check_release_bound(b, result, interval_lookup(result, [4, 16, 4]))
+        stretched = [delay for expired, delay in delays if expired < widen and delay > 4 * b.prof.bl_sets + 23]
+        b.check(stretched, "no entry waited across the widening commit beyond the old interval's bound")
+    b.checks.append(check)
+
+
+def release_busy(b, interval=20, entries=32):
+    b.note("entries expire under runs of 15 headers with one free cycle between them, the longest the "
+           "release premise allows")
+    b.time(0, TIME_BASE_NS, 100_000)
+    b.ready(0, 1, 1)
+    b.configure(scan_interval=interval)
+    keys, cycle = software_entries(b, entries, 60, b.done + 10)
+    start = b.wnext + 20
+    end = start + b.prof.bl_sets * interval + 2000
+    index = 0
+    for cycle in range(start, end):
+        if (cycle - start) % 16 != 15:
+            b.header(cycle, make_desc(0x0A000000 | index & 0xFFFFFF, 0xC0A80001, True))
+            index += 1
+    b.reads(["CNT_RELEASE", "BL_OCCUPANCY", "CNT_SCAN_WAIT"], end + 400)
+
+    def check(result):
+        b.check(len(records(result, REC_RELEASE)) == len(keys), "release count")
+        b.check(all(start <= expired for expired, _ in release_delays(result)), "entry expired before the traffic")
+        check_release_bound(b, result, lambda first, last: interval)
     b.checks.append(check)
 
 def latency_trace(b, headers=200_000, sources=3000):
@@ -1866,6 +1976,8 @@ GENERATORS = {
     "random_mixed": random_mixed,
     "release_random": release_random,
     "refresh_expired": refresh_expired,
+    "release_commit": release_commit,
+    "release_busy": release_busy,
     "latency_trace": latency_trace,
     "accuracy_trace": accuracy_trace,
     "sequential_sweep": sequential_sweep,
