@@ -69,9 +69,12 @@ Properties
        that met the condition of ``f_listed_live`` at S8.
    * - release
      - ``f_release_bound``
-     - An entry that reads as expired in the reference table in cycle e is
-       gone from it by cycle e + ``BL_SETS * (2 * SCAN_INTERVAL - 1) + 9``,
-       which is e + 16 at the formal size with a scan interval of 4.
+     - An entry that the reference table first holds as expired in cycle e
+       is removed by a write at S9 no later than cycle
+       e + ``BL_SETS * SCAN_INTERVAL + 23``, as long as the release premise
+       has held since e. ``SCAN_INTERVAL`` is the largest interval in force
+       from cycle e - 1 on. At the formal size this is e + ``SCAN_INTERVAL``
+       + 23.
    * - commit
      - ``f_flip_idle``
      - The active bank never flips while an item of the inactive bank is in
@@ -85,14 +88,24 @@ Properties
      - The threshold used at S8 equals the threshold of the bank that was
        active when the item entered S0.
 
-The release bound is derived from the scanner rules. A scan op falls due
-every ``SCAN_INTERVAL`` cycles and needs a free cycle at least 4 cycles
-after the previous scan op. When a free cycle comes at least once in every
-``SCAN_INTERVAL`` consecutive cycles, scan ops start at most
-``2 * SCAN_INTERVAL - 1`` cycles apart. The first one that starts after the
-entry expired does so within ``2 * SCAN_INTERVAL - 2`` cycles, and the
-reference table shows its write 10 cycles after its start. With more
-blacklist sets the sweep needs up to ``BL_SETS`` such ops to reach the set.
+The release bound follows from the scanner rules. Let the last scan op
+before the expiry be injected in cycle x, at most e - 1. Scan ops fall due
+every ``SCAN_INTERVAL`` cycles, so the j-th scan op after it has fallen due
+by x + j * ``SCAN_INTERVAL``. Under the premise a free cycle comes within
+every W = min(16, ``SCAN_INTERVAL`` - 3) cycles, and a waiting op can use a
+free cycle once the 4-cycle gap after the previous op has passed. Because
+W + 3 is at most ``SCAN_INTERVAL``, the j-th op is then injected by
+x + j * ``SCAN_INTERVAL`` + W - 1 for every j. One of the next ``BL_SETS``
+ops visits the entry's set, and its write at S9 follows 9 cycles after
+injection, which gives e - 1 + ``BL_SETS * SCAN_INTERVAL`` + 15 + 9.
+
+The reference keeps a wait counter, a premise flag and the largest scan
+interval seen for every blacklist way. The wait restarts when a write at S9
+puts another entry into the way, because a refresh or replacement can store
+an entry that is already expired on arrival (its item sampled the
+millisecond clock at S0, up to 9 ticks earlier). The way then stays expired
+without a break, but the new entry's wait starts with its write. The
+``refresh_expired`` scenario produces such chains of refreshes.
 
 Assumptions and abstractions
 ----------------------------
@@ -103,12 +116,13 @@ are checked against any input sequence. The RTL is read with ``SYNTHESIS``
 defined, which leaves out its own concurrent assertions because Yosys reads
 only one-expression assertions. They run in simulation.
 
-The release group also assumes the premise under which the specification
-states release within the scan period: the event ready input is held high
-and no run of accepted headers lasts a whole scan interval. It further
-assumes that no software op is pending and that every scan op has its
-blacklist part. The scan interval
-itself is free and can be changed by software commits.
+The release group assumes nothing more. The premise under which the
+specification states the release bound is tracked for every entry by the
+reference instead: no run of cycles with an accepted header or an injected
+software op longer than 15 cycles or longer than ``SCAN_INTERVAL`` - 4
+cycles, and no scan op without its blacklist part. An entry whose wait saw
+the premise broken is not checked. Software ops, the collector's ready input
+and the scan interval are free, and the interval can be changed by commits.
 
 The scripts cut the outputs of ``shm_key`` and ``shm_hash`` (key, other
 key, counted flag and all hash results), so every header gets a free key and

@@ -346,12 +346,40 @@ misses it.
      - Six crossings and two software inserts with block times of 3 to 7 ms
        at scan interval 4. A header one cycle before the expiry tick is
        listed and one in the tick cycle is not. Every insert gets exactly one
-       release record within a scan period.
+       release record, each within the release bound.
    * - ``expire_4096``
      - full
      - Software fills all 4,096 entries with one expiry. They expire together
        and scan ops release them at interval 4 with ready high, with no
-       record lost.
+       record lost. The worst release delay is reported and must not exceed
+       the release bound.
+   * - ``release_commit``
+     - full
+     - 32 software entries expire at scan interval 4, a commit widens the
+       interval to 16 while they wait, 32 more expire at 16 and a commit
+       narrows it to 4 again. Every release stays within the bound of the
+       largest interval in force, and at least one entry waits longer than
+       the bound of interval 4 would allow.
+   * - ``release_busy``
+     - full
+     - 32 software entries expire under runs of 15 headers with one free
+       cycle between them at scan interval 20, the longest runs the release
+       premise allows. Every release stays within the bound.
+   * - ``refresh_expired``
+     - formal
+     - A tick in every cycle, a block time of 8 ms and a threshold of 1. A
+       source sends admitted destinations in runs of 15, so its crossings
+       refresh its own entry with entries that are expired on arrival, and
+       the scan ops sampled before each refresh see the new entry live. At
+       least 10 refreshes of an entry that was itself a refresh must occur,
+       and ``p_release_bound`` must hold with the wait restarted at every
+       refresh.
+   * - ``release_random_formal_1`` to ``release_random_formal_3``
+     - formal
+     - Random header runs within the release premise, a tick every one to
+       four cycles, block times of 1 to 10 ms, scan interval commits between
+       4 and 24 cycles and short collector stalls, on fixed seeds.
+       ``p_release_bound`` carries the check.
    * - ``time_wrap``
      - full
      - The 64-bit bus wraps with an entry live, steps back 10 s, steps

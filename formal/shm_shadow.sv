@@ -53,7 +53,7 @@ module shm_shadow
   localparam int RUN_W = 12;
   localparam int FREE_WINDOW = 16;
   localparam int RELEASE_MARGIN = 23;
-  localparam int WAIT_W = $clog2(BL_SETS * SCAN_INTERVAL_MAX + RELEASE_MARGIN + 2);
+  localparam int WAIT_W = $clog2(BL_SETS * (2 ** 12) + RELEASE_MARGIN + 1);
   localparam int ACTION_STAGE = 10;
   localparam int THRESHOLD_STAGE = 8;
 
