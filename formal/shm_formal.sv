@@ -108,6 +108,7 @@ module shm_formal
   logic [SEQ_W-1:0] sent_seq;
   logic [7:0] owed;
   logic release_late;
+  logic release_lag;
   logic bank_flip_busy;
   action_e s10_action;
   logic [CNT_W-1:0] s8_threshold;
@@ -146,6 +147,7 @@ module shm_formal
     .o_sent_seq      (sent_seq),
     .o_owed          (owed),
     .o_release_late  (release_late),
+    .o_release_lag   (release_lag),
     .o_bank_flip_busy(bank_flip_busy),
     .o_s10_action    (s10_action),
     .o_s8_threshold  (s8_threshold)
@@ -267,6 +269,9 @@ module shm_formal
 `ifdef CHECK_RELEASE
   f_release_bound :
   assert property (@(posedge i_clk) !i_rst_n || !release_late);
+
+  f_release_lag :
+  assert property (@(posedge i_clk) !i_rst_n || !release_lag);
 `endif
 
 `ifdef CHECK_COMMIT

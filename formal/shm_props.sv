@@ -47,6 +47,7 @@ module shm_props
   logic [SEQ_W-1:0] sent_seq;
   logic [7:0] owed;
   logic release_late;
+  logic release_lag;
   logic bank_flip_busy;
   action_e s10_action;
   logic [CNT_W-1:0] s8_threshold;
@@ -90,6 +91,7 @@ module shm_props
     .o_sent_seq      (sent_seq),
     .o_owed          (owed),
     .o_release_late  (release_late),
+    .o_release_lag   (release_lag),
     .o_bank_flip_busy(bank_flip_busy),
     .o_s10_action    (s10_action),
     .o_s8_threshold  (s8_threshold)
@@ -146,6 +148,8 @@ module shm_props
   assert property (s10_hdr && (i_s10_reason == RSN_LISTED) |-> s10_live);
   p_release_bound :
   assert property (!release_late);
+  p_release_lag :
+  assert property (!release_lag);
 
   // commit
   p_flip_idle :

@@ -44,6 +44,7 @@ module shm_shadow
   output logic [7:0]            o_owed,
   // release bound
   output logic                  o_release_late,
+  output logic                  o_release_lag,
   // commit
   output logic                  o_bank_flip_busy,
   output action_e               o_s10_action,
@@ -152,16 +153,29 @@ module shm_shadow
   logic [BL_SETS-1:0][BL_WAYS-1:0] premise_r;
   logic [BL_SETS-1:0][BL_WAYS-1:0][11:0] interval_r;
   logic [BL_SETS-1:0][BL_WAYS-1:0][WAIT_W-1:0] bound;
+  logic [BL_SETS-1:0][BL_WAYS-1:0][WAIT_W-1:0] lag_bound;
+  logic [BL_SETS-1:0][BL_WAYS-1:0] checked;
 
+  // the lag form replaces the 15 cycles of the margin by min(16, interval - 3) - 1, the longest
+  // wait for a usable free cycle at that interval. it implies the bound and fails at a smaller depth.
   always_comb begin
     o_release_late = 1'b0;
+    o_release_lag  = 1'b0;
     for (int s = 0; s < BL_SETS; s++) begin
       for (int w = 0; w < BL_WAYS; w++) begin
         expired[s][w] = bl_table_r[s][w].valid && !expiry_live(bl_table_r[s][w].expiry, i_ms);
         replaced[s][w] = i_bl_wr_en && (i_bl_wr_set == BL_SET_W'(s)) &&
             (i_bl_wr_row[w] != bl_table_r[s][w]);
+        checked[s][w] = expired[s][w] && premise_r[s][w];
         bound[s][w] = WAIT_W'(BL_SETS) * WAIT_W'(interval_r[s][w]) + WAIT_W'(RELEASE_MARGIN);
-        o_release_late |= expired[s][w] && premise_r[s][w] && (wait_r[s][w] > bound[s][w]);
+        if (interval_r[s][w] < 12'(FREE_WINDOW + SCAN_GAP - 1)) begin
+          lag_bound[s][w] = WAIT_W'(BL_SETS + 1) * WAIT_W'(interval_r[s][w]) +
+              WAIT_W'(RELEASE_MARGIN - FREE_WINDOW - SCAN_GAP + 1);
+        end else begin
+          lag_bound[s][w] = bound[s][w];
+        end
+        o_release_late |= checked[s][w] && (wait_r[s][w] > bound[s][w]);
+        o_release_lag |= checked[s][w] && (wait_r[s][w] > lag_bound[s][w]);
       end
     end
   end
