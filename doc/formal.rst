@@ -75,6 +75,13 @@ Properties
        has held since e. ``SCAN_INTERVAL`` is the largest interval in force
        from cycle e - 1 on. At the formal size this is e + ``SCAN_INTERVAL``
        + 23.
+   * - release
+     - ``f_release_lag``
+     - The same with e + ``BL_SETS * SCAN_INTERVAL`` + W + 7, where
+       W = min(16, ``SCAN_INTERVAL`` - 3). This equals the bound from an
+       interval of 19 on and is smaller below it, so it implies
+       ``f_release_bound`` and can fail at a smaller depth. At the formal
+       size with an interval of 4 it is e + 12.
    * - commit
      - ``f_flip_idle``
      - The active bank never flips while an item of the inactive bank is in
@@ -97,7 +104,8 @@ free cycle once the 4-cycle gap after the previous op has passed. Because
 W + 3 is at most ``SCAN_INTERVAL``, the j-th op is then injected by
 x + j * ``SCAN_INTERVAL`` + W - 1 for every j. One of the next ``BL_SETS``
 ops visits the entry's set, and its write at S9 follows 9 cycles after
-injection, which gives e - 1 + ``BL_SETS * SCAN_INTERVAL`` + 15 + 9.
+injection, which gives e - 1 + ``BL_SETS * SCAN_INTERVAL`` + W - 1 + 9. With
+W at most 16 this is the bound, and with W itself it is the lag form.
 
 The reference keeps a wait counter, a premise flag and the largest scan
 interval seen for every blacklist way. The wait restarts when a write at S9
@@ -116,13 +124,18 @@ are checked against any input sequence. The RTL is read with ``SYNTHESIS``
 defined, which leaves out its own concurrent assertions because Yosys reads
 only one-expression assertions. They run in simulation.
 
-The release group assumes nothing more. The premise under which the
-specification states the release bound is tracked for every entry by the
-reference instead: no run of cycles with an accepted header or an injected
-software op longer than 15 cycles or longer than ``SCAN_INTERVAL`` - 4
-cycles, and no scan op without its blacklist part. An entry whose wait saw
-the premise broken is not checked. Software ops, the collector's ready input
-and the scan interval are free, and the interval can be changed by commits.
+The release group also assumes that no software op is pending. With
+software ops free, abc bmc3 did not finish the first frame in which a
+release can be late (frame 40) within 10 minutes, while it takes about 2
+minutes without them. Software ops in the premise are therefore covered by
+simulation only (``p_release_bound`` and ``p_release_lag`` in every
+scenario). The rest of the premise under which the specification states the
+release bound is tracked for every entry by the reference: no run of cycles
+with an accepted header or an injected software op longer than 15 cycles or
+longer than ``SCAN_INTERVAL`` - 4 cycles, and no scan op without its
+blacklist part. An entry whose wait saw the premise broken is not checked.
+The collector's ready input and the scan interval are free, and the
+interval can be changed by commits.
 
 The scripts cut the outputs of ``shm_key`` and ``shm_hash`` (key, other
 key, counted flag and all hash results), so every header gets a free key and
@@ -148,7 +161,9 @@ properties do not depend on:
        completion. None of them reaches a sequence number.
    * - release
      - Insert request and retry flag from the sketch, so any header can
-       insert at S8.
+       insert at S8. Event FIFO count and blacklist occupancy as for the
+       table groups, so a scan op can lose its blacklist part in any cycle,
+       which breaks the premise of every entry waiting then.
 
 The software op completion is left intact in the table groups. A free
 completion lets a new command replace the operands of an op still in the
