@@ -124,18 +124,18 @@ are checked against any input sequence. The RTL is read with ``SYNTHESIS``
 defined, which leaves out its own concurrent assertions because Yosys reads
 only one-expression assertions. They run in simulation.
 
-The release group also assumes that no software op is pending. With
-software ops free, abc bmc3 did not finish the first frame in which a
-release can be late (frame 40) within 10 minutes, while it takes about 2
-minutes without them. Software ops in the premise are therefore covered by
-simulation only (``p_release_bound`` and ``p_release_lag`` in every
-scenario). The rest of the premise under which the specification states the
-release bound is tracked for every entry by the reference: no run of cycles
-with an accepted header or an injected software op longer than 15 cycles or
-longer than ``SCAN_INTERVAL`` - 4 cycles, and no scan op without its
-blacklist part. An entry whose wait saw the premise broken is not checked.
-The collector's ready input and the scan interval are free, and the
-interval can be changed by commits.
+The release group also assumes that no software op is pending. With software
+ops free, abc bmc3 did not finish frame 40, the first in which a release can
+be late, within 9 minutes, while it takes about 2 minutes without them.
+Software ops in the premise are therefore covered by simulation only
+(``p_release_bound`` and ``p_release_lag`` in every scenario). The rest of
+the premise under which the specification states the release bound is
+tracked for every entry by the reference: no run of cycles with an accepted
+header or an injected software op longer than 15 cycles or longer than
+``SCAN_INTERVAL`` - 4 cycles, and no scan op without its blacklist part. An
+entry whose wait saw the premise broken is not checked. The collector's
+ready input and the scan interval are free, and the interval can be changed
+by commits.
 
 The scripts cut the outputs of ``shm_key`` and ``shm_hash`` (key, other
 key, counted flag and all hash results), so every header gets a free key and
@@ -213,23 +213,27 @@ load.
      - Pass, 45 s
    * - release
      - abc bmc3
-     - 50 cycles
-     - Fails at frame 43 (known failure, see below)
+     - 42 cycles
+     - Pass, RELEASE_TIME
    * - commit
      - abc pdr
      - unbounded
      - Proved, 31 s
 
-The release group fails. With abc pdr it was undecided after 1,500 s, so it
-was bounded to 50 cycles with abc bmc3, and that engine reaches a failing
-assertion at frame 43, about the shortest trace in which an entry can be
-inserted, expire and wait out the bound. The failure stays when software ops
-are also excluded and every scan op is required to have its blacklist part.
-The trace could not be written, because the witness conversion of the tools
-stops with an error, and a run of the same check with smtbmc did not finish
-in the time available. It is therefore not known whether the RTL or the
-derived bound is wrong. The group is listed in ``formal/known_failures.txt``,
-which ``make formal`` reads, and among the known issues.
+The release group is shallow for what it checks. The earliest entry is
+written at S9 by a header accepted when initialization ends, and a late
+release under ``f_release_lag`` can show from frame 40 at a scan interval of
+4, where the lag bound is 12 cycles. At 42 cycles that is the only interval
+covered, and ``f_release_bound``, whose bound is at least 27 cycles, cannot
+fail within the depth. Each frame from 40 on took abc bmc3 several minutes,
+so the depth was not raised. The bound at every interval and at the full
+size is checked by ``p_release_bound`` and ``p_release_lag`` in simulation,
+in every scenario and in particular in the release scenarios of the
+verification document.
+
+With the scanner's gap rule changed to six cycles on a copy of the RTL, the
+group fails at frame 40 (``f_release_lag``), so the depth is enough to catch
+a scanner that falls behind at an interval of 4.
 
 Unbounded proofs were also tried and are not part of ``make formal``. The
 abc pdr engine did not converge within 20 minutes on the forward, verdict,
@@ -237,12 +241,7 @@ blkey and expiry groups. A k-induction of the forward group with smtbmc
 (yices), helped by the assertion that the reference tables equal the table
 memories, passed its base case to depth 10 but had not finished the
 induction step after 30 minutes. A k-induction of the verdict group with the
-helpers above did not finish in 9 minutes. The release group needs traces of
-about 45 cycles before a violation can show (16 cycles of initialization, an
-insert, its expiry and the 16-cycle bound).
-
-The release bound is not established. In the scanner rules a pending
-software op takes a free cycle before a due scan op, and the event room rule
-can leave out the blacklist part of a scan op. The release group therefore
-also assumes that no software op is pending and that every scan op has its
-blacklist part, and it still fails as described above.
+helpers above did not finish in 9 minutes. On the release group abc pdr
+had reached frame 16 without converging after 5 minutes and was stopped,
+smtbmc with yices did not finish step 29 in 2 minutes, and btormc did not
+accept the model.

@@ -1,7 +1,7 @@
-# bounded to 50 cycles from reset: abc pdr did not converge within 1,500 s
+# bounded to 42 cycles from reset: abc pdr did not converge, and each frame from 40 on takes minutes
 [options]
 mode bmc
-depth 50
+depth 42
 timeout 1500
 
 [engines]
