@@ -54,7 +54,7 @@ module shm_shadow
   localparam int RUN_W = 12;
   localparam int FREE_WINDOW = 16;
   localparam int RELEASE_MARGIN = 23;
-  localparam int WAIT_W = $clog2(BL_SETS * (2 ** 12) + RELEASE_MARGIN + 1);
+  localparam int WAIT_W = $clog2(BL_SETS * (2 ** SCAN_INTERVAL_BITS) + RELEASE_MARGIN + 1);
   localparam int ACTION_STAGE = 10;
   localparam int THRESHOLD_STAGE = 8;
 
@@ -168,7 +168,7 @@ module shm_shadow
             (i_bl_wr_row[w] != bl_table_r[s][w]);
         checked[s][w] = expired[s][w] && premise_r[s][w];
         bound[s][w] = WAIT_W'(BL_SETS) * WAIT_W'(interval_r[s][w]) + WAIT_W'(RELEASE_MARGIN);
-        if (interval_r[s][w] < 12'(FREE_WINDOW + SCAN_GAP - 1)) begin
+        if (interval_r[s][w] < SCAN_INTERVAL_BITS'(FREE_WINDOW + SCAN_GAP - 1)) begin
           lag_bound[s][w] = WAIT_W'(BL_SETS + 1) * WAIT_W'(interval_r[s][w]) +
               WAIT_W'(RELEASE_MARGIN - FREE_WINDOW - SCAN_GAP + 1);
         end else begin

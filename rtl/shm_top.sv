@@ -8,7 +8,7 @@ module shm_top
     output logic                 o_s_axis_desc_tready,
     input  logic [   DESC_W-1:0] i_s_axis_desc_tdata,
     // time base
-    input  logic [         63:0] i_time_ns,
+    input  logic [TIME_BITS-1:0] i_time_ns,
     // verdicts
     output logic                 o_m_axis_verdict_tvalid,
     input  logic                 i_m_axis_verdict_tready,
@@ -43,11 +43,11 @@ module shm_top
   localparam int INFLIGHT_W = $clog2(PIPE_LAST + 1);
 
   // unit connections
-  cfg_bank_t   [              1:0]             bank_cfg;
+  cfg_bank_t   [    CFG_BANKS-1:0]             bank_cfg;
   logic                                        active_bank;
-  logic        [              1:0]             bank_inflight;
+  logic        [    CFG_BANKS-1:0]             bank_inflight;
   logic                                        mode_flip;
-  logic        [              1:0][SALT_W-1:0] wsalt;
+  logic        [       WSALTS-1:0][SALT_W-1:0] wsalt;
   logic                                        wsalt_sel;
   logic        [       SALT_W-1:0]             bsalt;
   logic        [  BSALT_GEN_W-1:0]             bsalt_gen;
@@ -63,7 +63,7 @@ module shm_top
   logic                                        ms_tick;
   logic                                        window_end;
   logic        [      MS_BITS-1:0]             ms_now;
-  logic        [             15:0]             epoch_now;
+  logic        [   EPOCH_BITS-1:0]             epoch_now;
   logic                                        scan_wait;
   logic                                        time_step;
   logic                                        overdue;
@@ -87,16 +87,17 @@ module shm_top
   sw_resp_t                                    bl_sw_resp;
   logic                                        sk_sw_done;
   sw_resp_t                                    sk_sw_resp;
-  logic        [             12:0]             bl_occupancy;
+  logic        [     BL_OCC_W-1:0]             bl_occupancy;
+  logic                                        bl_store;
 
-  logic        [              6:0]             evt_count;
+  logic        [  EVT_COUNT_W-1:0]             evt_count;
   logic                                        event_tvalid;
   logic                                        axi_awready;
   logic                                        axi_wready;
   logic                                        axi_bvalid;
   logic                                        axi_arready;
   logic                                        axi_rvalid;
-  logic        [              2:0]             evt_lost;
+  logic        [   EVT_LOST_W-1:0]             evt_lost;
 
   // pipeline registers
   logic        [      PIPE_LAST:1]             valid_r;
@@ -250,7 +251,7 @@ module shm_top
     end
 
     case (stage[4].ctx.kind)
-      ITEM_HDR:  stage_in[5].sk_read = stage[4].counted && !(s4_listed && !bl_delete_inflight);
+      ITEM_HDR:  stage_in[5].sk_read = !(s4_listed && !bl_delete_inflight);
       ITEM_SW:   stage_in[5].sk_read = sketch_op(sw_cmd.op);
       ITEM_SCAN: stage_in[5].sk_read = stage[4].ctx.scan_sk;
       default:   stage_in[5].sk_read = 1'b0;
@@ -286,7 +287,7 @@ module shm_top
   end
 
   // tables
-  logic [     31:0] s8_block_ms;
+  logic [BLOCK_MS_BITS-1:0] s8_block_ms;
   logic [CNT_W-1:0] s8_threshold;
 
   assign s8_block_ms  = bank_cfg[stage[8].ctx.bank].block_ms;
@@ -314,7 +315,8 @@ module shm_top
       .o_s9_rec_valid  (s9_rec_valid),
       .o_s9_sw_done    (bl_sw_done),
       .o_s9_sw_resp    (bl_sw_resp),
-      .o_occupancy     (bl_occupancy)
+      .o_occupancy     (bl_occupancy),
+      .o_s8_store      (bl_store)
   );
 
   shm_sketch u_sketch (
@@ -361,7 +363,7 @@ module shm_top
     if (outcome_s10_r.listed) begin
       verdict_s10.action = block_action;
       verdict_s10.reason = RSN_LISTED;
-    end else if (!stage[10].counted) begin
+    end else if (!stage[10].counted && (outcome_s10_r.outcome != SK_REPORTED)) begin
       verdict_s10.reason = RSN_NOT_COUNTED;
     end else begin
       case (outcome_s10_r.outcome)
@@ -510,6 +512,7 @@ module shm_top
       .i_time_step        (time_step),
       .i_overdue          (overdue),
       .i_bl_occupancy     (bl_occupancy),
+      .i_bl_store         (bl_store),
       .i_ms               (ms_now),
       .i_epoch            (epoch_now)
   );
@@ -577,10 +580,6 @@ module shm_top
   // verdicts wait in the fifo only behind a stall, so the hold flag is set
   backlog_holds_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !vfifo_empty |-> hold_r);
-
-  sketch_read_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage[5].valid && (stage[5].ctx.kind == ITEM_HDR) && stage[5].sk_read |-> stage[5].counted);
 
   listed_skips_sketch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
