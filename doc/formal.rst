@@ -214,7 +214,7 @@ load.
    * - release
      - abc bmc3
      - 42 cycles
-     - Pass, RELEASE_TIME
+     - Pass, 730 s
    * - commit
      - abc pdr
      - unbounded
