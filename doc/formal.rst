@@ -214,7 +214,7 @@ load.
    * - release
      - abc bmc3
      - 42 cycles
-     - Pass, 730 s
+     - Pass, 710 s
    * - commit
      - abc pdr
      - unbounded
