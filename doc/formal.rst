@@ -69,9 +69,19 @@ Properties
        that met the condition of ``f_listed_live`` at S8.
    * - release
      - ``f_release_bound``
-     - An entry that reads as expired in the reference table in cycle e is
-       gone from it by cycle e + ``BL_SETS * (2 * SCAN_INTERVAL - 1) + 9``,
-       which is e + 16 at the formal size with a scan interval of 4.
+     - An entry that the reference table first holds as expired in cycle e
+       is removed by a write at S9 no later than cycle
+       e + ``BL_SETS * SCAN_INTERVAL + 23``, as long as the release premise
+       has held since e. ``SCAN_INTERVAL`` is the largest interval in force
+       from cycle e - 1 on. At the formal size this is e + ``SCAN_INTERVAL``
+       + 23.
+   * - release
+     - ``f_release_lag``
+     - The same with e + ``BL_SETS * SCAN_INTERVAL`` + W + 7, where
+       W = min(16, ``SCAN_INTERVAL`` - 3). This equals the bound from an
+       interval of 19 on and is smaller below it, so it implies
+       ``f_release_bound`` and can fail at a smaller depth. At the formal
+       size with an interval of 4 it is e + 12.
    * - commit
      - ``f_flip_idle``
      - The active bank never flips while an item of the inactive bank is in
@@ -85,14 +95,25 @@ Properties
      - The threshold used at S8 equals the threshold of the bank that was
        active when the item entered S0.
 
-The release bound is derived from the scanner rules. A scan op falls due
-every ``SCAN_INTERVAL`` cycles and needs a free cycle at least 4 cycles
-after the previous scan op. When a free cycle comes at least once in every
-``SCAN_INTERVAL`` consecutive cycles, scan ops start at most
-``2 * SCAN_INTERVAL - 1`` cycles apart. The first one that starts after the
-entry expired does so within ``2 * SCAN_INTERVAL - 2`` cycles, and the
-reference table shows its write 10 cycles after its start. With more
-blacklist sets the sweep needs up to ``BL_SETS`` such ops to reach the set.
+The release bound follows from the scanner rules. Let the last scan op
+before the expiry be injected in cycle x, at most e - 1. Scan ops fall due
+every ``SCAN_INTERVAL`` cycles, so the j-th scan op after it has fallen due
+by x + j * ``SCAN_INTERVAL``. Under the premise a free cycle comes within
+every W = min(16, ``SCAN_INTERVAL`` - 3) cycles, and a waiting op can use a
+free cycle once the 4-cycle gap after the previous op has passed. Because
+W + 3 is at most ``SCAN_INTERVAL``, the j-th op is then injected by
+x + j * ``SCAN_INTERVAL`` + W - 1 for every j. One of the next ``BL_SETS``
+ops visits the entry's set, and its write at S9 follows 9 cycles after
+injection, which gives e - 1 + ``BL_SETS * SCAN_INTERVAL`` + W - 1 + 9. With
+W at most 16 this is the bound, and with W itself it is the lag form.
+
+The reference keeps a wait counter, a premise flag and the largest scan
+interval seen for every blacklist way. The wait restarts when a write at S9
+puts another entry into the way, because a refresh or replacement can store
+an entry that is already expired on arrival (its item sampled the
+millisecond clock at S0, up to 9 ticks earlier). The way then stays expired
+without a break, but the new entry's wait starts with its write. The
+``refresh_expired`` scenario produces such chains of refreshes.
 
 Assumptions and abstractions
 ----------------------------
@@ -103,12 +124,18 @@ are checked against any input sequence. The RTL is read with ``SYNTHESIS``
 defined, which leaves out its own concurrent assertions because Yosys reads
 only one-expression assertions. They run in simulation.
 
-The release group also assumes the premise under which the specification
-states release within the scan period: the event ready input is held high
-and no run of accepted headers lasts a whole scan interval. It further
-assumes that no software op is pending and that every scan op has its
-blacklist part. The scan interval
-itself is free and can be changed by software commits.
+The release group also assumes that no software op is pending. With software
+ops free, abc bmc3 did not finish frame 40, the first in which a release can
+be late, within 9 minutes, while it takes about 2 minutes without them.
+Software ops in the premise are therefore covered by simulation only
+(``p_release_bound`` and ``p_release_lag`` in every scenario). The rest of
+the premise under which the specification states the release bound is
+tracked for every entry by the reference: no run of cycles with an accepted
+header or an injected software op longer than 15 cycles or longer than
+``SCAN_INTERVAL`` - 4 cycles, and no scan op without its blacklist part. An
+entry whose wait saw the premise broken is not checked. The collector's
+ready input and the scan interval are free, and the interval can be changed
+by commits.
 
 The scripts cut the outputs of ``shm_key`` and ``shm_hash`` (key, other
 key, counted flag and all hash results), so every header gets a free key and
@@ -134,7 +161,9 @@ properties do not depend on:
        completion. None of them reaches a sequence number.
    * - release
      - Insert request and retry flag from the sketch, so any header can
-       insert at S8.
+       insert at S8. Event FIFO count and blacklist occupancy as for the
+       table groups, so a scan op can lose its blacklist part in any cycle,
+       which breaks the premise of every entry waiting then.
 
 The software op completion is left intact in the table groups. A free
 completion lets a new command replace the operands of an op still in the
@@ -184,23 +213,27 @@ load.
      - Pass, 45 s
    * - release
      - abc bmc3
-     - 50 cycles
-     - Fails at frame 43 (known failure, see below)
+     - 42 cycles
+     - Pass, 710 s
    * - commit
      - abc pdr
      - unbounded
      - Proved, 31 s
 
-The release group fails. With abc pdr it was undecided after 1,500 s, so it
-was bounded to 50 cycles with abc bmc3, and that engine reaches a failing
-assertion at frame 43, about the shortest trace in which an entry can be
-inserted, expire and wait out the bound. The failure stays when software ops
-are also excluded and every scan op is required to have its blacklist part.
-The trace could not be written, because the witness conversion of the tools
-stops with an error, and a run of the same check with smtbmc did not finish
-in the time available. It is therefore not known whether the RTL or the
-derived bound is wrong. The group is listed in ``formal/known_failures.txt``,
-which ``make formal`` reads, and among the known issues.
+The release group is shallow for what it checks. The earliest entry is
+written at S9 by a header accepted when initialization ends, and a late
+release under ``f_release_lag`` can show from frame 40 at a scan interval of
+4, where the lag bound is 12 cycles. At 42 cycles that is the only interval
+covered, and ``f_release_bound``, whose bound is at least 27 cycles, cannot
+fail within the depth. Each frame from 40 on took abc bmc3 several minutes,
+so the depth was not raised. The bound at every interval and at the full
+size is checked by ``p_release_bound`` and ``p_release_lag`` in simulation,
+in every scenario and in particular in the release scenarios of the
+verification document.
+
+With the scanner's gap rule changed to six cycles on a copy of the RTL, the
+group fails at frame 40 (``f_release_lag``), so the depth is enough to catch
+a scanner that falls behind at an interval of 4.
 
 Unbounded proofs were also tried and are not part of ``make formal``. The
 abc pdr engine did not converge within 20 minutes on the forward, verdict,
@@ -208,12 +241,7 @@ blkey and expiry groups. A k-induction of the forward group with smtbmc
 (yices), helped by the assertion that the reference tables equal the table
 memories, passed its base case to depth 10 but had not finished the
 induction step after 30 minutes. A k-induction of the verdict group with the
-helpers above did not finish in 9 minutes. The release group needs traces of
-about 45 cycles before a violation can show (16 cycles of initialization, an
-insert, its expiry and the 16-cycle bound).
-
-The release bound is not established. In the scanner rules a pending
-software op takes a free cycle before a due scan op, and the event room rule
-can leave out the blacklist part of a scan op. The release group therefore
-also assumes that no software op is pending and that every scan op has its
-blacklist part, and it still fails as described above.
+helpers above did not finish in 9 minutes. On the release group abc pdr
+had reached frame 16 without converging after 5 minutes and was stopped,
+smtbmc with yices did not finish step 29 in 2 minutes, and btormc did not
+accept the model.

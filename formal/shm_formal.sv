@@ -107,8 +107,8 @@ module shm_formal
   logic s10_live;
   logic [SEQ_W-1:0] sent_seq;
   logic [7:0] owed;
-  logic premise;
   logic release_late;
+  logic release_lag;
   logic bank_flip_busy;
   action_e s10_action;
   logic [CNT_W-1:0] s8_threshold;
@@ -134,7 +134,8 @@ module shm_formal
     .i_s8_ms         (s8_item.ctx.ms),
     .i_ms            (u_dut.ms_now),
     .i_scan_interval (u_dut.bank_cfg[u_dut.active_bank].scan_interval),
-    .i_event_ready   (i_m_axis_event_tready),
+    .i_sw_take       (u_dut.sw_take),
+    .i_scan_short    (u_dut.inject && (u_dut.age_ctx.kind == ITEM_SCAN) && !u_dut.age_ctx.scan_bl),
     .i_bank          (u_dut.active_bank),
     .i_bank_inflight (u_dut.bank_inflight),
     .i_action        (u_dut.bank_cfg[u_dut.active_bank].action),
@@ -145,8 +146,8 @@ module shm_formal
     .o_s10_live      (s10_live),
     .o_sent_seq      (sent_seq),
     .o_owed          (owed),
-    .o_premise       (premise),
     .o_release_late  (release_late),
+    .o_release_lag   (release_lag),
     .o_bank_flip_busy(bank_flip_busy),
     .o_s10_action    (s10_action),
     .o_s8_threshold  (s8_threshold)
@@ -266,15 +267,15 @@ module shm_formal
 `endif
 
 `ifdef CHECK_RELEASE
-  assume property (@(posedge i_clk) !i_rst_n || premise);
-
-  // free cycles go to scan ops: no software op waits and every scan op has event room
+  // software ops are left to simulation, because with them the solver stalls at the first frame
+  // in which a release can be late
   assume property (@(posedge i_clk) !i_rst_n || !u_dut.sw_pending);
-  assume property (@(posedge i_clk)
-    !(i_rst_n && u_dut.inject && (u_dut.age_ctx.kind == ITEM_SCAN)) || u_dut.age_ctx.scan_bl);
 
   f_release_bound :
   assert property (@(posedge i_clk) !i_rst_n || !release_late);
+
+  f_release_lag :
+  assert property (@(posedge i_clk) !i_rst_n || !release_lag);
 `endif
 
 `ifdef CHECK_COMMIT

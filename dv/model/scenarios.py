@@ -3,13 +3,14 @@ import random
 from shm_params import (
     PROFILES, REG, REG_NAME, OP_BL_INSERT, OP_BL_DELETE, OP_BL_READ, OP_SK_INSERT, OP_SK_DELETE, OP_SK_READ,
     RSN_COUNTED, RSN_UNTRACKED, RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED, RSN_NOT_COUNTED,
-    REC_INSERT, REC_RELEASE, REC_OVERFLOW, RES_OK, RES_NOT_FOUND, FIELD_PORT,
+    REC_INSERT, REC_RELEASE, REC_OVERFLOW, RES_OK, RES_NOT_FOUND, FIELD_PORT, CAUSE_REL_EXPIRY, CAUSE_REL_REFRESH,
 )
 from shm_cycle import CycleModel
 from stimfile import Stim, make_desc
 
 TIME_BASE_NS = 0x0000_1234_5678_0000
 MASK32 = 0xFFFFFFFF
+RELEASE_MARGIN = 23
 
 
 class ScenarioError(Exception):
@@ -259,6 +260,40 @@ def insert_release_pairs(result):
                 return False
             del live[entry]
     return not live
+
+
+def release_delays(result):
+    """Cycles from the first cycle an entry reads as expired to the S9 write of the scan op that removes it.
+
+    Only for entries written before their expiry and runs without a reset."""
+    ticks = result.trace["tick"]
+    visits = [(cycle, bl_set) for cycle, _, bl_set, _ in result.trace["scan"] if bl_set is not None]
+    delays = []
+    for value in records(result, REC_RELEASE):
+        if (value >> 4) & 0xF != CAUSE_REL_EXPIRY:
+            continue
+        bl_set = (value >> 16) & 0xFFFF
+        expired = ticks[(value >> 96) - 1] + 1
+        visit = next(cycle for cycle, visited in visits if visited == bl_set and cycle >= expired)
+        delays.append((expired, visit + 9 - expired))
+    return delays
+
+
+def check_release_bound(b, result, interval_at):
+    """interval_at(first, last) is the largest scan interval in force over those cycles."""
+    delays = release_delays(result)
+    b.check(delays, "no release by a scan op")
+    worst = max(delays, key=lambda entry: entry[1])
+    worst_bound = 0
+    for expired, delay in delays:
+        bound = b.prof.bl_sets * interval_at(expired - 1, expired + delay) + RELEASE_MARGIN
+        b.check(delay <= bound, f"entry expired in cycle {expired} released {delay} cycles later, bound {bound}")
+        if (expired, delay) == worst:
+            worst_bound = bound
+    report = f"worst release delay {worst[1]} cycles, bound {worst_bound} ({len(delays)} scan releases)"
+    b.note(report)
+    print(f"{b.name}: {report}", flush=True)
+    return delays
 
 
 # scenarios
@@ -811,6 +846,7 @@ def release(b, threshold=6):
         b.check(reason_of(verdict_at(result, expiry_tick + 1)) != RSN_LISTED, "entry blocked after expiry")
         b.check(insert_release_pairs(result), "insert without exactly one release")
         b.check(len(records(result, REC_INSERT)) == 8, "insert count")
+        check_release_bound(b, result, lambda first, last: 4)
     b.checks.append(check)
 
 
@@ -846,6 +882,7 @@ def expire_4096(b):
         b.check(len(result.trace["sw"]) == len(keys), "software op count")
         b.check(len(records(result, REC_RELEASE)) == len(keys), "release count")
         b.check(insert_release_pairs(result), "insert without exactly one release")
+        check_release_bound(b, result, lambda first, last: 4)
     b.checks.append(check)
 
 
@@ -1148,6 +1185,145 @@ def random_mixed(b, cycles=6000, sources=60, ops=True, reset=False):
     b.ready(tail - 200, verdict=1, event=1)
     b.reads(["CNT_HEADERS", "CNT_PASS", "CNT_MARK", "CNT_DROP", "CNT_MIRROR", "CNT_INSERT", "CNT_RELEASE",
              "CNT_OVERFLOW", "CNT_EVT_LOSS", "BL_OCCUPANCY"], tail)
+
+
+def release_random(b, segments=12, sources=5, event_stalls=True):
+    b.note("random release traffic at the formal size: header runs up to the free-cycle premise, a tick "
+           "every few cycles, short block durations, scan interval commits and event backpressure")
+    b.time(0, TIME_BASE_NS, b.rng.choice([1_000_000, 500_000, 250_000]))
+    b.ready(0, 1, 1)
+    intervals = [4, 5, 6, 8, 12, 19, 24]
+    interval = b.rng.choice(intervals)
+    b.configure(threshold=b.rng.randint(2, 4), block_ms=b.rng.randint(1, 10), scan_interval=interval)
+    pool = [b.source(ipv4=b.rng.random() < 0.7) for _ in range(sources)]
+    dsts = {id(src): [b.random_addr(src.ipv4) for _ in range(8)] for src in pool}
+    cycle = b.done + 5
+    for _ in range(segments):
+        length = b.rng.randint(150, 400)
+        end = cycle + length
+        if b.rng.random() < 0.7:
+            new = b.rng.choice(intervals)
+            b.configure(at=cycle, scan_interval=new, block_ms=b.rng.randint(1, 10))
+        else:
+            new = interval
+            b.time(cycle, TIME_BASE_NS + cycle * 1_000_000, b.rng.choice([1_000_000, 500_000, 250_000]))
+        # runs stay within the premise of both intervals, since the commit applies a few cycles later
+        longest = min(15, min(interval, new) - 4)
+        interval = new
+        while cycle < end:
+            for _ in range(b.rng.randint(0, longest)):
+                src = b.rng.choice(pool)
+                b.header(cycle, src.desc(b.rng.choice(dsts[id(src)])))
+                cycle += 1
+            cycle += b.rng.choice([1, 1, 1, 2, 5])
+        if event_stalls and b.rng.random() < 0.3:
+            stall = b.rng.randint(cycle - length, cycle - 20)
+            b.ready(stall, event=0)
+            b.ready(stall + b.rng.randint(1, 40), event=1)
+        cycle = max(cycle, b.wnext)
+    b.reads(["CNT_INSERT", "CNT_RELEASE", "BL_OCCUPANCY", "CNT_EVT_LOSS"], cycle + 300)
+
+def refresh_expired(b, block_ms=8, interval=19, headers=1200):
+    b.note("a source refreshes its own entry again and again with entries that are expired on arrival, "
+           "while scan ops sampled before each refresh see the new entry live")
+    b.time(0, TIME_BASE_NS, 1_000_000)
+    b.ready(0, 1, 1)
+    b.configure(threshold=1, block_ms=block_ms, scan_interval=interval)
+    src = b.source()
+    dsts = []
+    while len(dsts) < 32:
+        dst = b.random_addr(True)
+        if b.hasher.bit_index(src.desc(dst), 0, 0)[1]:
+            dsts.append(dst)
+    # runs of 15 headers and one free cycle, the longest the release premise allows
+    cycle = b.done + 20
+    for index in range(headers):
+        b.header(cycle, src.desc(dsts[index % len(dsts)]))
+        cycle += 2 if index % 15 == 14 else 1
+    b.reads(["CNT_INSERT", "CNT_RELEASE", "BL_OCCUPANCY"], cycle + 200)
+
+    def check(result):
+        kinds = [(value & 0xF, (value >> 4) & 0xF) for value in records(result) if record_key(value) == src.key()]
+        chained = sum(1 for index in range(3, len(kinds))
+                      if kinds[index - 3:index + 1] == [(REC_RELEASE, CAUSE_REL_REFRESH), (REC_INSERT, 0),
+                                                        (REC_RELEASE, CAUSE_REL_REFRESH), (REC_INSERT, 0)])
+        b.note(f"{chained} refreshes of an entry that was itself a refresh")
+        b.check(chained >= 10, f"only {chained} chained refreshes")
+        b.check(insert_release_pairs(result), "insert without exactly one release")
+    b.checks.append(check)
+
+def software_entries(b, count, arg, cycle):
+    """Blacklist inserts by software of count IPv4 keys, 13 cycles apart from cycle on."""
+    keys = [(0x0001 << 48) | b.rng.getrandbits(32) for _ in range(count)]
+    b.write("OP_KEY_HI", keys[0] >> 32, cycle)
+    b.write("OP_ARG", arg, cycle)
+    cycle = b.wnext + 2
+    for key in keys:
+        b.write("OP_KEY_LO", key & MASK32, cycle)
+        b.write("OP_CMD", OP_BL_INSERT, cycle + 2)
+        cycle += 13
+    return keys, cycle
+
+
+def interval_lookup(result, settings):
+    """Largest scan interval in force over a span of cycles, from the commits in their order."""
+    applied = result.trace["commit"]
+
+    def lookup(first, last):
+        largest = 0
+        value = 64
+        for index, cycle in enumerate(applied):
+            if cycle >= last:
+                break
+            if cycle >= first:
+                largest = max(largest, value)
+            value = settings[index]
+        return max(largest, value)
+    return lookup
+
+
+def release_commit(b, sets_per_group=32):
+    b.note("scan interval commits from 4 to 16 and back to 4 while entries wait for release")
+    b.time(0, TIME_BASE_NS, 100_000)
+    b.ready(0, 1, 1)
+    b.configure(scan_interval=4)
+    first, cycle = software_entries(b, sets_per_group, 2, b.done + 10)
+    widen = b.configure(at=cycle + 1500, scan_interval=16)
+    second, cycle = software_entries(b, sets_per_group, 2, widen + 50)
+    narrow = b.configure(at=cycle + 8000, scan_interval=4)
+    b.reads(["CNT_RELEASE", "BL_OCCUPANCY", "CNT_EVT_LOSS"], narrow + 4 * b.prof.bl_sets + 600)
+
+    def check(result):
+        b.check(len(result.trace["commit"]) == 3, "commit count")
+        b.check(len(records(result, REC_RELEASE)) == len(first) + len(second), "release count")
+        b.check(insert_release_pairs(result), "insert without exactly one release")
+        delays = check_release_bound(b, result, interval_lookup(result, [4, 16, 4]))
+        stretched = [delay for expired, delay in delays if expired < widen and delay > 4 * b.prof.bl_sets + 23]
+        b.check(stretched, "no entry waited across the widening commit beyond the old interval's bound")
+    b.checks.append(check)
+
+
+def release_busy(b, interval=20, entries=32):
+    b.note("entries expire under runs of 15 headers with one free cycle between them, the longest the "
+           "release premise allows")
+    b.time(0, TIME_BASE_NS, 100_000)
+    b.ready(0, 1, 1)
+    b.configure(scan_interval=interval)
+    keys, cycle = software_entries(b, entries, 60, b.done + 10)
+    start = b.wnext + 20
+    end = start + b.prof.bl_sets * interval + 2000
+    index = 0
+    for cycle in range(start, end):
+        if (cycle - start) % 16 != 15:
+            b.header(cycle, make_desc(0x0A000000 | index & 0xFFFFFF, 0xC0A80001, True))
+            index += 1
+    b.reads(["CNT_RELEASE", "BL_OCCUPANCY", "CNT_SCAN_WAIT"], end + 400)
+
+    def check(result):
+        b.check(len(records(result, REC_RELEASE)) == len(keys), "release count")
+        b.check(all(start <= expired for expired, _ in release_delays(result)), "entry expired before the traffic")
+        check_release_bound(b, result, lambda first, last: interval)
+    b.checks.append(check)
 
 
 EDGE_REGISTERS = (
@@ -2457,6 +2633,10 @@ GENERATORS = {
     "reset_mid": reset_mid,
     "regmap": regmap,
     "random_mixed": random_mixed,
+    "release_random": release_random,
+    "refresh_expired": refresh_expired,
+    "release_commit": release_commit,
+    "release_busy": release_busy,
     "counter_reads": counter_reads,
     "latency_trace": latency_trace,
     "accuracy_trace": accuracy_trace,
