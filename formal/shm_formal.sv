@@ -105,6 +105,10 @@ module shm_formal
   bl_row_t bl_row;
   logic s8_live;
   logic s10_live;
+  sk_outcome_e sk_outcome;
+  logic sk_insert_req;
+  logic sk_retry;
+  logic sk_write_ok;
   logic [SEQ_W-1:0] sent_seq;
   logic [7:0] owed;
   logic premise;
@@ -132,6 +136,11 @@ module shm_formal
     .i_s8_other_set  (s8_item.hash.bl_other_set),
     .i_s8_other_key  (s8_item.other_key),
     .i_s8_ms         (s8_item.ctx.ms),
+    .i_s8            (s8_item),
+    .i_sw_cmd        (u_dut.sw_cmd),
+    .i_s8_listed     (u_dut.s8_listed),
+    .i_s8_can_insert (u_dut.s8_can_insert),
+    .i_s8_threshold  (u_dut.s8_threshold),
     .i_ms            (u_dut.ms_now),
     .i_scan_interval (u_dut.bank_cfg[u_dut.active_bank].scan_interval),
     .i_event_ready   (i_m_axis_event_tready),
@@ -143,6 +152,10 @@ module shm_formal
     .o_bl_row        (bl_row),
     .o_s8_live       (s8_live),
     .o_s10_live      (s10_live),
+    .o_sk_outcome    (sk_outcome),
+    .o_sk_insert_req (sk_insert_req),
+    .o_sk_retry      (sk_retry),
+    .o_sk_write_ok   (sk_write_ok),
     .o_sent_seq      (sent_seq),
     .o_owed          (owed),
     .o_premise       (premise),
@@ -172,10 +185,90 @@ module shm_formal
     return unique_keys;
   endfunction
 
+  // with the pass ages at zero every valid slot is younger than 128 windows, and no two held
+  // slots of a row share a fingerprint
+  function automatic logic sketch_kept(sk_row_t row, logic [STAMP_BITS-1:0] epoch);
+    logic kept;
+    logic [SK_WAYS-1:0] held;
+    kept = 1'b1;
+    for (int w = 0; w < SK_WAYS; w++) begin
+      kept &= !row[w].valid || ((epoch - row[w].stamp) < STAMP_BITS'(STAMP_AGE_LIMIT));
+      held[w] = row[w].valid && (row[w].reported || (row[w].stamp == epoch));
+    end
+    return kept && !((&held) && (row[0].fp == row[1].fp));
+  endfunction
+
+`ifdef WARM_START
+  // warm start
+  // the .sby script cuts the initialization counter, which is then held at its final value, so
+  // headers can enter one cycle after reset while the tables keep whatever they held
+  localparam int INIT_END = SK_SETS + PIPE_LAST;
+  localparam int INIT_COUNT_W = $clog2(INIT_END + 1);
+
+  logic settled_r = 1'b0;
+  logic warm_tables;
+
+  always_ff @(posedge i_clk) begin
+    settled_r <= started_r;
+  end
+
+  assume property (@(posedge i_clk) u_dut.u_age.init_done_r);
+  assume property (@(posedge i_clk) u_dut.u_age.init_count_r == INIT_COUNT_W'(INIT_END));
+
+  // tables as the design keeps them, in the first cycle out of reset
+  always_comb begin
+    warm_tables = 1'b1;
+    for (int s = 0; s < SK_SETS; s++) begin
+      warm_tables &= u_shadow.sk_table_r[s] == u_dut.u_sketch.u_ram.g_flops.mem[s];
+      warm_tables &= sketch_kept(u_dut.u_sketch.u_ram.g_flops.mem[s], u_dut.u_age.epoch_r[STAMP_BITS-1:0]);
+    end
+    for (int s = 0; s < BL_SETS; s++) begin
+      warm_tables &= u_shadow.bl_table_r[s] == u_dut.u_bl.u_ram.g_flops.mem[s];
+      warm_tables &= u_dut.u_bl.u_ram_other.g_flops.mem[s] == u_dut.u_bl.u_ram.g_flops.mem[s];
+      warm_tables &= keys_unique(u_dut.u_bl.u_ram.g_flops.mem[s]);
+    end
+  end
+
+  assume property (@(posedge i_clk) !(started_r && !settled_r) || warm_tables);
+
+`ifdef NARROW_DATA
+  // keys and fingerprints are only compared for equality, so a few values of each are enough
+  // to make every way of a row match or differ
+  localparam int KEY_KEPT = 3;
+  localparam int FP_KEPT = 2;
+
+  logic narrow_tables;
+  sk_row_t narrow_sk_row;
+  bl_row_t narrow_bl_row;
+
+  always_comb begin
+    narrow_tables = 1'b1;
+    for (int s = 0; s < SK_SETS; s++) begin
+      narrow_sk_row = sk_row_t'(u_dut.u_sketch.u_ram.g_flops.mem[s]);
+      for (int w = 0; w < SK_WAYS; w++) begin
+        narrow_tables &= narrow_sk_row[w].fp[FP_BITS-1:FP_KEPT] == '0;
+      end
+    end
+    for (int s = 0; s < BL_SETS; s++) begin
+      narrow_bl_row = bl_row_t'(u_dut.u_bl.u_ram.g_flops.mem[s]);
+      for (int w = 0; w < BL_WAYS; w++) begin
+        narrow_tables &= narrow_bl_row[w].key[KEY_BITS-1:KEY_KEPT] == '0;
+      end
+    end
+  end
+
+  assume property (@(posedge i_clk) !(started_r && !settled_r) || narrow_tables);
+  assume property (@(posedge i_clk) u_dut.key_out[KEY_BITS-1:KEY_KEPT] == '0);
+  assume property (@(posedge i_clk) u_dut.other_key_out[KEY_BITS-1:KEY_KEPT] == '0);
+  assume property (@(posedge i_clk) u_dut.sw_cmd.key[KEY_BITS-1:KEY_KEPT] == '0);
+  assume property (@(posedge i_clk) u_dut.hash_out.fp[FP_BITS-1:FP_KEPT] == '0);
+`endif
+`else
   // initialization writes end before the input opens
   f_init_order :
   assert property (@(posedge i_clk)
     !(i_rst_n && u_dut.init_done) || (u_dut.u_age.init_count_r >= SK_SETS));
+`endif
 
 `ifdef CHECK_FORWARD
   f_sketch_row :
@@ -187,6 +280,14 @@ module shm_formal
 
   f_blacklist_row :
   assert property (@(posedge i_clk) !(i_rst_n && s8_bl_reads) || (u_dut.u_bl.s8_row == bl_row));
+
+  f_sketch_outcome :
+  assert property (@(posedge i_clk)
+    !i_rst_n || ((u_dut.s8_outcome == sk_outcome) && (u_dut.s8_insert_req == sk_insert_req) &&
+                 (u_dut.s8_retry == sk_retry)));
+
+  f_sketch_write :
+  assert property (@(posedge i_clk) !i_rst_n || sk_write_ok);
 `endif
 
 `ifdef CHECK_VERDICT

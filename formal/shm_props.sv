@@ -27,6 +27,11 @@ module shm_props
   input bl_row_t              i_s8_bl_row,
   input logic                 i_s8_hdr,
   input logic                 i_s8_listed,
+  input logic                 i_s8_can_insert,
+  input sw_cmd_t              i_sw_cmd,
+  input sk_outcome_e          i_s8_outcome,
+  input logic                 i_s8_insert_req,
+  input logic                 i_s8_retry,
   input logic [CNT_W-1:0]     i_s8_threshold,
   input action_e              i_s10_action,
   input reason_e              i_s10_reason,
@@ -43,6 +48,10 @@ module shm_props
   bl_row_t bl_row;
   logic s8_live;
   logic s10_live;
+  sk_outcome_e sk_outcome;
+  logic sk_insert_req;
+  logic sk_retry;
+  logic sk_write_ok;
   logic [SEQ_W-1:0] sent_seq;
   logic [7:0] owed;
   logic premise;
@@ -75,6 +84,11 @@ module shm_props
     .i_s8_other_set  (i_s8.hash.bl_other_set),
     .i_s8_other_key  (i_s8.other_key),
     .i_s8_ms         (i_s8.ctx.ms),
+    .i_s8            (i_s8),
+    .i_sw_cmd        (i_sw_cmd),
+    .i_s8_listed     (i_s8_listed),
+    .i_s8_can_insert (i_s8_can_insert),
+    .i_s8_threshold  (i_s8_threshold),
     .i_ms            (i_ms),
     .i_scan_interval (i_scan_interval),
     .i_event_ready   (i_event_ready),
@@ -86,6 +100,10 @@ module shm_props
     .o_bl_row        (bl_row),
     .o_s8_live       (s8_live),
     .o_s10_live      (s10_live),
+    .o_sk_outcome    (sk_outcome),
+    .o_sk_insert_req (sk_insert_req),
+    .o_sk_retry      (sk_retry),
+    .o_sk_write_ok   (sk_write_ok),
     .o_sent_seq      (sent_seq),
     .o_owed          (owed),
     .o_premise       (premise),
@@ -126,6 +144,13 @@ module shm_props
   assert property (s8_sk_reads |-> counts_match(i_s8_sk_row, i_s8_sk_counts));
   p_blacklist_row :
   assert property (i_s8_bl_reads |-> i_s8_bl_row == bl_row);
+
+  // sketch rule
+  p_sketch_outcome :
+  assert property (i_s8_outcome == sk_outcome && i_s8_insert_req == sk_insert_req &&
+                   i_s8_retry == sk_retry);
+  p_sketch_write :
+  assert property (sk_write_ok);
 
   // verdict order
   p_verdict_seq :
@@ -180,6 +205,11 @@ bind shm_top shm_props u_props (
   .i_s8_bl_row    (u_bl.s8_row),
   .i_s8_hdr       (u_bl.s8_hdr),
   .i_s8_listed    (s8_listed),
+  .i_s8_can_insert(s8_can_insert),
+  .i_sw_cmd       (sw_cmd),
+  .i_s8_outcome   (s8_outcome),
+  .i_s8_insert_req(s8_insert_req),
+  .i_s8_retry     (s8_retry),
   .i_s8_threshold (s8_threshold),
   .i_s10_action   (verdict_s10.action),
   .i_s10_reason   (verdict_s10.reason),

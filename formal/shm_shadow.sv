@@ -22,6 +22,14 @@ module shm_shadow
   input  logic [BL_SET_W-1:0]   i_s8_other_set,
   input  logic [KEY_BITS-1:0]   i_s8_other_key,
   input  logic [MS_BITS-1:0]    i_s8_ms,
+  // sketch decision at s8
+  /* verilator lint_off UNUSEDSIGNAL */  // the rule reads some item and command fields only
+  input  item_t                 i_s8,
+  input  sw_cmd_t               i_sw_cmd,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                  i_s8_listed,
+  input  logic                  i_s8_can_insert,
+  input  logic [CNT_W-1:0]      i_s8_threshold,
   // scanner premise
   input  logic [MS_BITS-1:0]    i_ms,
   input  logic [11:0]           i_scan_interval,
@@ -38,6 +46,10 @@ module shm_shadow
   output bl_row_t               o_bl_row,
   output logic                  o_s8_live,
   output logic                  o_s10_live,
+  output sk_outcome_e           o_sk_outcome,
+  output logic                  o_sk_insert_req,
+  output logic                  o_sk_retry,
+  output logic                  o_sk_write_ok,
   // verdict order
   output logic [SEQ_W-1:0]      o_sent_seq,
   output logic [7:0]            o_owed,
@@ -73,6 +85,156 @@ module shm_shadow
       sk_table_r[i_s8_sk_set];
   assign o_bl_row = (i_bl_wr_en && (i_bl_wr_set == i_s8_bl_set)) ? i_bl_wr_row :
       bl_table_r[i_s8_bl_set];
+
+  // sketch rule applied to the reference row
+  localparam logic [STAMP_BITS-1:0] AGE_LIMIT = STAMP_BITS'(STAMP_AGE_LIMIT);
+
+  logic                                   overdue;
+  logic [SK_WAYS-1:0]                     fresh;
+  logic [SK_WAYS-1:0]                     held;
+  logic [SK_WAYS-1:0]                     hit;
+  logic [SK_WAYS-1:0]                     expired_slot;
+  logic [SK_WAYS-1:0][STAMP_BITS-1:0]     age;
+  logic [SK_WAYS-1:0][CNT_W-1:0]          held_count;
+  logic [BM_BITS-1:0]                     bit_mask;
+  logic                                   hit_way;
+  logic                                   victim;
+  logic                                   target;
+  sk_slot_t                               new_slot;
+  logic [CNT_W-1:0]                       new_count;
+  logic                                   crossing;
+  logic                                   hdr_active;
+  logic                                   sw_active;
+  sk_row_t                                rule_row;
+  logic                                   rule_write;
+  logic                                   rule_may_write;
+  logic                                   rule_write_r;
+  logic                                   rule_may_write_r;
+  logic [SK_SET_W-1:0]                    rule_set_r;
+  sk_row_t                                rule_row_r;
+
+  always_comb begin
+    overdue = (i_s8.hash.sk_set < i_s8.ctx.sweep_pos) ? i_s8.ctx.cur_pass_old :
+        i_s8.ctx.prev_pass_old;
+    bit_mask = BM_BITS'(1'b1) << i_s8.hash.bit_index;
+    for (int w = 0; w < SK_WAYS; w++) begin
+      age[w] = i_s8.ctx.epoch - o_sk_row[w].stamp;
+      fresh[w] = o_sk_row[w].valid && !overdue && (o_sk_row[w].stamp == i_s8.ctx.epoch);
+      held[w] = fresh[w] ||
+          (o_sk_row[w].valid && o_sk_row[w].reported && !overdue && (age[w] < AGE_LIMIT));
+      hit[w] = held[w] && (o_sk_row[w].fp == i_s8.hash.fp);
+      expired_slot[w] = o_sk_row[w].valid && (overdue || (age[w] >= AGE_LIMIT));
+      held_count[w] = held[w] ? CNT_W'($countones(o_sk_row[w].bitmap)) : '0;
+    end
+    hit_way = !hit[0];
+    if (!held[0]) begin
+      victim = 1'b0;
+    end else if (!held[1]) begin
+      victim = 1'b1;
+    end else begin
+      victim = held_count[1] < held_count[0];
+    end
+    target = (|hit) ? hit_way : victim;
+  end
+
+  assign hdr_active = i_s8.valid && (i_s8.ctx.kind == ITEM_HDR) && i_s8.counted && !i_s8_listed;
+  assign sw_active = i_s8.valid && (i_s8.ctx.kind == ITEM_SW) &&
+      ((i_sw_cmd.op == OP_SK_INSERT) || (i_sw_cmd.op == OP_SK_DELETE) ||
+       (i_sw_cmd.op == OP_SK_READ));
+
+  // a miss starts a count of one, a hit adds the bit when it is new
+  always_comb begin
+    new_slot.valid = 1'b1;
+    new_slot.reported = 1'b0;
+    new_slot.stamp = i_s8.ctx.epoch;
+    new_slot.fp = i_s8.hash.fp;
+    new_slot.bitmap = bit_mask;
+    new_count = CNT_W'(1);
+    if (|hit) begin
+      new_slot.bitmap = o_sk_row[hit_way].bitmap | bit_mask;
+      new_count = CNT_W'($countones(new_slot.bitmap));
+    end
+    crossing = new_count >= i_s8_threshold;
+  end
+
+  // may_write covers the one case with no rule: a crossing miss whose insert succeeds frees a
+  // victim that can already be empty
+  always_comb begin
+    rule_row = o_sk_row;
+    rule_write = 1'b0;
+    rule_may_write = 1'b0;
+    o_sk_outcome = SK_SKIPPED;
+    o_sk_insert_req = 1'b0;
+    o_sk_retry = 1'b0;
+
+    if (hdr_active) begin
+      if ((|hit) && o_sk_row[hit_way].reported) begin
+        o_sk_outcome = SK_REPORTED;
+        o_sk_insert_req = 1'b1;
+        o_sk_retry = 1'b1;
+        if (i_s8_can_insert) begin
+          rule_row[hit_way].valid = 1'b0;
+        end else begin
+          rule_row[hit_way].stamp = i_s8.ctx.epoch;
+        end
+      end else if ((|hit) || i_s8.hash.admit) begin
+        o_sk_outcome = crossing ? SK_CROSSING : SK_COUNTED;
+        o_sk_insert_req = crossing;
+        if (crossing && i_s8_can_insert) begin
+          rule_row[target].valid = 1'b0;
+          rule_may_write = 1'b1;
+        end else begin
+          rule_row[target] = new_slot;
+          rule_row[target].reported = crossing;
+          rule_write = !(|hit);
+        end
+      end else begin
+        o_sk_outcome = SK_UNTRACKED;
+      end
+    end
+
+    if (sw_active) begin
+      if (i_sw_cmd.op == OP_SK_INSERT) begin
+        rule_row[target] = new_slot;
+        rule_row[target].bitmap = i_sw_cmd.bitmap;
+        rule_write = 1'b1;
+      end else if ((i_sw_cmd.op == OP_SK_DELETE) && (|hit)) begin
+        rule_row[hit_way].valid = 1'b0;
+      end
+    end
+
+    if (i_s8.valid && (i_s8.ctx.kind == ITEM_SCAN) && i_s8.ctx.scan_sk) begin
+      for (int w = 0; w < SK_WAYS; w++) begin
+        if (expired_slot[w]) begin
+          rule_row[w].valid = 1'b0;
+        end
+      end
+    end
+
+    if (i_s8.valid && (i_s8.ctx.kind == ITEM_INIT)) begin
+      rule_row = '0;
+      rule_write = 1'b1;
+    end
+
+    rule_write |= rule_row != o_sk_row;
+    rule_may_write |= rule_write;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rule_write_r <= 1'b0;
+      rule_may_write_r <= 1'b0;
+    end else begin
+      rule_write_r <= rule_write;
+      rule_may_write_r <= rule_may_write;
+    end
+    rule_set_r <= i_s8_sk_set;
+    rule_row_r <= rule_row;
+  end
+
+  // the write at s9 is the rule's row, and a row the rule leaves alone is not written
+  assign o_sk_write_ok = (!i_sk_wr_en || rule_may_write_r) && (!rule_write_r || i_sk_wr_en) &&
+      (!i_sk_wr_en || ((i_sk_wr_set == rule_set_r) && (i_sk_wr_row == rule_row_r)));
 
   // live entry of the header key or of its other key
   bl_row_t other_row;
