@@ -3,20 +3,80 @@ Formal verification
 
 The formal checks run SymbiYosys on the whole block at the formal size
 (``SHM_SIZE_FORMAL``): 4 sketch sets of 2 ways, 1 blacklist set of 4 ways and
-16-bit bitmaps. The harness ``shm_formal`` instantiates ``shm_top`` with every
-input free: descriptors, the time bus, both ready inputs and all AXI4-Lite
-channels. It reaches internal signals by hierarchical reference and changes
-no port or behaviour of the RTL. The table memories and every register
-without a reset start with arbitrary contents, so the initialization sweep
-(4 items) is part of every trace.
+16-bit bitmaps. At this size both tables are small enough for the RAM wrapper
+to hold them in flops, so the formal model has no live-copy tables. The
+harness ``shm_formal`` instantiates ``shm_top`` with every input free:
+descriptors, the time bus, both ready inputs and all AXI4-Lite channels. It
+reaches internal signals by hierarchical reference and changes no port or
+behaviour of the RTL.
 
 A reference module, ``shm_shadow``, holds what a sequential machine would
 hold: a copy of each table written with every table write at S9, the count
 of verdicts sent, the number of headers still owed a verdict, the settings
 sampled at S0 for each stage, and the wait of every expired blacklist entry.
-The same module feeds both the one-expression assertions of the harness and
-the concurrent assertions of ``shm_props``, which is bound into ``shm_top``
-in the Verilator testbench.
+It also applies the sketch rules of the specification to the reference row of
+the item at S8 and predicts the outcome, the insert request and the row that
+the item writes at S9. The same module feeds both the one-expression
+assertions of the harness and the concurrent assertions of ``shm_props``,
+which is bound into ``shm_top`` in the Verilator testbench.
+
+Starting state
+--------------
+
+The table groups (forward, blkey, expiry) and the verdict group start warm.
+Reset is asserted in the first cycle, so every control register, every valid
+bit of the pipeline and every forwarding enable starts in its reset state.
+The scripts cut the initialization counter and its done flag, and the
+harness holds them at the values they reach when initialization ends. No
+initialization item is injected and headers can be accepted from the first
+cycle after reset. The table memories, the pipeline data registers, the read
+registers of the sketch table and the reference tables are never reset, so
+they start with arbitrary contents.
+
+In the first cycle after reset the table contents are constrained only by the
+invariants that the design keeps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Invariant
+     - Statement
+   * - Reference tables
+     - Every reference row equals the row of the table memory.
+   * - Blacklist copies
+     - The copy read for the other key holds the same rows as the main copy.
+   * - Blacklist keys
+     - No blacklist row holds one key in two valid ways.
+   * - Blacklist expiry
+     - The difference of every valid entry's expiry and the current time is
+       not between -2^31 and -2^30 ms. The scanner releases an entry long
+       before that, and such an entry would read as live again a few
+       milliseconds later because the signed compare wraps.
+   * - Sketch ages
+     - Every valid slot is younger than 128 windows at the current epoch,
+       because both pass ages restart at zero with reset and mark no set
+       overdue.
+   * - Sketch fingerprints
+     - No sketch row holds one fingerprint in two held slots.
+
+Ones-counts are not stored in the sketch table. They are computed from the
+bitmaps at S7 and carried only by the forwarding registers, whose enables are
+reset, so they need no invariant.
+
+The table groups also restrict keys and fingerprints (``NARROW_DATA``). Every
+key, other key and software op key has its upper 61 bits zero, and every
+fingerprint from the hash cut and in the table has its upper 30 bits zero.
+The design only compares these values for equality, and 8 keys and 4
+fingerprints are enough to make every way of a row match or differ from the
+item. The restriction removes the wide comparators that the solvers cannot
+handle at these depths. A restriction removes behaviour, so a pass holds for
+the restricted values only.
+
+The commit and release groups start from reset with the normal
+initialization. The table memories and every register without a reset start
+with arbitrary contents, and the initialization sweep (4 items, done at
+cycle 16) is part of every trace.
 
 Properties
 ----------
@@ -37,6 +97,17 @@ Properties
      - ``f_sketch_counts``
      - The ones-counts carried with that row equal the popcount of each
        way's bitmap.
+   * - forward
+     - ``f_sketch_outcome``
+     - The sketch outcome, insert request and retry flag at S8 equal those
+       that the sketch rules give for the reference row.
+   * - forward
+     - ``f_sketch_write``
+     - The sketch row written at S9 is the row that the sketch rules give for
+       the reference row, and it is written whenever the rules change the
+       row or allocate a slot. Nothing is written where the rules say so (a
+       hit whose bit is already set and that does not cross, a refused retry
+       of a slot that holds the current stamp, an untracked miss).
    * - forward
      - ``f_blacklist_row``
      - An item that reads the blacklist (header, scan op with a blacklist
@@ -72,6 +143,9 @@ Properties
      - An entry that reads as expired in the reference table in cycle e is
        gone from it by cycle e + ``BL_SETS * (2 * SCAN_INTERVAL - 1) + 9``,
        which is e + 16 at the formal size with a scan interval of 4.
+   * - commit, release
+     - ``f_init_order``
+     - Initialization writes end before the input opens.
    * - commit
      - ``f_flip_idle``
      - The active bank never flips while an item of the inactive bank is in
@@ -84,6 +158,18 @@ Properties
      - ``f_threshold_bank``
      - The threshold used at S8 equals the threshold of the bank that was
        active when the item entered S0.
+
+The sketch rules in the reference follow the Sketch section of the
+specification. A slot is held when it is fresh, or valid, reported, in a set
+that is not overdue and younger than 128 windows. A header hits a held slot
+with its fingerprint. A reported hit frees the slot when the insert succeeds
+and otherwise restamps it when its stamp differs. An admitted miss takes the
+lowest way that is not held, or else the way with fewer ones (way 0 on a
+tie). Software sketch ops, sketch scans and initialization items are
+predicted as well. Overdue is computed from the sweep position and pass
+flags that the item carries, as in the specification. The blacklist outcome
+(listed, insert possible) and the threshold are taken from the RTL, because
+the expiry and commit groups check them.
 
 The release bound is derived from the scanner rules. A scan op falls due
 every ``SCAN_INTERVAL`` cycles and needs a free cycle at least 4 cycles
@@ -128,7 +214,7 @@ properties do not depend on:
    * - forward, blkey, expiry
      - Event FIFO count seen by the room rule, blacklist occupancy seen by
        the blacklist salt check. Maintenance ops and salt changes can then
-       happen at any time.
+       happen at any time. Initialization counter and done flag (warm start).
    * - verdict
      - The same, plus the S4 and S8 table outcomes and the software op
        completion. None of them reaches a sequence number.
@@ -143,53 +229,65 @@ pipeline, which the block never does, and gives false failures.
 The verdict group carries helper assertions that are checked with it: the
 number of headers owed a verdict equals the headers in the pipeline plus the
 verdict FIFO count, their sequence numbers are consecutive in both, and the
-FIFO pointers agree with the count. Every group checks that initialization
-has ended before the input opens.
+FIFO pointers agree with the count.
 
 Results
 -------
 
 ``make formal`` runs every group and fails when any of them fails, errs or
-times out. Each ``.sby`` file sets a timeout, so an undecided proof is a
-failure. A bounded check covers every input sequence of its depth, counted
-in cycles from the reset cycle. Initialization ends at cycle 16, a header
-accepted then reaches S8 at cycle 24 and its verdict leaves at cycle 27, so
-the bounded checks cover the first few items after initialization only. The
-run times below were measured with ``make -j`` on a shared host under heavy
-load.
+times out, unless the group is listed in ``formal/known_failures.txt``. Each
+``.sby`` file sets a timeout, so an undecided proof is a failure. A bounded
+check covers every input sequence of its depth, counted in cycles from the
+reset cycle.
+
+From a warm start a header accepted in cycle 1 reaches S8 in cycle 9 and
+writes at S9 in cycle 10. At a depth of 20 cycles the last item checked at S8
+follows ten items that were accepted back to back, so it sees forwarding
+from every distance of both tables (up to five items ahead for the sketch and
+seven for the blacklist) on top of a table that can be full. At a depth of 26
+cycles the verdict group reaches a full verdict FIFO.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 16 18 54
+   :widths: 12 12 14 22 40
 
    * - Group
+     - Start
      - Engine
      - Depth
      - Result
    * - forward
+     - warm
      - abc bmc3
-     - 30 cycles
-     - Pass, 176 s
+     - 20 cycles
+     - see below
    * - verdict
+     - warm
      - abc bmc3
-     - 40 cycles
-     - Pass, 80 s
+     - 26 cycles
+     - see below
    * - blkey
+     - warm
      - abc bmc3
-     - 30 cycles
-     - Pass, 39 s
+     - 20 cycles
+     - Pass, 300 s
    * - expiry
+     - warm
      - abc bmc3
-     - 28 cycles
-     - Pass, 45 s
+     - 20 cycles
+     - Pass, 323 s
    * - release
+     - reset
      - abc bmc3
      - 50 cycles
      - Fails at frame 43 (known failure, see below)
    * - commit
+     - reset
      - abc pdr
      - unbounded
      - Proved, 31 s
+
+The run times were measured one group at a time on a shared host.
 
 The release group fails. With abc pdr it was undecided after 1,500 s, so it
 was bounded to 50 cycles with abc bmc3, and that engine reaches a failing
@@ -202,18 +300,45 @@ in the time available. It is therefore not known whether the RTL or the
 derived bound is wrong. The group is listed in ``formal/known_failures.txt``,
 which ``make formal`` reads, and among the known issues.
 
-Unbounded proofs were also tried and are not part of ``make formal``. The
-abc pdr engine did not converge within 20 minutes on the forward, verdict,
-blkey and expiry groups. A k-induction of the forward group with smtbmc
-(yices), helped by the assertion that the reference tables equal the table
-memories, passed its base case to depth 10 but had not finished the
-induction step after 30 minutes. A k-induction of the verdict group with the
-helpers above did not finish in 9 minutes. The release group needs traces of
-about 45 cycles before a violation can show (16 cycles of initialization, an
-insert, its expiry and the 16-cycle bound).
-
 The release bound is not established. In the scanner rules a pending
 software op takes a free cycle before a due scan op, and the event room rule
 can leave out the blacklist part of a scan op. The release group therefore
 also assumes that no software op is pending and that every scan op has its
 blacklist part, and it still fails as described above.
+
+Unbounded proofs
+----------------
+
+None of the warm groups is proved unbounded. The following were tried and
+are not part of ``make formal``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Group
+     - Method
+     - Outcome
+   * - verdict
+     - smtbmc (yices) k-induction, depth 1
+     - The induction step fails in 1 s, because the clocked assertions are
+       checked one cycle late and the first cycle is left unconstrained.
+   * - verdict
+     - smtbmc (yices) k-induction, depth 2 and 4
+     - Induction step undecided after 5 minutes.
+   * - verdict
+     - abc pdr, warm start
+     - Undecided after 15 minutes.
+   * - forward, blkey
+     - smtbmc (yices, bitwuzla), bounded, warm start without the restricted
+       keys and fingerprints
+     - Stalled at step 10 to 13 for over 5 minutes.
+   * - forward, blkey
+     - abc bmc3, warm start without the restricted keys and fingerprints
+     - Frame 11 (forward) and frame 17 (blkey) took 150 s and 190 s, with
+       each frame about twice as long as the one before.
+
+Earlier attempts from reset gave the same picture: abc pdr did not converge
+within 20 minutes on the forward, verdict, blkey and expiry groups, and a
+k-induction of the forward group passed its base case to depth 10 but had not
+finished the induction step after 30 minutes.

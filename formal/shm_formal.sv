@@ -185,6 +185,19 @@ module shm_formal
     return unique_keys;
   endfunction
 
+  // the scanner releases an entry long before its expiry is 2^30 ms past, so no entry is near the
+  // point where the signed compare wraps and it would read as live again
+  function automatic logic expiry_kept(bl_row_t row, logic [MS_BITS-1:0] now);
+    logic kept;
+    logic [31:0] diff;
+    kept = 1'b1;
+    for (int w = 0; w < BL_WAYS; w++) begin
+      diff = row[w].expiry - now;
+      kept &= !row[w].valid || !(diff[31] && !diff[30]);
+    end
+    return kept;
+  endfunction
+
   // with the pass ages at zero every valid slot is younger than 128 windows, and no two held
   // slots of a row share a fingerprint
   function automatic logic sketch_kept(sk_row_t row, logic [STAMP_BITS-1:0] epoch);
@@ -226,6 +239,7 @@ module shm_formal
       warm_tables &= u_shadow.bl_table_r[s] == u_dut.u_bl.u_ram.g_flops.mem[s];
       warm_tables &= u_dut.u_bl.u_ram_other.g_flops.mem[s] == u_dut.u_bl.u_ram.g_flops.mem[s];
       warm_tables &= keys_unique(u_dut.u_bl.u_ram.g_flops.mem[s]);
+      warm_tables &= expiry_kept(u_dut.u_bl.u_ram.g_flops.mem[s], u_dut.ms_now);
     end
   end
 
