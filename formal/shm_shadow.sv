@@ -98,8 +98,11 @@ module shm_shadow
   logic [SK_WAYS-1:0][CNT_W-1:0]          held_count;
   logic [BM_BITS-1:0]                     bit_mask;
   logic                                   hit_way;
+  logic [SK_WAYS-1:0]                     held_reported;
   logic                                   victim;
+  logic                                   sw_victim;
   logic                                   target;
+  logic                                   sw_target;
   sk_slot_t                               new_slot;
   logic [CNT_W-1:0]                       new_count;
   logic                                   crossing;
@@ -127,17 +130,21 @@ module shm_shadow
       held_count[w] = held[w] ? CNT_W'($countones(o_sk_row[w].bitmap)) : '0;
     end
     hit_way = !hit[0];
+    held_reported[0] = held[0] && o_sk_row[0].reported;
+    held_reported[1] = held[1] && o_sk_row[1].reported;
     if (!held[0]) begin
-      victim = 1'b0;
+      sw_victim = 1'b0;
     end else if (!held[1]) begin
-      victim = 1'b1;
+      sw_victim = 1'b1;
     end else begin
-      victim = held_count[1] < held_count[0];
+      sw_victim = held_count[1] < held_count[0];
     end
+    victim = (&held && (^held_reported)) ? held_reported[0] : sw_victim;
     target = (|hit) ? hit_way : victim;
+    sw_target = (|hit) ? hit_way : sw_victim;
   end
 
-  assign hdr_active = i_s8.valid && (i_s8.ctx.kind == ITEM_HDR) && i_s8.counted && !i_s8_listed;
+  assign hdr_active = i_s8.valid && (i_s8.ctx.kind == ITEM_HDR) && !i_s8_listed;
   assign sw_active = i_s8.valid && (i_s8.ctx.kind == ITEM_SW) &&
       ((i_sw_cmd.op == OP_SK_INSERT) || (i_sw_cmd.op == OP_SK_DELETE) ||
        (i_sw_cmd.op == OP_SK_READ));
@@ -177,7 +184,9 @@ module shm_shadow
         end else begin
           rule_row[hit_way].stamp = i_s8.ctx.epoch;
         end
-      end else if ((|hit) || i_s8.hash.admit) begin
+      end else if (!i_s8.counted) begin
+        o_sk_outcome = SK_SKIPPED;
+      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported))) begin
         o_sk_outcome = crossing ? SK_CROSSING : SK_COUNTED;
         o_sk_insert_req = crossing;
         if (crossing && i_s8_can_insert) begin
@@ -195,8 +204,8 @@ module shm_shadow
 
     if (sw_active) begin
       if (i_sw_cmd.op == OP_SK_INSERT) begin
-        rule_row[target] = new_slot;
-        rule_row[target].bitmap = i_sw_cmd.bitmap;
+        rule_row[sw_target] = new_slot;
+        rule_row[sw_target].bitmap = i_sw_cmd.bitmap;
         rule_write = 1'b1;
       end else if ((i_sw_cmd.op == OP_SK_DELETE) && (|hit)) begin
         rule_row[hit_way].valid = 1'b0;
