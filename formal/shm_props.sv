@@ -163,6 +163,8 @@ module shm_props
   assert property (i_bl_wr_en |-> keys_unique(bl_row_t'(i_bl_wr_row)));
 
   // expiry and release
+  p_skip_listed :
+  assert property (i_s8_hdr && !i_s8.sk_read |-> i_s8_listed);
   p_listed_live :
   assert property (i_s8_listed |-> s8_live);
   p_live_listed :
