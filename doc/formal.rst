@@ -107,12 +107,8 @@ Properties
        the reference row, and it is written whenever the rules change the
        row or allocate a slot. Nothing is written where the rules say so (a
        hit whose bit is already set and that does not cross, a refused retry
-       of a slot that holds the current stamp, an untracked miss).
-   * - forward
-     - ``f_blacklist_row``
-     - An item that reads the blacklist (header, scan op with a blacklist
-       part, blacklist software op) sees at S8 the reference row of its set,
-       or the row being written at S9 to that set.
+       of a slot that holds the current stamp, an untracked miss, a header
+       that is not counted and does not hit a reported slot).
    * - verdict
      - ``f_verdict_seq``
      - Every valid verdict carries a sequence number equal to the number of
@@ -122,8 +118,17 @@ Properties
      - No verdict is valid unless more headers were accepted than verdicts
        taken.
    * - blkey
+     - ``f_blacklist_row``
+     - An item that reads the blacklist (header, scan op with a blacklist
+       part, blacklist software op) sees at S8 the reference row of its set,
+       or the row being written at S9 to that set.
+   * - blkey
      - ``f_keys_unique``
      - No blacklist row written at S9 holds one key in two valid ways.
+   * - expiry
+     - ``f_skip_listed``
+     - A header that skipped the sketch read after the early lookup at S4 is
+       listed at S8.
    * - expiry
      - ``f_listed_live``
      - A header is listed at S8 only when the reference row of its set holds
@@ -162,10 +167,12 @@ Properties
 The sketch rules in the reference follow the Sketch section of the
 specification. A slot is held when it is fresh, or valid, reported, in a set
 that is not overdue and younger than 128 windows. A header hits a held slot
-with its fingerprint. A reported hit frees the slot when the insert succeeds
-and otherwise restamps it when its stamp differs. An admitted miss takes the
-lowest way that is not held, or else the way with fewer ones (way 0 on a
-tie). Software sketch ops, sketch scans and initialization items are
+with its fingerprint. A reported hit blocks every header, counted or not,
+and frees the slot when the insert succeeds or otherwise restamps it when
+its stamp differs. An admitted miss takes the lowest way that is not held.
+When both ways are held it spares a reported way, takes the way with fewer
+ones (way 0 on a tie) when neither is reported, and is untracked when both
+are. Software sketch ops, sketch scans and initialization items are
 predicted as well. Overdue is computed from the sweep position and pass
 flags that the item carries, as in the specification. The blacklist outcome
 (listed, insert possible) and the threshold are taken from the RTL, because
@@ -215,12 +222,21 @@ properties do not depend on:
      - Event FIFO count seen by the room rule, blacklist occupancy seen by
        the blacklist salt check. Maintenance ops and salt changes can then
        happen at any time. Initialization counter and done flag (warm start).
+   * - forward
+     - The same, plus the early lookup at S4 and the listed and insert
+       outcomes at S8, so every header can read the sketch or skip it and
+       every insert can succeed or be refused.
    * - verdict
      - The same, plus the S4 and S8 table outcomes and the software op
        completion. None of them reaches a sequence number.
    * - release
      - Insert request and retry flag from the sketch, so any header can
        insert at S8.
+
+The forward group assumes that a header that skipped the sketch read is
+listed at S8. Without it a free outcome could send a header that has no row
+into the sketch rules. The expiry group proves the same statement as
+``f_skip_listed``.
 
 The software op completion is left intact in the table groups. A free
 completion lets a new command replace the operands of an op still in the

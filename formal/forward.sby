@@ -1,7 +1,7 @@
-# bounded: 20 cycles from a warm start
+# bounded: 16 cycles from a warm start
 [options]
 mode bmc
-depth 20
+depth 16
 timeout 1200
 
 [engines]

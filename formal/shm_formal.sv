@@ -235,7 +235,8 @@ module shm_formal
     warm_tables = 1'b1;
     for (int s = 0; s < SK_SETS; s++) begin
       warm_tables &= u_shadow.sk_table_r[s] == u_dut.u_sketch.u_ram.g_flops.mem[s];
-      warm_tables &= sketch_kept(u_dut.u_sketch.u_ram.g_flops.mem[s], u_dut.u_age.epoch_r[STAMP_BITS-1:0]);
+      warm_tables &= sketch_kept(u_dut.u_sketch.u_ram.g_flops.mem[s],
+                                 u_dut.u_age.epoch_r[STAMP_BITS-1:0]);
     end
     for (int s = 0; s < BL_SETS; s++) begin
       warm_tables &= u_shadow.bl_table_r[s] == u_dut.u_bl.u_ram.g_flops.mem[s];
@@ -305,6 +306,33 @@ module shm_formal
 
   f_sketch_write :
   assert property (@(posedge i_clk) !i_rst_n || sk_write_ok);
+`endif
+
+`ifdef REACH
+  // reachability of the new hit rule at each forwarding distance, run by hand as a bounded check
+  // that is expected to fail
+  localparam int REACH_CASE = `REACH;
+
+  logic [3:0] s7_match_r;
+  logic [4:0] distance;
+  logic reported_restamp;
+  logic held_victim;
+  logic [9:0] reached;
+
+  always_ff @(posedge i_clk) begin
+    s7_match_r <= u_dut.u_sketch.s7_match;
+  end
+
+  assign distance = {s7_match_r, u_dut.u_sketch.hop};
+  assign reported_restamp = u_shadow.hdr_active && (|u_shadow.hit) &&
+      sk_row[u_shadow.hit_way].reported && !u_dut.s8_can_insert &&
+      (sk_row[u_shadow.hit_way].stamp != s8_item.ctx.epoch);
+  assign held_victim = u_shadow.hdr_active && s8_item.counted && !(|u_shadow.hit) &&
+      s8_item.hash.admit && u_shadow.held[0];
+  assign reached = {distance & {5{held_victim}}, distance & {5{reported_restamp}}};
+
+  r_case :
+  assert property (@(posedge i_clk) !(i_rst_n && s8_sk_reads && reached[REACH_CASE]));
 `endif
 
 `ifdef CHECK_VERDICT
