@@ -110,6 +110,7 @@ module shm_formal
   sk_outcome_e sk_outcome;
   logic sk_insert_req;
   logic sk_retry;
+  logic sk_decision_ok;
   logic sk_write_ok;
   logic [SEQ_W-1:0] sent_seq;
   logic [7:0] owed;
@@ -143,6 +144,10 @@ module shm_formal
     .i_s8_listed     (u_dut.s8_listed),
     .i_s8_can_insert (u_dut.s8_can_insert),
     .i_s8_threshold  (u_dut.s8_threshold),
+    .i_s8_counts     (u_dut.u_sketch.counts),
+    .i_s8_wr_en      (u_dut.u_sketch.wr_en_nxt),
+    .i_s8_wr_set     (u_dut.u_sketch.wr_nxt.set),
+    .i_s8_wr_row     (u_dut.u_sketch.wr_nxt.row),
     .i_ms            (u_dut.ms_now),
     .i_scan_interval (u_dut.bank_cfg[u_dut.active_bank].scan_interval),
     .i_event_ready   (i_m_axis_event_tready),
@@ -157,6 +162,7 @@ module shm_formal
     .o_sk_outcome    (sk_outcome),
     .o_sk_insert_req (sk_insert_req),
     .o_sk_retry      (sk_retry),
+    .o_sk_decision_ok(sk_decision_ok),
     .o_sk_write_ok   (sk_write_ok),
     .o_sent_seq      (sent_seq),
     .o_owed          (owed),
@@ -303,6 +309,9 @@ module shm_formal
   assert property (@(posedge i_clk)
     !i_rst_n || ((u_dut.s8_outcome == sk_outcome) && (u_dut.s8_insert_req == sk_insert_req) &&
                  (u_dut.s8_retry == sk_retry)));
+
+  f_sketch_decision :
+  assert property (@(posedge i_clk) !i_rst_n || sk_decision_ok);
 
   f_sketch_write :
   assert property (@(posedge i_clk) !i_rst_n || sk_write_ok);

@@ -32,6 +32,9 @@ module shm_props
   input sk_outcome_e          i_s8_outcome,
   input logic                 i_s8_insert_req,
   input logic                 i_s8_retry,
+  input logic                 i_s8_wr_en,
+  input logic [SK_SET_W-1:0]  i_s8_wr_set,
+  input sk_row_t              i_s8_wr_row,
   input logic [CNT_W-1:0]     i_s8_threshold,
   input action_e              i_s10_action,
   input reason_e              i_s10_reason,
@@ -51,6 +54,7 @@ module shm_props
   sk_outcome_e sk_outcome;
   logic sk_insert_req;
   logic sk_retry;
+  logic sk_decision_ok;
   logic sk_write_ok;
   logic [SEQ_W-1:0] sent_seq;
   logic [7:0] owed;
@@ -89,6 +93,10 @@ module shm_props
     .i_s8_listed     (i_s8_listed),
     .i_s8_can_insert (i_s8_can_insert),
     .i_s8_threshold  (i_s8_threshold),
+    .i_s8_counts     (i_s8_sk_counts),
+    .i_s8_wr_en      (i_s8_wr_en),
+    .i_s8_wr_set     (i_s8_wr_set),
+    .i_s8_wr_row     (i_s8_wr_row),
     .i_ms            (i_ms),
     .i_scan_interval (i_scan_interval),
     .i_event_ready   (i_event_ready),
@@ -103,6 +111,7 @@ module shm_props
     .o_sk_outcome    (sk_outcome),
     .o_sk_insert_req (sk_insert_req),
     .o_sk_retry      (sk_retry),
+    .o_sk_decision_ok(sk_decision_ok),
     .o_sk_write_ok   (sk_write_ok),
     .o_sent_seq      (sent_seq),
     .o_owed          (owed),
@@ -149,6 +158,8 @@ module shm_props
   p_sketch_outcome :
   assert property (i_s8_outcome == sk_outcome && i_s8_insert_req == sk_insert_req &&
                    i_s8_retry == sk_retry);
+  p_sketch_decision :
+  assert property (sk_decision_ok);
   p_sketch_write :
   assert property (sk_write_ok);
 
@@ -212,6 +223,9 @@ bind shm_top shm_props u_props (
   .i_s8_outcome   (s8_outcome),
   .i_s8_insert_req(s8_insert_req),
   .i_s8_retry     (s8_retry),
+  .i_s8_wr_en     (u_sketch.wr_en_nxt),
+  .i_s8_wr_set    (u_sketch.wr_nxt.set),
+  .i_s8_wr_row    (u_sketch.wr_nxt.row),
   .i_s8_threshold (s8_threshold),
   .i_s10_action   (verdict_s10.action),
   .i_s10_reason   (verdict_s10.reason),

@@ -30,6 +30,10 @@ module shm_shadow
   input  logic                  i_s8_listed,
   input  logic                  i_s8_can_insert,
   input  logic [CNT_W-1:0]      i_s8_threshold,
+  input  sk_counts_t            i_s8_counts,
+  input  logic                  i_s8_wr_en,
+  input  logic [SK_SET_W-1:0]   i_s8_wr_set,
+  input  sk_row_t               i_s8_wr_row,
   // scanner premise
   input  logic [MS_BITS-1:0]    i_ms,
   input  logic [11:0]           i_scan_interval,
@@ -49,6 +53,7 @@ module shm_shadow
   output sk_outcome_e           o_sk_outcome,
   output logic                  o_sk_insert_req,
   output logic                  o_sk_retry,
+  output logic                  o_sk_decision_ok,
   output logic                  o_sk_write_ok,
   // verdict order
   output logic [SEQ_W-1:0]      o_sent_seq,
@@ -87,6 +92,8 @@ module shm_shadow
       bl_table_r[i_s8_bl_set];
 
   // sketch rule applied to the reference row
+  // the ones-counts are the ones carried by the rtl, which f_sketch_counts checks against the row,
+  // because a popcount on each side is slow to prove equal
   localparam logic [STAMP_BITS-1:0] AGE_LIMIT = STAMP_BITS'(STAMP_AGE_LIMIT);
 
   logic                                   overdue;
@@ -127,7 +134,7 @@ module shm_shadow
           (o_sk_row[w].valid && o_sk_row[w].reported && !overdue && (age[w] < AGE_LIMIT));
       hit[w] = held[w] && (o_sk_row[w].fp == i_s8.hash.fp);
       expired_slot[w] = o_sk_row[w].valid && (overdue || (age[w] >= AGE_LIMIT));
-      held_count[w] = held[w] ? CNT_W'($countones(o_sk_row[w].bitmap)) : '0;
+      held_count[w] = held[w] ? i_s8_counts[w] : '0;
     end
     hit_way = !hit[0];
     held_reported[0] = held[0] && o_sk_row[0].reported;
@@ -159,7 +166,7 @@ module shm_shadow
     new_count = CNT_W'(1);
     if (|hit) begin
       new_slot.bitmap = o_sk_row[hit_way].bitmap | bit_mask;
-      new_count = CNT_W'($countones(new_slot.bitmap));
+      new_count = i_s8_counts[hit_way] + CNT_W'(!(|(o_sk_row[hit_way].bitmap & bit_mask)));
     end
     crossing = new_count >= i_s8_threshold;
   end
@@ -241,7 +248,11 @@ module shm_shadow
     rule_row_r <= rule_row;
   end
 
-  // the write at s9 is the rule's row, and a row the rule leaves alone is not written
+  // the row decided at s8 is the rule's row, and a row the rule leaves alone is not written
+  assign o_sk_decision_ok = (!i_s8_wr_en || rule_may_write) && (!rule_write || i_s8_wr_en) &&
+      (!i_s8_wr_en || ((i_s8_wr_set == i_s8_sk_set) && (i_s8_wr_row == rule_row)));
+
+  // the same for the write at s9
   assign o_sk_write_ok = (!i_sk_wr_en || rule_may_write_r) && (!rule_write_r || i_sk_wr_en) &&
       (!i_sk_wr_en || ((i_sk_wr_set == rule_set_r) && (i_sk_wr_row == rule_row_r)));
 
