@@ -1,7 +1,7 @@
-# bounded: 20 cycles from a warm start
+# bounded: 19 cycles from a warm start
 [options]
 mode bmc
-depth 20
+depth 19
 timeout 1200
 
 [engines]

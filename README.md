@@ -75,7 +75,7 @@ and coverage, 9 for formal and 11 for mutants.
 | Benign sources blocked | at most 0.1% | 0% on every seed | `make accuracy` |
 | Sketch writes per benign header | at most 0.15 | 0.225 (worst seed), missed | `make accuracy` |
 | Line and branch coverage | 90% | 100% of 294 line points and 302 branch points, all 35 cover points hit | `make coverage` |
-| Proofs | all properties | five groups pass (commit proved unbounded, four bounded to 28 to 40 cycles), release fails | `make formal` |
+| Proofs | all properties | five groups pass (commit proved unbounded, four bounded to 16 to 28 cycles from a warm start with arbitrary tables), release fails | `make formal` |
 | Mutants | all killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Timing at 333 MHz, slow corner | no negative slack | worst slack +1,027 ps, 146,053 cells, 105 macros, 348,992 µm² | `make synth` |
 
@@ -102,7 +102,9 @@ and coverage, 9 for formal and 11 for mutants.
   with no software op and event room for every scan op. Its trace could not
   be written, so it is not known whether the RTL or the derived bound is
   wrong. It is listed in `formal/known_failures.txt` and does not fail CI.
-- The formal checks other than the commit group are bounded and cover only
-  the first items after initialization (see `doc/formal.rst`).
+- The formal checks other than the commit group are bounded. The forward,
+  verdict, blkey and expiry groups start warm, with arbitrary table contents
+  that keep the design's invariants, and the table groups restrict keys and
+  fingerprints to a few values (see `doc/formal.rst`).
 - Layout (`make pnr`) has not been run, and timing is from synthesis before
   placement.
