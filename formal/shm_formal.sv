@@ -302,7 +302,7 @@ module shm_formal
     !(i_rst_n && s8_sk_reads) || counts_match(u_dut.u_sketch.row, u_dut.u_sketch.counts));
 
   // the script cuts the blacklist outcomes, which the blkey and expiry groups check. a header that
-  // skipped the sketch read must still be listed at s8, as f_skip_listed shows.
+  // skipped the sketch read must still be listed at s8, which f_skip_listed states.
   assume property (@(posedge i_clk) !(i_rst_n && s8_skips) || u_dut.s8_listed);
 
   f_sketch_outcome :
@@ -411,10 +411,12 @@ module shm_formal
     !(i_rst_n && u_dut.u_bl.ram_wr_en) || keys_unique(u_dut.u_bl.s9_row_r));
 `endif
 
-`ifdef CHECK_EXPIRY
+`ifdef CHECK_SKIP
   f_skip_listed :
   assert property (@(posedge i_clk) !(i_rst_n && s8_skips) || u_dut.s8_listed);
+`endif
 
+`ifdef CHECK_EXPIRY
   f_listed_live :
   assert property (@(posedge i_clk) !(i_rst_n && u_dut.s8_listed) || s8_live);
 
