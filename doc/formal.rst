@@ -277,8 +277,7 @@ chosen so that every group sees every distance behind a full run:
 * forward, 16 cycles: S8 checks up to cycle 14, five items ahead,
 * blkey, 19 cycles: S8 and S9 checks up to cycle 17, seven items ahead or
   more,
-* expiry, 19 cycles: S8 checks up to cycle 17, eight items ahead, and the
-  S10 check up to cycle 17, six items ahead,
+* expiry, 20 cycles: the S10 check up to cycle 18, seven items ahead,
 * verdict, 28 cycles: 16 headers are owed a verdict from cycle 17, so the
   room rule closes the input and the verdict FIFO fills behind it.
 
@@ -309,8 +308,8 @@ chosen so that every group sees every distance behind a full run:
    * - expiry
      - warm
      - abc bmc3
-     - 19 cycles
-     - EXPIRY_RESULT
+     - 20 cycles
+     - Pass, 158 s (run on its own)
    * - release
      - reset
      - abc bmc3
@@ -325,7 +324,7 @@ chosen so that every group sees every distance behind a full run:
 The run times are wall times of one ``make -j3 formal`` run on a shared host
 with a load average of about 15 on 8 cores. In that run the expiry group,
 then at 20 cycles and with ``f_skip_listed``, reached its 1,200 s timeout at
-frame 17. It was run again on its own at 19 cycles without that assertion.
+frame 17. It was run again on its own at 20 cycles without that assertion.
 
 The checks leave out the following:
 

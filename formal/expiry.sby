@@ -1,7 +1,7 @@
-# bounded: 19 cycles from a warm start
+# bounded: 20 cycles from a warm start
 [options]
 mode bmc
-depth 19
+depth 20
 timeout 1200
 
 [engines]

@@ -51,7 +51,10 @@ The specification is in `doc/specification.rst`, the ports and registers in
 The test command is `make ci`. CI runs `.ci/run`, which checks that the tools
 are installed, installs the Python packages and calls it. In a fresh clone on
 an 8-core machine `.ci/run` took 31 minutes: about 11 for lint, elab, test
-and coverage, 9 for formal and 11 for mutants.
+and coverage, 9 for formal and 11 for mutants. The formal groups have grown
+since then. One `make -j3 formal` run took 26 minutes on a host with a load
+average of about 15, and one group timed out and was reduced (see
+`doc/formal.rst`).
 
 | Target | What it runs |
 | --- | --- |
