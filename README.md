@@ -53,8 +53,8 @@ are installed, installs the Python packages and calls it. In a fresh clone on
 an 8-core machine `.ci/run` took 31 minutes: about 11 for lint, elab, test
 and coverage, 9 for formal and 11 for mutants. The formal groups have grown
 since then. One `make -j3 formal` run took 26 minutes on a host with a load
-average of about 15, and one group timed out and was reduced (see
-`doc/formal.rst`).
+average of about 15, and one group timed out until an assertion was moved out
+of it (see `doc/formal.rst`).
 
 | Target | What it runs |
 | --- | --- |
