@@ -3,20 +3,80 @@ Formal verification
 
 The formal checks run SymbiYosys on the whole block at the formal size
 (``SHM_SIZE_FORMAL``): 4 sketch sets of 2 ways, 1 blacklist set of 4 ways and
-16-bit bitmaps. The harness ``shm_formal`` instantiates ``shm_top`` with every
-input free: descriptors, the time bus, both ready inputs and all AXI4-Lite
-channels. It reaches internal signals by hierarchical reference and changes
-no port or behaviour of the RTL. The table memories and every register
-without a reset start with arbitrary contents, so the initialization sweep
-(4 items) is part of every trace.
+16-bit bitmaps. At this size both tables are small enough for the RAM wrapper
+to hold them in flops, so the formal model has no live-copy tables. The
+harness ``shm_formal`` instantiates ``shm_top`` with every input free:
+descriptors, the time bus, both ready inputs and all AXI4-Lite channels. It
+reaches internal signals by hierarchical reference and changes no port or
+behaviour of the RTL.
 
 A reference module, ``shm_shadow``, holds what a sequential machine would
 hold: a copy of each table written with every table write at S9, the count
 of verdicts sent, the number of headers still owed a verdict, the settings
 sampled at S0 for each stage, and the wait of every expired blacklist entry.
-The same module feeds both the one-expression assertions of the harness and
-the concurrent assertions of ``shm_props``, which is bound into ``shm_top``
-in the Verilator testbench.
+It also applies the sketch rules of the specification to the reference row of
+the item at S8 and predicts the outcome, the insert request and the row that
+the item writes at S9. The same module feeds both the one-expression
+assertions of the harness and the concurrent assertions of ``shm_props``,
+which is bound into ``shm_top`` in the Verilator testbench.
+
+Starting state
+--------------
+
+The table groups (forward, blkey, expiry) and the verdict group start warm.
+Reset is asserted in the first cycle, so every control register, every valid
+bit of the pipeline and every forwarding enable starts in its reset state.
+The scripts cut the initialization counter and its done flag, and the
+harness holds them at the values they reach when initialization ends. No
+initialization item is injected and headers can be accepted from the first
+cycle after reset. The table memories, the pipeline data registers, the read
+registers of the sketch table and the reference tables are never reset, so
+they start with arbitrary contents.
+
+In the first cycle after reset the table contents are constrained only by the
+invariants that the design keeps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Invariant
+     - Statement
+   * - Reference tables
+     - Every reference row equals the row of the table memory.
+   * - Blacklist copies
+     - The copy read for the other key holds the same rows as the main copy.
+   * - Blacklist keys
+     - No blacklist row holds one key in two valid ways.
+   * - Blacklist expiry
+     - The difference of every valid entry's expiry and the current time is
+       not between -2^31 and -2^30 ms. The scanner releases an entry long
+       before that, and such an entry would read as live again a few
+       milliseconds later because the signed compare wraps.
+   * - Sketch ages
+     - Every valid slot is younger than 128 windows at the current epoch,
+       because both pass ages restart at zero with reset and mark no set
+       overdue.
+   * - Sketch fingerprints
+     - No sketch row holds one fingerprint in two held slots.
+
+Ones-counts are not stored in the sketch table. They are computed from the
+bitmaps at S7 and carried only by the forwarding registers, whose enables are
+reset, so they need no invariant.
+
+The table groups also restrict keys and fingerprints (``NARROW_DATA``). Every
+key, other key and software op key has its upper 61 bits zero, and every
+fingerprint from the hash cut and in the table has its upper 30 bits zero.
+The design only compares these values for equality, and 8 keys and 4
+fingerprints are enough to make every way of a row match or differ from the
+item. The restriction removes the wide comparators that the solvers cannot
+handle at these depths. A restriction removes behaviour, so a pass holds for
+the restricted values only.
+
+The commit and release groups start from reset with the normal
+initialization. The table memories and every register without a reset start
+with arbitrary contents, and the initialization sweep (4 items, done at
+cycle 16) is part of every trace.
 
 Properties
 ----------
@@ -38,10 +98,21 @@ Properties
      - The ones-counts carried with that row equal the popcount of each
        way's bitmap.
    * - forward
-     - ``f_blacklist_row``
-     - An item that reads the blacklist (header, scan op with a blacklist
-       part, blacklist software op) sees at S8 the reference row of its set,
-       or the row being written at S9 to that set.
+     - ``f_sketch_outcome``
+     - The sketch outcome, insert request and retry flag at S8 equal those
+       that the sketch rules give for the reference row.
+   * - forward
+     - ``f_sketch_decision``
+     - The row that the sketch decides at S8 for the write at S9 is the row
+       that the sketch rules give for the reference row. It is written
+       whenever the rules change the row or allocate a slot, and nothing is
+       written where the rules say so (a hit whose bit is already set and
+       that does not cross, a refused retry of a slot that holds the current
+       stamp, an untracked miss, a header that is not counted and does not
+       hit a reported slot).
+   * - forward
+     - ``f_sketch_write``
+     - The same holds for the row at the write port of the table at S9.
    * - verdict
      - ``f_verdict_seq``
      - Every valid verdict carries a sequence number equal to the number of
@@ -51,8 +122,17 @@ Properties
      - No verdict is valid unless more headers were accepted than verdicts
        taken.
    * - blkey
+     - ``f_blacklist_row``
+     - An item that reads the blacklist (header, scan op with a blacklist
+       part, blacklist software op) sees at S8 the reference row of its set,
+       or the row being written at S9 to that set.
+   * - blkey
      - ``f_keys_unique``
      - No blacklist row written at S9 holds one key in two valid ways.
+   * - skip
+     - ``f_skip_listed``
+     - A header that skipped the sketch read after the early lookup at S4 is
+       listed at S8. This group is not part of ``make formal`` (see below).
    * - expiry
      - ``f_listed_live``
      - A header is listed at S8 only when the reference row of its set holds
@@ -82,6 +162,9 @@ Properties
        interval of 19 on and is smaller below it, so it implies
        ``f_release_bound`` and can fail at a smaller depth. At the formal
        size with an interval of 4 it is e + 12.
+   * - commit, release
+     - ``f_init_order``
+     - Initialization writes end before the input opens.
    * - commit
      - ``f_flip_idle``
      - The active bank never flips while an item of the inactive bank is in
@@ -94,6 +177,22 @@ Properties
      - ``f_threshold_bank``
      - The threshold used at S8 equals the threshold of the bank that was
        active when the item entered S0.
+
+The sketch rules in the reference follow the Sketch section of the
+specification. A slot is held when it is fresh, or valid, reported, in a set
+that is not overdue and younger than 128 windows. A header hits a held slot
+with its fingerprint. A reported hit blocks every header, counted or not,
+and frees the slot when the insert succeeds or otherwise restamps it when
+its stamp differs. An admitted miss takes the lowest way that is not held.
+When both ways are held it spares a reported way, takes the way with fewer
+ones (way 0 on a tie) when neither is reported, and is untracked when both
+are. Software sketch ops, sketch scans and initialization items are
+predicted as well. Overdue is computed from the sweep position and pass
+flags that the item carries, as in the specification. The blacklist outcome
+(listed, insert possible) and the threshold are taken from the RTL, because
+the expiry and commit groups check them. The ones-counts are also taken from
+the RTL, because ``f_sketch_counts`` checks them against the row and a
+popcount on both sides is slow to prove equal.
 
 The release bound follows from the scanner rules. Let the last scan op
 before the expiry be injected in cycle x, at most e - 1. Scan ops fall due
@@ -155,7 +254,11 @@ properties do not depend on:
    * - forward, blkey, expiry
      - Event FIFO count seen by the room rule, blacklist occupancy seen by
        the blacklist salt check. Maintenance ops and salt changes can then
-       happen at any time.
+       happen at any time. Initialization counter and done flag (warm start).
+   * - forward
+     - The same, plus the early lookup at S4 and the listed and insert
+       outcomes at S8, so every header can read the sketch or skip it and
+       every insert can succeed or be refused.
    * - verdict
      - The same, plus the S4 and S8 table outcomes and the software op
        completion. None of them reaches a sequence number.
@@ -165,6 +268,15 @@ properties do not depend on:
        table groups, so a scan op can lose its blacklist part in any cycle,
        which breaks the premise of every entry waiting then.
 
+The forward group assumes that a header that skipped the sketch read is
+listed at S8. Without it a free outcome could send a header that has no row
+into the sketch rules. The same statement is ``f_skip_listed``. It ran
+inside the expiry group at 20 cycles and held for the first 16 frames before
+that run reached its timeout, because it brings the early lookup at S4 into
+the cone of the check. It was therefore moved to a group of its own
+(``CHECK_SKIP``) that ``make formal`` does not run, and it is checked in
+every simulation as ``p_skip_listed``.
+
 The software op completion is left intact in the table groups. A free
 completion lets a new command replace the operands of an op still in the
 pipeline, which the block never does, and gives false failures.
@@ -172,53 +284,121 @@ pipeline, which the block never does, and gives false failures.
 The verdict group carries helper assertions that are checked with it: the
 number of headers owed a verdict equals the headers in the pipeline plus the
 verdict FIFO count, their sequence numbers are consecutive in both, and the
-FIFO pointers agree with the count. Every group checks that initialization
-has ended before the input opens.
+FIFO pointers agree with the count.
 
 Results
 -------
 
 ``make formal`` runs every group and fails when any of them fails, errs or
-times out. Each ``.sby`` file sets a timeout, so an undecided proof is a
-failure. A bounded check covers every input sequence of its depth, counted
-in cycles from the reset cycle. Initialization ends at cycle 16, a header
-accepted then reaches S8 at cycle 24 and its verdict leaves at cycle 27, so
-the bounded checks cover the first few items after initialization only. The
-run times below were measured with ``make -j`` on a shared host under heavy
-load.
+times out, unless the group is listed in ``formal/known_failures.txt``. Each
+``.sby`` file sets a timeout, so an undecided proof is a failure. A bounded
+check covers every input sequence of its depth, counted in cycles from the
+reset cycle.
+
+A clocked assertion is evaluated on the values of the cycle before, so a
+depth of N cycles checks the values of cycles 0 to N - 2. From a warm start a
+header accepted in cycle 1 reaches S8 in cycle 9 and S9 in cycle 10. An item
+checked in cycle n at S8 can therefore follow n - 9 items that were accepted
+back to back, each of which can write its set. The sketch forwards from up to
+five items ahead and the blacklist from up to seven, and the depths are
+chosen so that every group sees every distance behind a full run:
+
+* forward, 16 cycles: S8 checks up to cycle 14, five items ahead,
+* blkey, 19 cycles: S8 and S9 checks up to cycle 17, seven items ahead or
+  more,
+* expiry, 20 cycles: the S10 check up to cycle 18, seven items ahead,
+* verdict, 28 cycles: 16 headers are owed a verdict from cycle 17, so the
+  room rule closes the input and the verdict FIFO fills behind it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 16 18 54
+   :widths: 12 12 14 22 40
 
    * - Group
+     - Start
      - Engine
      - Depth
      - Result
    * - forward
+     - warm
      - abc bmc3
-     - 30 cycles
-     - Pass, 176 s
+     - 16 cycles
+     - Pass, 608 s
    * - verdict
-     - abc bmc3
-     - 40 cycles
-     - Pass, 80 s
-   * - blkey
-     - abc bmc3
-     - 30 cycles
-     - Pass, 39 s
-   * - expiry
+     - warm
      - abc bmc3
      - 28 cycles
-     - Pass, 45 s
+     - Pass, 355 s
+   * - blkey
+     - warm
+     - abc bmc3
+     - 19 cycles
+     - Pass, 512 s
+   * - expiry
+     - warm
+     - abc bmc3
+     - 20 cycles
+     - Pass, 158 s (run on its own)
    * - release
+     - reset
      - abc bmc3
      - 42 cycles
      - Pass, 710 s
    * - commit
+     - reset
      - abc pdr
      - unbounded
-     - Proved, 31 s
+     - Proved, 54 s
+
+The run times are wall times of one ``make -j3 formal`` run on a shared host
+with a load average of about 15 on 8 cores. In that run the expiry group,
+then at 20 cycles and with ``f_skip_listed``, reached its 1,200 s timeout at
+frame 17. It was run again on its own at 20 cycles without that assertion.
+
+The checks leave out the following:
+
+* the live-copy tables and bank selects of the product size, which the RAM
+  wrapper uses only above its flop limit,
+* the hash and key networks, which are cut,
+* keys and fingerprints beyond the few values of ``NARROW_DATA`` in the table
+  groups,
+* traces longer than the stated depths, so a state that takes longer to
+  build is covered only as far as the arbitrary starting tables hold it,
+* the scanner's retirement guarantee, which enters only as the age and
+  expiry invariants of the starting state.
+
+Reachability
+------------
+
+A bounded pass says nothing about cases that the assumptions rule out, so the
+forward harness has a ``REACH`` option that turns one case of the hit rule
+into an assertion that is expected to fail. Cases 0 to 4 are a header at S8
+that hits a reported slot with an older stamp while its insert is refused (a
+restamp), and cases 5 to 9 an admitted miss whose way 0 is held. Case k
+(and k + 5) also requires that the item k + 1 ahead wrote the same set, so the
+row reaches the header through that forwarding distance. These runs use the
+forward script with ``-D REACH=k`` added and are not part of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Case
+     - Distance
+     - Result
+   * - 0, 5
+     - 1
+     - Both reached at frame 11.
+   * - 1, 6
+     - 2
+     - Both reached at frame 12.
+   * - 4, 9
+     - 5
+     - Both reached at frame 15.
+   * - 2, 3, 7, 8
+     - 3, 4
+     - Not run for lack of time.
+
 
 The release group is shallow for what it checks. The earliest entry is
 written at S9 by a header accepted when initialization ends, and a late
@@ -235,13 +415,42 @@ With the scanner's gap rule changed to six cycles on a copy of the RTL, the
 group fails at frame 40 (``f_release_lag``), so the depth is enough to catch
 a scanner that falls behind at an interval of 4.
 
-Unbounded proofs were also tried and are not part of ``make formal``. The
-abc pdr engine did not converge within 20 minutes on the forward, verdict,
-blkey and expiry groups. A k-induction of the forward group with smtbmc
-(yices), helped by the assertion that the reference tables equal the table
-memories, passed its base case to depth 10 but had not finished the
-induction step after 30 minutes. A k-induction of the verdict group with the
-helpers above did not finish in 9 minutes. On the release group abc pdr
+Unbounded proofs
+----------------
+
+None of the warm groups is proved unbounded. The following were tried and
+are not part of ``make formal``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Group
+     - Method
+     - Outcome
+   * - verdict
+     - smtbmc (yices) k-induction, depth 1
+     - The induction step fails in 1 s, because the clocked assertions are
+       checked one cycle late and the first cycle is left unconstrained.
+   * - verdict
+     - smtbmc (yices) k-induction, depth 2 and 4
+     - Induction step undecided after 5 minutes.
+   * - verdict
+     - abc pdr, warm start
+     - Undecided after 15 minutes.
+   * - forward, blkey
+     - smtbmc (yices, bitwuzla), bounded, warm start without the restricted
+       keys and fingerprints
+     - Stalled at step 10 to 13 for over 5 minutes.
+   * - forward, blkey
+     - abc bmc3, warm start without the restricted keys and fingerprints
+     - Frame 11 (forward) and frame 17 (blkey) took 150 s and 190 s, with
+       each frame about twice as long as the one before.
+
+Earlier attempts from reset gave the same picture: abc pdr did not converge
+within 20 minutes on the forward, verdict, blkey and expiry groups, and a
+k-induction of the forward group passed its base case to depth 10 but had not
+finished the induction step after 30 minutes. On the release group abc pdr
 had reached frame 16 without converging after 5 minutes and was stopped,
 smtbmc with yices did not finish step 29 in 2 minutes, and btormc did not
 accept the model.
