@@ -1,0 +1,45 @@
+SHM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SHM_MACRO_DIR := $(FLOW_HOME)/platforms/asap7
+SHM_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
+
+UNIT ?= shm_sketch
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# sources at the layout size
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(addprefix $(SHM_ROOT)/,$(shell cat $(SHM_ROOT)/rtl/shm.f))
+export VERILOG_DEFINES = -D SHM_SIZE_LAYOUT
+export SDC_FILE = $(SHM_ROOT)/syn/pnr.sdc
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# memory macros
+export ADDITIONAL_LEFS = $(foreach macro,$(SHM_MACROS),$(SHM_MACRO_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SHM_MACROS),$(SHM_MACRO_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan per unit in um
+# The sketch macros (18 of 20.3 x 166.6) go in one row, so the die is wide and the
+# standard cells sit in the band above them.
+DIE_shm_sketch = 480 320
+DIE_shm_bl     = 340 200
+DIE_shm_evt    = 130 130
+DIE_shm_cfg    = 70 70
+DIE_shm_hash   = 60 60
+DIE_shm_key    = 60 60
+DIE_shm_age    = 50 50
+
+SHM_DIE := $(DIE_$(UNIT))
+export DIE_AREA = 0 0 $(SHM_DIE)
+export CORE_AREA = 2 2 $(foreach size,$(SHM_DIE),$(shell echo $$(( $(size) - 2 ))))
+export PLACE_DENSITY ?= 0.60
