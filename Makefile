@@ -30,6 +30,7 @@ include dv/tb/tb.mk
 include dv/unit/unit.mk
 include dv/cov/cov.mk
 include syn/synth.mk
+include syn/pnr.mk
 include formal/formal.mk
 
 test: unit-results tb

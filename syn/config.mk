@@ -1,5 +1,5 @@
 SHM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-SHM_MACRO_DIR := $(FLOW_HOME)/platforms/asap7
+SHM_MACRO_DIR = $(FLOW_HOME)/platforms/asap7
 SHM_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
 
 UNIT ?= shm_sketch
