@@ -29,10 +29,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan per unit in um
-# The sketch macros (18 of 20.3 x 166.6) go in one row, so the die is wide and the
-# standard cells sit in the band above them.
-DIE_shm_sketch = 480 320
-DIE_shm_bl     = 340 200
+# The macro units are sized for two rows of macros with a channel beside every macro
+# and a band of standard cells between the rows. Their ports stay on the left and
+# right edges, away from the macro rows.
+DIE_shm_sketch = 300 380
+DIE_shm_bl     = 220 240
 DIE_shm_evt    = 130 130
 DIE_shm_cfg    = 70 70
 DIE_shm_hash   = 60 60
@@ -43,3 +44,8 @@ SHM_DIE := $(DIE_$(UNIT))
 export DIE_AREA = 0 0 $(SHM_DIE)
 export CORE_AREA = 2 2 $(foreach size,$(SHM_DIE),$(shell echo $$(( $(size) - 2 ))))
 export PLACE_DENSITY ?= 0.60
+
+ifneq ($(filter $(UNIT),shm_sketch shm_bl),)
+export MACRO_PLACEMENT_TCL = $(SHM_ROOT)/syn/pnr_macros.tcl
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+endif
