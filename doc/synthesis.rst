@@ -159,3 +159,111 @@ clock and no buffering of high-fanout nets other than what ``abc`` inserts.
 Only the slow corner is run. Hold is reported but not judged, because it
 depends on the clock tree. The layout flow times the design again with all
 of these.
+
+Layout
+------
+
+Flow
+~~~~
+
+``make pnr`` lays the design out with the stock OpenROAD flow scripts on
+ASAP7 at 3,000 ps. The flow reads ``syn/config.mk`` and ``syn/pnr.sdc`` and
+the files of ``rtl/shm.f`` through its slang front end, with the
+``SHM_SIZE_LAYOUT`` define (2,048 sketch sets and 256 blacklist sets). The
+make variable ``UNIT`` names the module that is laid out. Without it, every
+unit of the table below is laid out in turn, one run at a time on four
+cores, and each run is written to ``build/pnr/<unit>``. ``make pnr-cells``
+runs only the synthesis step of the flow, for the whole block and for each
+unit, and prints the cell counts.
+
+The macros are the platform's LEF and Liberty views of ``fakeram7_2048x39``,
+``fakeram7_256x256`` and ``fakeregfile_128x64``. In ``shm_sketch`` and
+``shm_bl`` they are placed by ``syn/pnr_macros.tcl`` instead of the macro
+placer, which found no legal tiling for the 18 sketch macros. Half of the
+macros are placed in a row along the bottom of the core and half, mirrored,
+along the top. The pins of these macros are all on their left edge, so every
+macro has a routing channel of equal width on that side. The standard cells
+fill the band between the rows and the channels. The ports of these two
+units are kept to the left and right edges.
+
+Timing is analysed at two corners, WC (SS libraries, 0.63 V, 100 °C) and BC
+(FF libraries, 0.77 V, 25 °C). The flow optimizes setup at WC and repairs
+hold across both. After the flow, ``syn/pnr_corners.tcl`` loads the final
+database with its extracted parasitics and writes ``7_corners.rpt`` with the
+worst and total negative slack of setup and hold at each corner and the
+number of signal nets that have pins but no wire. It also writes the worst
+setup and hold path of each corner to ``7_<corner>_max.rpt`` and
+``7_<corner>_min.rpt``. ``syn/pnr_check.py`` then reads, for each unit,
+that report, the router's DRC report ``5_route_drc.rpt`` and the flow's final
+metrics, and prints one line per unit.
+
+Units
+~~~~~
+
+The whole block at the layout size is about 117,000 cells, far more than the
+60,000 cells that one layout can hold in 24 GB. It is therefore laid out
+unit by unit from the same config and SDC. The units that hold the S8 loops
+are laid out on their own: ``shm_sketch`` with its table wrapper and its 18
+macros, and ``shm_bl`` with both blacklist copies.
+
+UNITS_TABLE
+
+Constraints
+~~~~~~~~~~~
+
+Every number in ``syn/pnr.sdc`` is in picoseconds. Every input and output
+has its own minimum and maximum delay. The reset input is timed like any
+other input, because placement has buffered its net. No timing exception is
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - clock ``core_clk`` on ``i_clk``
+     - 3,000 ps (333 MHz)
+     - the stated clock, propagated after clock tree synthesis
+   * - maximum input delay, every input including ``i_rst_n``
+     - 600 ps
+     - 20% of the period for the launching flop and the wire of the
+       neighbouring unit
+   * - minimum input delay, every input including ``i_rst_n``
+     - 50 ps
+     - the earliest change of a neighbouring flop, so hold is checked at
+       every input
+   * - maximum output delay, every output
+     - 600 ps
+     - 20% of the period for the wire and the capturing flop of the
+       neighbouring unit
+   * - minimum output delay, every output
+     - 0 ps
+     - a capturing flop with no hold margin of its own
+   * - driving cell on every input
+     - ``BUFx2_ASAP7_75t_R``
+     - a realistic input slew
+
+``shm_key`` and ``shm_hash`` have no clock port. They are timed port to
+port against a virtual clock of the same period, so a path through them has
+1,800 ps.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+``make pnr`` fails a unit when any of the following holds:
+
+- a signal net has pins but no wire,
+- the router reports a DRC violation,
+- the worst setup or hold slack is negative at WC or at BC,
+- a report is missing, or a line of it cannot be parsed.
+
+Results
+~~~~~~~
+
+RESULTS_TABLE
+
+Limits
+~~~~~~
+
+LIMITS_TEXT
