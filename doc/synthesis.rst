@@ -206,7 +206,60 @@ unit by unit from the same config and SDC. The units that hold the S8 loops
 are laid out on their own: ``shm_sketch`` with its table wrapper and its 18
 macros, and ``shm_bl`` with both blacklist copies.
 
-UNITS_TABLE
+The cell counts below come from the synthesis step of the flow
+(``make pnr-cells``) and include the macros. The flow's synthesis of the
+whole block stops at its memory check before a count is reached, because
+Yosys infers the pipeline register array ``pipe_r`` of ``shm_top`` as one
+memory of 4,640 bits. The units alone add up to 137,653 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (µm²)
+     - Laid out by ``make pnr``
+   * - ``shm_sketch``
+     - 30,758
+     - 18 ``fakeram7_2048x39``
+     - 64,409
+     - yes, on its own
+   * - ``shm_bl``
+     - 35,680
+     - 8 ``fakeram7_256x256``
+     - 26,936
+     - yes, on its own
+   * - ``shm_evt``
+     - 48,103
+     - none
+     - 6,476
+     - no, over 40,000 cells at every size
+   * - ``shm_cfg``
+     - 8,724
+     - none
+     - 1,283
+     - yes
+   * - ``shm_hash``
+     - 8,384
+     - none
+     - 897
+     - yes
+   * - ``shm_key``
+     - 2,609
+     - none
+     - 367
+     - yes
+   * - ``shm_age``
+     - 3,395
+     - none
+     - 424
+     - yes
+
+The logic of ``shm_top`` itself (pipeline registers, verdict FIFO and the
+glue between units) is not laid out as a unit. The event FIFO of
+``shm_evt`` is not scaled by the size profiles, so the unit keeps its full
+size in the layout build.
 
 Constraints
 ~~~~~~~~~~~
@@ -261,9 +314,61 @@ Pass criteria
 Results
 ~~~~~~~
 
-RESULTS_TABLE
+No unit has yet completed the flow, so no unit has passed. The table gives
+the figures that were measured, each by ``make pnr UNIT=<unit>`` and read
+from the flow's reports of the stage named. Slack is the worst over both
+corners, with the corner of the worst path in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage reached
+     - Standard cells
+     - Setup WNS / TNS (ps)
+     - Hold WNS / TNS (ps)
+     - Router DRC
+     - Unrouted nets
+   * - ``shm_sketch``
+     - clock tree synthesis (``4_cts_final.rpt``)
+     - 61,532, of which 23,040 are end caps
+     - +1.0 / 0
+     - −285.6 / −5,957 (WC), 53 endpoints
+     - not reached
+     - not reached
+   * - ``shm_bl``, ``shm_cfg``, ``shm_hash``, ``shm_key``, ``shm_age``
+     - not run
+     -
+     -
+     -
+     -
+     -
+
+Known misses
+~~~~~~~~~~~~
+
+``shm_sketch`` misses hold by 285.6 ps at WC after clock tree synthesis,
+on 53 endpoints, after two layout attempts. The first attempt stopped in
+the macro placer (no legal tiling), which led to ``syn/pnr_macros.tcl``.
+Every failing path runs from an input port to a flop, for example from
+``i_s8[61]`` to ``wr_r[360]``. The input changes 50 ps after the ideal clock
+edge, while the capturing flop sees 587 ps of clock latency through the
+unit's own tree, so the hold repair must add more than 500 ps to each such
+path. It stopped with the warning RSZ-0066 (unable to repair all hold
+violations). In the full design these inputs come from flops on the same
+clock tree, so the miss comes from the unit boundary rather than from a path
+in the RTL. The minimum input delays are kept as they are.
 
 Limits
 ~~~~~~
 
-LIMITS_TEXT
+The units are timed against fixed boundary delays of 20% of the period and
+not against their neighbours. A loop that crosses from ``shm_sketch`` to
+``shm_bl`` at S8 is therefore timed in two halves, each within the budget at
+its own ports.
+
+The macro libraries have a single corner, which is used at both WC and BC.
+At BC, OpenSTA warns (STA-1111) that the arcs of the XOR, XNOR and
+half-adder cells in the FF library of the simple cells do not match those
+of the SS library, so BC figures of paths through these cells rest on
+mismatched arcs.

@@ -1,5 +1,5 @@
-# shm_evt is left out of the loop because it is over 40,000 cells even at the layout size,
-# which is more than one layout may take on a 24 GB machine. UNIT=shm_evt still runs it.
+# shm_evt is left out of the loop because it has more than 40,000 cells even at the layout
+# size. UNIT=shm_evt still runs it.
 PNR_UNITS := shm_sketch shm_bl shm_cfg shm_hash shm_key shm_age
 PNR_OUT   := $(abspath $(BUILD))/pnr
 PNR_LIST   = $(or $(UNIT),$(PNR_UNITS))

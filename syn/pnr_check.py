@@ -30,8 +30,9 @@ def check_unit(root, unit):
     row = {"unit": unit}
 
     # router violations
-    drc = 0
-    for line in read_lines(reports / "5_route_drc.rpt", errors):
+    drc_file = reports / "5_route_drc.rpt"
+    drc = 0 if drc_file.is_file() else None
+    for line in read_lines(drc_file, errors):
         if not DRC_LINE.match(line):
             errors.append(f"unparsed drc line: {line}")
         elif line.startswith("violation type:"):
