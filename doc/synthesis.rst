@@ -316,14 +316,14 @@ Results
 
 No unit has yet completed the flow, so no unit has passed. The table gives
 the figures that were measured, each by ``make pnr UNIT=<unit>`` and read
-from the flow's reports of the stage named. Slack is the worst over both
+from the flow's report of the stage named. Slack is the worst over both
 corners, with the corner of the worst path in parentheses.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Stage reached
+     - Stage
      - Standard cells
      - Setup WNS / TNS (ps)
      - Hold WNS / TNS (ps)
@@ -334,6 +334,13 @@ corners, with the corner of the worst path in parentheses.
      - 61,532, of which 23,040 are end caps
      - +1.0 / 0
      - −285.6 / −5,957 (WC), 53 endpoints
+     - not reached
+     - not reached
+   * - ``shm_sketch``
+     - global route (``5_global_route.rpt``)
+     - not reported
+     - −2.6 / −5.2 (WC), 3 endpoints
+     - +4.8 / 0
      - not reached
      - not reached
    * - ``shm_bl``, ``shm_cfg``, ``shm_hash``, ``shm_key``, ``shm_age``
@@ -347,17 +354,23 @@ corners, with the corner of the worst path in parentheses.
 Known misses
 ~~~~~~~~~~~~
 
-``shm_sketch`` misses hold by 285.6 ps at WC after clock tree synthesis,
-on 53 endpoints, after two layout attempts. The first attempt stopped in
-the macro placer (no legal tiling), which led to ``syn/pnr_macros.tcl``.
-Every failing path runs from an input port to a flop, for example from
-``i_s8[61]`` to ``wr_r[360]``. The input changes 50 ps after the ideal clock
-edge, while the capturing flop sees 587 ps of clock latency through the
-unit's own tree, so the hold repair must add more than 500 ps to each such
-path. It stopped with the warning RSZ-0066 (unable to repair all hold
-violations). In the full design these inputs come from flops on the same
-clock tree, so the miss comes from the unit boundary rather than from a path
-in the RTL. The minimum input delays are kept as they are.
+``shm_sketch`` misses setup by 2.6 ps at WC after global route, after two
+layout attempts. The first attempt stopped in the macro placer (no legal
+tiling), which led to ``syn/pnr_macros.tcl``. The failing path runs from
+``i_s8[59]`` through the S8 decision to ``o_s8_insert_req``, port to port,
+within the 1,800 ps that the boundary delays leave.
+
+The miss follows from hold repair at the inputs. After clock tree synthesis,
+53 paths from input ports to flops missed hold by up to 285.6 ps at WC (for
+example ``i_s8[61]`` to ``wr_r[360]``). An input changes 50 ps after the
+ideal clock edge, while the capturing flop sees 587 ps of clock latency
+through the unit's own tree, so every such path must be padded by more than
+500 ps. The repair after global route closed hold, but the padding sits on
+the input ``i_s8[59]``, which also starts the failing setup path (about
+400 ps of hold buffers on it). In the full design these inputs come from
+flops on the same clock tree, so the miss comes from the unit boundary
+rather than from a path in the RTL. The minimum input delays are kept as
+they are.
 
 Limits
 ~~~~~~
