@@ -367,7 +367,7 @@ ideal clock edge, while the capturing flop sees 587 ps of clock latency
 through the unit's own tree, so every such path must be padded by more than
 500 ps. The repair after global route closed hold, but the padding sits on
 the input ``i_s8[59]``, which also starts the failing setup path (about
-400 ps of hold buffers on it). In the full design these inputs come from
+500 ps of hold buffers on it). In the full design these inputs come from
 flops on the same clock tree, so the miss comes from the unit boundary
 rather than from a path in the RTL. The minimum input delays are kept as
 they are.
