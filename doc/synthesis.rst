@@ -200,9 +200,9 @@ metrics, and prints one line per unit.
 Units
 ~~~~~
 
-The whole block at the layout size is about 117,000 cells, far more than the
-60,000 cells that one layout can hold in 24 GB. It is therefore laid out
-unit by unit from the same config and SDC. The units that hold the S8 loops
+At the layout size the units alone add up to 137,653 cells, far more than
+the 60,000 cells that one layout can hold in 24 GB. The design is therefore
+laid out unit by unit from the same config and SDC. The units that hold the S8 loops
 are laid out on their own: ``shm_sketch`` with its table wrapper and its 18
 macros, and ``shm_bl`` with both blacklist copies.
 
@@ -210,7 +210,7 @@ The cell counts below come from the synthesis step of the flow
 (``make pnr-cells``) and include the macros. The flow's synthesis of the
 whole block stops at its memory check before a count is reached, because
 Yosys infers the pipeline register array ``pipe_r`` of ``shm_top`` as one
-memory of 4,640 bits. The units alone add up to 137,653 cells.
+memory of 4,640 bits.
 
 .. list-table::
    :header-rows: 1
