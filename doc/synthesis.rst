@@ -343,6 +343,13 @@ corners, with the corner of the worst path in parentheses.
      - +4.8 / 0
      - not reached
      - not reached
+   * - ``shm_sketch``
+     - detailed route, stopped at 20% of the first iteration
+     -
+     -
+     -
+     - 1,751 (first iteration)
+     - not reached
    * - ``shm_bl``, ``shm_cfg``, ``shm_hash``, ``shm_key``, ``shm_age``
      - not run
      -
@@ -371,6 +378,11 @@ the input ``i_s8[59]``, which also starts the failing setup path (about
 flops on the same clock tree, so the miss comes from the unit boundary
 rather than from a path in the RTL. The minimum input delays are kept as
 they are.
+
+The detailed route of ``shm_sketch`` was stopped during its first
+iteration, with 12.2 GB in use, so the unit has no final figures. End caps
+and hold buffers take the unit from 30,758 cells after synthesis to 61,532
+instances after clock tree synthesis.
 
 Limits
 ~~~~~~
