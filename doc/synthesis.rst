@@ -314,10 +314,36 @@ Pass criteria
 Results
 ~~~~~~~
 
-No unit has yet completed the flow, so no unit has passed. The table gives
-the figures that were measured, each by ``make pnr UNIT=<unit>`` and read
-from the flow's report of the stage named. Slack is the worst over both
-corners, with the corner of the worst path in parentheses.
+``shm_age`` has completed the flow and passes. ``shm_sketch`` has not
+completed it, and the other units have not been run. The figures were
+measured by ``make pnr UNIT=<unit>``. Those of ``shm_age`` are read by
+``syn/pnr_check.py`` from the final reports, per corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Standard cells
+     - Area (µm²)
+     - Setup WNS / TNS, WC (ps)
+     - Hold WNS / TNS, WC (ps)
+     - Setup WNS / TNS, BC (ps)
+     - Hold WNS / TNS, BC (ps)
+     - Router DRC
+     - Unrouted nets
+   * - ``shm_age``
+     - 3,865
+     - 449
+     - +854.9 / 0
+     - +6.2 / 0
+     - +1,366.6 / 0
+     - +21.7 / 0
+     - 0
+     - 0
+
+The figures of ``shm_sketch`` are read from the flow's report of the stage
+named. Slack there is the worst over both corners, with the corner of the
+worst path in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -350,7 +376,7 @@ corners, with the corner of the worst path in parentheses.
      -
      - 1,751 (first iteration)
      - not reached
-   * - ``shm_bl``, ``shm_cfg``, ``shm_hash``, ``shm_key``, ``shm_age``
+   * - ``shm_bl``, ``shm_cfg``, ``shm_hash``, ``shm_key``
      - not run
      -
      -
