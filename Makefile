@@ -31,6 +31,7 @@ include dv/unit/unit.mk
 include dv/cov/cov.mk
 include syn/synth.mk
 include syn/gls.mk
+include syn/pnr.mk
 include formal/formal.mk
 
 test: unit-results tb

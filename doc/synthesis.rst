@@ -244,3 +244,267 @@ Note that Icarus compiles the macro models with the ``SYNTHESIS`` define,
 which drops their assertions, because it cannot parse concurrent
 assertions. Verilator ignores the ``specify`` blocks of the cell models, and
 neither run checks timing.
+
+Layout
+------
+
+Flow
+~~~~
+
+``make pnr`` lays the design out with the stock OpenROAD flow scripts on
+ASAP7 at 3,000 ps. The flow reads ``syn/config.mk`` and ``syn/pnr.sdc`` and
+the files of ``rtl/shm.f`` through its slang front end, with the
+``SHM_SIZE_LAYOUT`` define (2,048 sketch sets and 256 blacklist sets). The
+make variable ``UNIT`` names the module that is laid out. Without it, every
+unit of the table below is laid out in turn, one run at a time on four
+cores, and each run is written to ``build/pnr/<unit>``. ``make pnr-cells``
+runs only the synthesis step of the flow, for the whole block and for each
+unit, and prints the cell counts.
+
+The macros are the platform's LEF and Liberty views of ``fakeram7_2048x39``,
+``fakeram7_256x256`` and ``fakeregfile_128x64``. In ``shm_sketch`` and
+``shm_bl`` they are placed by ``syn/pnr_macros.tcl`` instead of the macro
+placer, which found no legal tiling for the 18 sketch macros. Half of the
+macros are placed in a row along the bottom of the core and half, mirrored,
+along the top. The pins of these macros are all on their left edge, so every
+macro has a routing channel of equal width on that side. The standard cells
+fill the band between the rows and the channels. The ports of these two
+units are kept to the left and right edges.
+
+Timing is analysed at two corners, WC (SS libraries, 0.63 V, 100 °C) and BC
+(FF libraries, 0.77 V, 25 °C). The flow optimizes setup at WC and repairs
+hold across both. After the flow, ``syn/pnr_corners.tcl`` loads the final
+database with its extracted parasitics and writes ``7_corners.rpt`` with the
+worst and total negative slack of setup and hold at each corner and the
+number of signal nets that have pins but no wire. It also writes the worst
+setup and hold path of each corner to ``7_<corner>_max.rpt`` and
+``7_<corner>_min.rpt``. ``syn/pnr_check.py`` then reads, for each unit,
+that report, the router's DRC report ``5_route_drc.rpt`` and the flow's final
+metrics, and prints one line per unit.
+
+Units
+~~~~~
+
+At the layout size the units alone add up to 137,653 cells, far more than
+the 60,000 cells that one layout can hold in 24 GB. The design is therefore
+laid out unit by unit from the same config and SDC. The units that hold the S8 loops
+are laid out on their own: ``shm_sketch`` with its table wrapper and its 18
+macros, and ``shm_bl`` with both blacklist copies.
+
+The cell counts below come from the synthesis step of the flow
+(``make pnr-cells``) and include the macros. The flow's synthesis of the
+whole block stops at its memory check before a count is reached, because
+Yosys infers the pipeline register array ``pipe_r`` of ``shm_top`` as one
+memory of 4,640 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (µm²)
+     - Laid out by ``make pnr``
+   * - ``shm_sketch``
+     - 30,758
+     - 18 ``fakeram7_2048x39``
+     - 64,409
+     - yes, on its own
+   * - ``shm_bl``
+     - 35,680
+     - 8 ``fakeram7_256x256``
+     - 26,936
+     - yes, on its own
+   * - ``shm_evt``
+     - 48,103
+     - none
+     - 6,476
+     - no, over 40,000 cells at every size
+   * - ``shm_cfg``
+     - 8,724
+     - none
+     - 1,283
+     - yes
+   * - ``shm_hash``
+     - 8,384
+     - none
+     - 897
+     - yes
+   * - ``shm_key``
+     - 2,609
+     - none
+     - 367
+     - yes
+   * - ``shm_age``
+     - 3,395
+     - none
+     - 424
+     - yes
+
+The logic of ``shm_top`` itself (pipeline registers, verdict FIFO and the
+glue between units) is not laid out as a unit. The event FIFO of
+``shm_evt`` is not scaled by the size profiles, so the unit keeps its full
+size in the layout build.
+
+Constraints
+~~~~~~~~~~~
+
+Every number in ``syn/pnr.sdc`` is in picoseconds. Every input and output
+has its own minimum and maximum delay. The reset input is timed like any
+other input, because placement has buffered its net. No timing exception is
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - clock ``core_clk`` on ``i_clk``
+     - 3,000 ps (333 MHz)
+     - the stated clock, propagated after clock tree synthesis
+   * - maximum input delay, every input including ``i_rst_n``
+     - 600 ps
+     - 20% of the period for the launching flop and the wire of the
+       neighbouring unit
+   * - minimum input delay, every input including ``i_rst_n``
+     - 50 ps
+     - the earliest change of a neighbouring flop, so hold is checked at
+       every input
+   * - maximum output delay, every output
+     - 600 ps
+     - 20% of the period for the wire and the capturing flop of the
+       neighbouring unit
+   * - minimum output delay, every output
+     - 0 ps
+     - a capturing flop with no hold margin of its own
+   * - driving cell on every input
+     - ``BUFx2_ASAP7_75t_R``
+     - a realistic input slew
+
+``shm_key`` and ``shm_hash`` have no clock port. They are timed port to
+port against a virtual clock of the same period, so a path through them has
+1,800 ps.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+``make pnr`` fails a unit when any of the following holds:
+
+- a signal net has pins but no wire,
+- the router reports a DRC violation,
+- the worst setup or hold slack is negative at WC or at BC,
+- a report is missing, or a line of it cannot be parsed.
+
+Results
+~~~~~~~
+
+``shm_age`` has completed the flow and passes. ``shm_sketch`` has not
+completed it, and the other units have not been run. The figures were
+measured by ``make pnr UNIT=<unit>``. Those of ``shm_age`` are read by
+``syn/pnr_check.py`` from the final reports, per corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Standard cells
+     - Area (µm²)
+     - Setup WNS / TNS, WC (ps)
+     - Hold WNS / TNS, WC (ps)
+     - Setup WNS / TNS, BC (ps)
+     - Hold WNS / TNS, BC (ps)
+     - Router DRC
+     - Unrouted nets
+   * - ``shm_age``
+     - 3,865
+     - 449
+     - +854.9 / 0
+     - +6.2 / 0
+     - +1,366.6 / 0
+     - +21.7 / 0
+     - 0
+     - 0
+
+The figures of ``shm_sketch`` are read from the flow's report of the stage
+named. Slack there is the worst over both corners, with the corner of the
+worst path in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage
+     - Standard cells
+     - Setup WNS / TNS (ps)
+     - Hold WNS / TNS (ps)
+     - Router DRC
+     - Unrouted nets
+   * - ``shm_sketch``
+     - clock tree synthesis (``4_cts_final.rpt``)
+     - 61,532, of which 23,040 are end caps
+     - +1.0 / 0
+     - −285.6 / −5,957 (WC), 53 endpoints
+     - not reached
+     - not reached
+   * - ``shm_sketch``
+     - global route (``5_global_route.rpt``)
+     - not reported
+     - −2.6 / −5.2 (WC), 3 endpoints
+     - +4.8 / 0
+     - not reached
+     - not reached
+   * - ``shm_sketch``
+     - detailed route, stopped at 20% of the first iteration
+     -
+     -
+     -
+     - 1,751 (first iteration)
+     - not reached
+   * - ``shm_bl``, ``shm_cfg``, ``shm_hash``, ``shm_key``
+     - not run
+     -
+     -
+     -
+     -
+     -
+
+Known misses
+~~~~~~~~~~~~
+
+``shm_sketch`` misses setup by 2.6 ps at WC after global route, after two
+layout attempts. The first attempt stopped in the macro placer (no legal
+tiling), which led to ``syn/pnr_macros.tcl``. The failing path runs from
+``i_s8[59]`` through the S8 decision to ``o_s8_insert_req``, port to port,
+within the 1,800 ps that the boundary delays leave.
+
+The miss follows from hold repair at the inputs. After clock tree synthesis,
+53 paths from input ports to flops missed hold by up to 285.6 ps at WC (for
+example ``i_s8[61]`` to ``wr_r[360]``). An input changes 50 ps after the
+ideal clock edge, while the capturing flop sees 587 ps of clock latency
+through the unit's own tree, so every such path must be padded by more than
+500 ps. The repair after global route closed hold, but the padding sits on
+the input ``i_s8[59]``, which also starts the failing setup path (about
+500 ps of hold buffers on it). In the full design these inputs come from
+flops on the same clock tree, so the miss comes from the unit boundary
+rather than from a path in the RTL. The minimum input delays are kept as
+they are.
+
+The detailed route of ``shm_sketch`` was stopped during its first
+iteration, with 12.2 GB in use, so the unit has no final figures. End caps
+and hold buffers take the unit from 30,758 cells after synthesis to 61,532
+instances after clock tree synthesis.
+
+Limits
+~~~~~~
+
+The units are timed against fixed boundary delays of 20% of the period and
+not against their neighbours. A loop that crosses from ``shm_sketch`` to
+``shm_bl`` at S8 is therefore timed in two halves, each within the budget at
+its own ports.
+
+The macro libraries have a single corner, which is used at both WC and BC.
+At BC, OpenSTA warns (STA-1111) that the arcs of the XOR, XNOR and
+half-adder cells in the FF library of the simple cells do not match those
+of the SS library, so BC figures of paths through these cells rest on
+mismatched arcs.
