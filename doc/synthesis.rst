@@ -108,16 +108,16 @@ run takes about 7 minutes, most of it in ``abc``.
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 146,053
+     - 146,370
    * - macros
      - 105 (72 ``fakeram7_2048x39``, 32 ``fakeram7_256x256``, 1
        ``fakeregfile_128x64``)
    * - area
-     - 348,992 µm²
+     - 349,024 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +1,027.5 ps
+     - +1,030.0 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -129,17 +129,20 @@ Worst paths
 
    * - Slack
      - Path
-   * - +1,027.5 ps
+   * - +1,030.0 ps
      - ``i_time_ns`` through the millisecond compare of ``shm_age`` into
        ``ms_r``, the boundary, the epoch, and the bank and salt registers of
        ``shm_cfg`` that change at a millisecond tick
-   * - +1,336 ps
+   * - +1,348 ps
      - the S9 sketch write register through the S8 decision into the
        blacklist record register
-   * - +1,393 ps
-     - the sketch copy read at S7 through the popcount into the S8 counts
-   * - +1,978 ps
-     - the sketch macro ``ce_in`` pins
+   * - +1,392 ps
+     - the S8 loop, from the S9 sketch write register back to itself through
+       the last-hop forwarding, the way choice and the count compare
+
+The first row is the worst path of the run. The other two are the worst
+paths between the named registers, queried with OpenSTA on the same
+netlist.
 
 An earlier run failed by 962 ps on 414 sketch macro pins. The live bit of the
 sketch table came out of its register file and selected, in the same cycle,
