@@ -35,8 +35,8 @@ include syn/pnr.mk
 include formal/formal.mk
 
 test: unit-results tb
-	python3 dv/run_tests.py --sim $(BUILD)/tb/Vtb_top --sim-formal $(BUILD)/tb_formal/Vtb_top \
-	  --out $(BUILD)/tests --unit-results $(BUILD)/unit/results.txt
+	python3 dv/run_tests.py --sim $(abspath $(BUILD))/tb/Vtb_top --sim-formal $(abspath $(BUILD))/tb_formal/Vtb_top \
+	  --out $(abspath $(BUILD))/tests --unit-results $(BUILD)/unit/results.txt
 
 clean:
 	rm -rf $(BUILD)
