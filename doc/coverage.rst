@@ -58,65 +58,91 @@ the condition holds, summed over every run.
      - Hits
    * - ``c_sk_forward_hop2``
      - Sketch row at S7 taken from the item two ahead
-     - 44,437
+     - 24,531
    * - ``c_sk_forward_hop3``
      - Sketch row at S7 taken from the item three ahead, none younger
-     - 29,363
+     - 17,438
    * - ``c_sk_forward_hop4``
      - Sketch row at S7 taken from the item four ahead, none younger
-     - 20,468
+     - 14,651
    * - ``c_sk_forward_hop5``
      - Sketch row at S7 taken from the item five ahead, none younger
-     - 16,142
+     - 12,252
    * - ``c_sk_forward_last_hop``
      - Sketch row at S8 taken from the item one ahead
-     - 44,921
+     - 24,616
+   * - ``c_sk_reported_old_hit``
+     - Header hit on a reported slot of an earlier window
+     - 3,556
+   * - ``c_sk_restamp``
+     - Reported slot of an earlier window restamped after a refused retry
+     - 3,113
+   * - ``c_sk_restamp_last_hop``
+     - Restamp of a reported slot whose row came from the item one ahead
+     - 1,593
+   * - ``c_sk_refused_free``
+     - Counted miss not admitted while a way was not held
+     - 290,087
+   * - ``c_sk_held_victim``
+     - Admitted miss into a set that holds a reported slot of an earlier
+       window
+     - 1,315
+   * - ``c_sk_both_reported``
+     - Admitted miss left untracked because both ways were held and
+       reported
+     - 873
+   * - ``c_sk_uncounted_reported``
+     - Header that is not counted blocked by a reported slot
+     - 1,053
+   * - ``c_sk_scan_retire_reported``
+     - Reported slot retired by a scan op at age 128
+     - 25
    * - ``c_bl_s4_from_s9``
      - Blacklist row at S4 merged with the write at S9
-     - 1,995
+     - 2,630
    * - ``c_bl_s4_from_s10``
      - Blacklist row at S4 merged with the write at S10
-     - 1,969
+     - 2,623
    * - ``c_bl_update_s5``, ``c_bl_update_s6``, ``c_bl_update_s7``
      - Carried blacklist row updated by a decision at S8 while at S5, S6
        or S7
-     - 19, 26, 24
+     - 2,665, 2,728, 2,811
    * - ``c_bl_last_hop``
      - Blacklist row at S8 taken from the item one ahead
-     - 2,349
+     - 2,987
    * - ``c_crossing_at_window_end``
      - Crossing by a header accepted in a window-end cycle
-     - 9
+     - 8
    * - ``c_crossing_refused_full``
      - Crossing insert refused on a full set
-     - 2,277
+     - 1,623
    * - ``c_refresh``
      - Insert refreshes an expired entry of its key
-     - 322
+     - 675
    * - ``c_replace``
      - Insert replaces an expired entry of another key
-     - 262
+     - 444
    * - ``c_retry_done``, ``c_retry_refused``
      - Retry from a reported slot stored or refused
-     - 4, 26
+     - 740, 3,893
    * - ``c_stale_refused``
      - Insert refused for an older blacklist salt generation
-     - 184
+     - 186
    * - ``c_overdue_read``
      - Header reads an overdue set
-     - 57,287
+     - 52,077
    * - ``c_overdue_cleared``
      - Scan op clears an overdue set
-     - 97
+     - 87
    * - ``c_scan_sketch_only``
      - Scan op injected without its blacklist part
-     - 1,282
+     - 1,691
    * - ``c_scan_four_releases``
      - Scan op releases four entries
-     - 1,154
+     - 1,158
    * - ``c_event_loss``
      - Records dropped at a full event FIFO
-     - 541
+     - 96
    * - ``c_verdict_fifo_busy``
      - Verdict FIFO not empty
      - 3,394
@@ -128,19 +154,19 @@ the condition holds, summed over every run.
      - 84
    * - ``c_mode_commit_at_tick``
      - Commit that changes the key mode or counted field applied at a tick
-     - 55
+     - 57
    * - ``c_wsalt_at_window_end``
      - Staged window salt applied at a window end
-     - 8
+     - 16
    * - ``c_op_bl_insert``, ``c_op_bl_delete``, ``c_op_bl_read``
      - Blacklist software op at S8
-     - 4,635, 7, 12
+     - 4,769, 21, 23
    * - ``c_op_sk_insert``, ``c_op_sk_delete``, ``c_op_sk_read``
      - Sketch software op at S8
-     - 10, 7, 13
+     - 15, 13, 34
    * - ``c_time_step``
      - Time bus step detected
-     - 4
+     - 14
 
 Every cover point was hit.
 
@@ -166,8 +192,12 @@ scenario at both sizes and every unit run.
      - 54 of 54
      - 8
    * - ``shm_cfg.sv``
-     - 107 of 107
-     - 68 of 68
+     - 35 of 35
+     - 56 of 56
+     - 0
+   * - ``shm_cfg_bus.sv``
+     - 73 of 73
+     - 14 of 14
      - 0
    * - ``shm_evt.sv``
      - 5 of 5
@@ -198,16 +228,16 @@ scenario at both sizes and every unit run.
      - 6 of 6
      - 0
    * - ``shm_sketch.sv``
-     - 40 of 40
      - 44 of 44
+     - 46 of 46
      - 0
    * - ``shm_top.sv``
      - 38 of 38
      - 34 of 34
      - 9
    * - Total
-     - 294 of 294 (100.0%)
-     - 302 of 302 (100.0%)
+     - 299 of 299 (100.0%)
+     - 306 of 306 (100.0%)
      - 17
 
 No line or branch point is missed.
