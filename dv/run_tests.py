@@ -3,6 +3,7 @@ import argparse
 import json
 import os
 import subprocess
+import threading
 import sys
 import time
 import traceback
@@ -95,6 +96,38 @@ def unit_results(path):
     return out
 
 
+def first_failure(args, cases, hashers, binaries, known, results):
+    """Generates and runs one scenario after another until one fails: enough to kill a mutant."""
+    if results or not hashers:
+        for name, _, detail in results:
+            print(f"failed: {name}: {detail}")
+        return 1
+    stop = threading.Event()
+
+    def job(case, folder):
+        outcome = (case["name"],) + simulate(binaries[case.get("profile", "full")], folder, case["name"], args.timeout)
+        print(f"{'PASS' if outcome[1] else 'FAIL'} {outcome[0]} ({outcome[2]})", flush=True)
+        if not outcome[1] and case["name"] not in known:
+            stop.set()
+        return outcome
+
+    futures = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for case in cases:
+            if stop.is_set():
+                break
+            try:
+                folder = generate(case, args.out, hashers)
+            except Exception as error:
+                print(f"failed: {case['name']}: generation failed: {error}")
+                stop.set()
+                break
+            futures.append(pool.submit(job, case, folder))
+    failed = [f.result() for f in futures if not f.result()[1] and f.result()[0] not in known]
+    print(f"{len(futures) - len(failed)} run before the first failure, {len(failed)} failed")
+    return 1 if failed or stop.is_set() else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="generate the top-level scenarios with the model and run them")
     parser.add_argument("--sim", default=os.path.join(ROOT, "build", "tb", "Vtb_top"))
@@ -104,6 +137,8 @@ def main():
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--generate-only", action="store_true")
+    parser.add_argument("--first-failure", action="store_true",
+                        help="stop generating and starting scenarios after the first failure")
     parser.add_argument("--unit-results")
     parser.add_argument("--known-failures", default=os.path.join(ROOT, "dv", "tests", "known_failures.txt"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
@@ -129,6 +164,10 @@ def main():
         for name in sorted(set(args.only) - found):
             results.append((name, False, "no such case"))
     binaries = {"full": args.sim, "formal": args.sim_formal, "layout": args.sim_layout}
+
+    binaries = {"full": args.sim, "formal": args.sim_formal, "layout": args.sim_layout}
+    if args.first_failure and not args.generate_only:
+        return first_failure(args, cases, hashers, binaries, known, results)
 
     ready = []
     for case in cases:

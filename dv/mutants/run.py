@@ -69,7 +69,7 @@ def judge(row, work):
     # a lighter compile: the mutant builds are many and their runs short
     if run(["make", "BUILD=build", "TB_CFLAGS=-O1", "tb"], tree, tree / "build.log") != 0:
         return "does not build"
-    code = run([sys.executable, "dv/run_tests.py", "--jobs", "2"], tree, tree / "tests.log")
+    code = run([sys.executable, "dv/run_tests.py", "--jobs", "2", "--first-failure"], tree, tree / "tests.log")
     return "killed" if code != 0 else "survived"
 
 
