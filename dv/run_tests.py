@@ -2,6 +2,7 @@
 import argparse
 import json
 import os
+import pathlib
 import subprocess
 import threading
 import sys
@@ -97,35 +98,39 @@ def unit_results(path):
 
 
 def first_failure(args, cases, hashers, binaries, known, results):
-    """Generates and runs one scenario after another until one fails: enough to kill a mutant."""
+    """Runs scenarios, smallest stimulus first, until one fails: enough to kill a mutant."""
     if results or not hashers:
         for name, _, detail in results:
             print(f"failed: {name}: {detail}")
         return 1
+    ready = []
+    for case in cases:
+        try:
+            folder = generate(case, args.out, hashers)
+        except Exception as error:
+            print(f"failed: {case['name']}: generation failed: {error}")
+            return 1
+        size = sum(entry.stat().st_size for entry in pathlib.Path(folder).iterdir() if entry.is_file())
+        ready.append((size, case, folder))
+    ready.sort(key=lambda entry: entry[0])
     stop = threading.Event()
 
-    def job(case, folder):
+    # scenarios still queued after a failure are not started
+    def job(entry):
+        _, case, folder = entry
+        if stop.is_set():
+            return None
         outcome = (case["name"],) + simulate(binaries[case.get("profile", "full")], folder, case["name"], args.timeout)
         print(f"{'PASS' if outcome[1] else 'FAIL'} {outcome[0]} ({outcome[2]})", flush=True)
         if not outcome[1] and case["name"] not in known:
             stop.set()
         return outcome
 
-    futures = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for case in cases:
-            if stop.is_set():
-                break
-            try:
-                folder = generate(case, args.out, hashers)
-            except Exception as error:
-                print(f"failed: {case['name']}: generation failed: {error}")
-                stop.set()
-                break
-            futures.append(pool.submit(job, case, folder))
-    failed = [f.result() for f in futures if not f.result()[1] and f.result()[0] not in known]
-    print(f"{len(futures) - len(failed)} run before the first failure, {len(failed)} failed")
-    return 1 if failed or stop.is_set() else 0
+        outcomes = [outcome for outcome in pool.map(job, ready) if outcome]
+    failed = [outcome for outcome in outcomes if not outcome[1] and outcome[0] not in known]
+    print(f"{len(outcomes)} run, {len(failed)} failed, {len(ready) - len(outcomes)} not started")
+    return 1 if failed else 0
 
 
 def main():
