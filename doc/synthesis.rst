@@ -231,17 +231,18 @@ every 100 cycles and the window and scan logic run during the check. The
    * - Check
      - Result
    * - netlist at layout size
-     - 135,791 cells including 26 macros (18 ``fakeram7_2048x39``, 8
+     - 137,200 cells including 26 macros (18 ``fakeram7_2048x39``, 8
        ``fakeram7_256x256``)
    * - ``sw_interleave_layout`` on the netlist (Verilator)
      - pass
    * - control outputs after reset from X (Icarus)
      - pass, known in all 2,600 cycles
 
-These results were measured by ``make gls``. A run from a clean build folder
-took 24 minutes on an 8-core machine under other load: 9 for synthesis, 12 to
-build the netlist testbench in Verilator, 40 seconds for the scenario and 2
-minutes for the Icarus run.
+These results were measured by ``make gls`` on the released RTL. A run from
+a clean build folder took 24 minutes on an 8-core machine under other load:
+9 for synthesis, 12 to build the netlist testbench in Verilator, 40 seconds
+for the scenario and 2 minutes for the Icarus run. The run on the released
+RTL shared the machine with two layouts and CI and took 50 minutes.
 
 Note that Icarus compiles the macro models with the ``SYNTHESIS`` define,
 which drops their assertions, because it cannot parse concurrent
@@ -402,10 +403,15 @@ Pass criteria
 Results
 ~~~~~~~
 
-``shm_age`` has completed the flow and passes. ``shm_sketch`` has not
-completed it, and the other units have not been run. The figures were
-measured by ``make pnr UNIT=<unit>``. Those of ``shm_age`` are read by
-``syn/pnr_check.py`` from the final reports, per corner.
+``shm_age``, ``shm_key`` and ``shm_hash`` have completed the flow and pass.
+``shm_sketch`` and ``shm_bl`` stopped after global route with a setup miss.
+``shm_cfg`` had not finished detailed route at the time of release and has no
+figures. The figures were measured by ``make pnr UNIT=<unit>``. Those of the
+completed units are read by ``syn/pnr_check.py`` from the final reports, per
+corner. ``shm_age`` and ``shm_sketch`` were laid out from the RTL before the
+admission change of the sketch (``shm_age`` has changed since only in the
+named widths of its port declarations), and the other units from the released
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -428,7 +434,24 @@ measured by ``make pnr UNIT=<unit>``. Those of ``shm_age`` are read by
      - +21.7 / 0
      - 0
      - 0
-
+   * - ``shm_key``
+     - 3,583
+     - 406
+     - +1,092.4 / 0
+     - +123.2 / 0
+     - +1,476.7 / 0
+     - +84.6 / 0
+     - 0
+     - 0
+   * - ``shm_hash``
+     - 8,385
+     - 856
+     - +558.5 / 0
+     - +236.2 / 0
+     - +1,192.2 / 0
+     - +138.6 / 0
+     - 0
+     - 0
 The figures of ``shm_sketch`` are read from the flow's report of the stage
 named. Slack there is the worst over both corners, with the corner of the
 worst path in parentheses.
@@ -464,13 +487,14 @@ worst path in parentheses.
      -
      - 1,751 (first iteration)
      - not reached
-   * - ``shm_bl``, ``shm_cfg``, ``shm_hash``, ``shm_key``
-     - not run
-     -
-     -
-     -
-     -
-     -
+   * - ``shm_bl``
+     - global route (``5_global_route.rpt``), stopped before detailed
+       route for lack of time
+     - not reported
+     - −19.4 / −27.8 (worst corner)
+     - not reported
+     - not reached
+     - not reached
 
 Known misses
 ~~~~~~~~~~~~
@@ -492,6 +516,11 @@ the input ``i_s8[59]``, which also starts the failing setup path (about
 flops on the same clock tree, so the miss comes from the unit boundary
 rather than from a path in the RTL. The minimum input delays are kept as
 they are.
+
+``shm_bl`` reached global route in its first attempt with a setup slack of
+−19.4 ps (TNS −27.8 ps), with hold buffers on its inputs as in
+``shm_sketch``. The run was stopped before detailed route because the
+release could not wait for it, so no second attempt was made.
 
 The detailed route of ``shm_sketch`` was stopped during its first
 iteration, with 12.2 GB in use, so the unit has no final figures. End caps

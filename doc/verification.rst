@@ -765,13 +765,29 @@ Mutants
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults. They are
 deliberate test bugs and never part of the product. ``dv/mutants/draw.py``
-drew them once across the units: it lists the lines that carry an operator
-from a fixed list (``==``, ``!=``, ``&&``, ``||``, ``>=``, ``<``, ``1'b1``,
-``1'b0``, ``+``, ``!``, ``&``), picks 15 control lines and 15 data lines with
-``shuf`` from a fixed random source, and writes the first operator of each
-line swapped. A line counts as control when it names a handshake, enable or
-state signal. The table was committed before any run. A row leaves it only
-when it no longer builds or its line is gone, and later draws only add rows.
+drew them across the units: it lists the lines that carry an operator from a
+fixed list (``==``, ``!=``, ``&&``, ``||``, ``>=``, ``<``, ``1'b1``,
+``1'b0``, ``+``, ``!``, ``&``), picks lines with ``shuf`` from a fixed random
+source, and writes the first operator of each line swapped. The first draw
+took 15 lines that a keyword rule called control and 15 others. The table was
+committed before any run. A row leaves it only when it no longer builds or
+its line is gone, and later draws only add rows, on lines not drawn before
+(``draw.py --add``).
+
+The class column was then set by reading each row. A row is control when
+its line decides whether or when something happens: a handshake, an enable,
+a state or reset transition, an operation decode or a way or victim choice.
+It is data when the line computes a value that is stored or reported, such
+as a table field, a counter increment or a block duration. Of the 30 rows,
+23 are control and 7 are data.
+
+Two rows of the first draw left the table because their lines are gone: M09
+(the hit term of the sketch, now computed with the held rule in a function)
+and M13 (the sketch read decision of ``shm_top``, which no longer tests
+whether a header is counted). M31 and M32 were added by a later draw
+(``--add --count 2 --seed shamisen-2``). The ``line`` column gives each
+row's current line, and the runner finds the line by its text, nearest to
+that number.
 
 ``make mutants`` (``dv/mutants/run.py``) copies the committed tree once per
 row, applies the fault, and runs the row's test: the unit testbench of the
@@ -781,13 +797,18 @@ an assertion or the cycle watchdog. A build error or a wall-clock time-out is
 no kill. A survivor needs a new test, or an equivalence argument in
 ``dv/mutants/waivers.txt``, where at most two rows may stand.
 
-``make mutants`` kills 28 of the 30 rows. Two rows survive and are waived as
-equivalent, each with an assertion that states the invariant it relies on:
-M04 (the credit term of the descriptor ready counts other items, and the hold
-flag already closes the input whenever the verdict FIFO holds a verdict,
+A mutant of a top-level test stops at its first failing scenario
+(``run_tests.py --first-failure``), because one failure kills it. The
+scenarios run smallest stimulus first, and only a survivor runs all of them.
+
+The last complete run of ``make mutants``, on the table before M09 and M13
+left it and before the sketch and blacklist changes of this release, killed
+28 of the 30 rows. Two rows survived and are waived as equivalent, each with
+an assertion that states the invariant it relies on: M04 (the credit term of
+the descriptor ready counts other items, and the hold flag already closes
+the input whenever the verdict FIFO holds a verdict,
 ``backlog_holds_input``) and M14 (the current-pass term of the overdue flag,
 which never decides because the previous pass is always at least as old,
-``a_prev_pass_older``). Two rows survived the first run. M13 is now killed
-by the assertions ``sketch_read_counted`` and ``listed_skips_sketch``, which
-were added for it, and M17 by the table wrapper's check that a macro access
-follows a lookup, which came with the three-cycle sketch read.
+``a_prev_pass_older``). M31 and M32 were run on their own against the
+released RTL and are killed. A run of ``make mutants`` on the released tree was cut short at release.
+By then 13 of the 30 rows had been run, all killed (M01 to M03, M05 to M08, M10 to M12 and M15 to M17), and the other 17 had not finished, including the waived M04 and M14.

@@ -8,6 +8,9 @@ the distinct destinations of each source in a two-way sketch of 16,384
 header at a fixed latency of 11 cycles. Insert, release and overflow records
 go to a collector, and software configures the block over AXI4-Lite.
 
+This is release 1.0. The ID register reads 0x53434410 (block "SCD", version
+1.0).
+
 ```
                  S0        S1       S2        S3-S4            S5-S7            S8          S9       S10-S11
  s_axis_desc --> accept -> key --> hash --> blacklist read -> sketch read --> decide --> write --> verdict --> m_axis_verdict
@@ -31,30 +34,35 @@ The specification is in `doc/specification.rst`, the ports and registers in
   a fixed verdict latency of 11 cycles.
 - Key modes IPv4 /32 or /24 and IPv6 /64 or a /128 fold, chosen per header by
   its family. Counted field: destination address, port or both.
-- Two-way sketch with epoch stamps (lazy window reset), an admission rule for
-  full sets, forwarding at every distance, popcount outside the loop stage.
+- Two-way sketch with epoch stamps (lazy window reset), forwarding at every
+  distance and the popcount outside the loop stage. Every counted miss is
+  admitted one time in eight, per source and destination, and a sweep of
+  consecutive destinations is admitted within its first 31.
 - Four-way blacklist with a pending-insert bypass, refresh, replacement of
-  expired entries, overflow records, retry from reported slots, and a lookup
-  under the other prefix mode so that a key-mode change releases nobody early.
-- Scanner that releases expired entries and retires old sketch slots, with
-  the overdue rule that makes stamp aliasing impossible, and sketch-only scan
-  ops when the event FIFO has no room.
+  expired entries, overflow records, and a lookup under the other prefix mode
+  so that a key-mode change releases nobody early. A source whose insert is
+  refused stays blocked through its reported sketch slot, across windows and
+  on every protocol, and is inserted when a way frees.
+- Scanner that releases expired entries within one scan period plus 23
+  cycles and retires old sketch slots, with the overdue rule that makes
+  stamp aliasing impossible, and sketch-only scan ops when the event FIFO has
+  no room.
 - Atomic configuration commit over two banks, window salt staging, blacklist
   salt generations.
 - Software insert, delete and read of both tables through free pipeline
   slots.
 - 64-entry event FIFO taking four records per cycle, loss counter and sticky
-  flag.
+  flag. Every counter and status field changes in a stated cycle.
 
 ## Build and test
 
-The test command is `make ci`. CI runs `.ci/run`, which checks that the tools
-are installed, installs the Python packages and calls it. In a fresh clone on
-an 8-core machine `.ci/run` took 31 minutes: about 11 for lint, elab, test
-and coverage, 9 for formal and 11 for mutants. The formal groups have grown
-since then. One `make -j3 formal` run took 26 minutes on a host with a load
-average of about 15, and one group timed out until an assertion was moved out
-of it (see `doc/formal.rst`).
+The test command is `make ci`. CI runs `.ci/run`, which checks every tool it
+calls, installs what the image lacks and the Python packages, and calls it.
+In a fresh clone with an empty HOME, on an 8-core machine shared with two
+layouts, `.ci/run` passed lint, elab, test, coverage and formal in 55
+minutes. Its mutant stage was stopped, because each top-level mutant ran
+every scenario. The mutant runner now stops a mutant at its first failing
+scenario, and only a survivor runs them all.
 
 | Target | What it runs |
 | --- | --- |
@@ -62,10 +70,12 @@ of it (see `doc/formal.rst`).
 | `make elab` | Yosys with `read_slang` on the full design: no latch, loop, undriven or multiply driven net |
 | `make test` | Unit testbenches of the sketch, the blacklist and the RAM wrapper, the model's hash self-check, and every top-level scenario against the Python model |
 | `make coverage` | Line and branch coverage of the RTL and the cover points, over every scenario and unit run |
-| `make formal` | SymbiYosys at the formal size |
+| `make formal` | SymbiYosys at the formal size, every group |
 | `make mutants` | The 30 one-line faults of the mutant table |
-| `make accuracy` | Detection accuracy and sketch writes on the accuracy trace, every seed (model) |
+| `make accuracy` | Detection accuracy and sketch writes on the accuracy trace and its stress variant, every seed (model) |
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, full size (not in CI) |
+| `make pnr` | OpenROAD flow on ASAP7 at both corners, unit by unit at the layout size, and the report check (not in CI) |
+| `make gls` | Layout-size netlist: one top-level scenario in Verilator and the reset check from X in Icarus Verilog 13 (not in CI, about 25 minutes) |
 | `make ci` | lint, elab, test, coverage, formal and mutants |
 
 ## Measured results
@@ -74,40 +84,77 @@ of it (see `doc/formal.rst`).
 | --- | --- | --- | --- |
 | Verdict latency | fixed, at most 14 cycles | 11 cycles for every header | `make test` (scenario checks and the `fixed_latency` assertion) |
 | Upstream stall | none over 200,000 headers with verdict ready high | none | `make test` (`latency_200k`) |
-| Scanners blocked | at least 99% | 100% on every seed | `make accuracy` |
-| Benign sources blocked | at most 0.1% | 0% on every seed | `make accuracy` |
-| Sketch writes per benign header | at most 0.15 | 0.225 (worst seed), missed | `make accuracy` |
-| Line and branch coverage | 90% | 100% of 294 line points and 302 branch points, all 35 cover points hit | `make coverage` |
-| Proofs | all properties | five groups pass (commit proved unbounded, four bounded to 16 to 28 cycles from a warm start with arbitrary tables), release fails | `make formal` |
-| Mutants | all killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
-| Timing at 333 MHz, slow corner | no negative slack | worst slack +1,027 ps, 146,053 cells, 105 macros, 348,992 µm² | `make synth` |
+| Scanners blocked | at least 99% | 100% on every seed, also in the stress variant | `make accuracy` |
+| Benign sources blocked | at most 0.1% | 0% on every seed, also in the stress variant | `make accuracy` |
+| Sketch writes per benign header | at most 0.15 | 0.111 to 0.115 (stress variant 0.120 to 0.124) | `make accuracy` |
+| Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7% (stress variant 85.5% to 86.1%) | `make accuracy` |
+| Line and branch coverage | 90% | 100% of 299 line points and 306 branch points, all 43 cover points hit | `make coverage` |
+| Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
+| Mutants | all killed, at most two waived | not measured whole for this release: in a run cut short at release 13 rows were killed and 17 had not finished; M31 and M32 killed on their own | `make mutants` |
+| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,030.0 ps, 146,370 cells, 105 macros, 349,024 µm² | `make synth` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_age`, `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net. `shm_sketch` misses setup by 2.6 ps at WC after global route, `shm_bl` by 19.4 ps after global route; `shm_cfg` was still in detailed route at the time of release, and `shm_evt` is not laid out (see Known issues) | `make pnr` |
+| Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
+
+The stress variant adds 55,000 benign sources that send to each destination
+once, to bring the sketch to about 85% occupancy. Its figures are scored on
+the trace's own sources.
+
+## Layout
+
+At the layout size (2,048 sketch sets, 256 blacklist sets) the units alone
+come to 137,653 cells (`make pnr-cells`), far more than one layout can hold
+on a 24 GB machine, so `make pnr` lays the design out unit by unit from one
+config and SDC. `shm_sketch` and `shm_bl`, which hold the S8 loops, are each
+laid out on their own. `shm_evt` (48,103 cells, because its event FIFO is not
+reduced at the layout size) and the top-level glue are not laid out. The
+figures per unit and corner are in `doc/synthesis.rst`.
 
 ## Known issues
 
-- Sketch writes per benign header on the accuracy trace are 0.225 on the
-  worst seed, against a target of 0.15. A tracked source writes once for every
-  new bitmap bit, and the benign sources of the trace average about 0.25
-  distinct destinations per header, which bounds the writes from below for
-  any design that counts them. Two attempts were measured: the admission
-  rule of one miss in eight (0.225, in the design) and, on the model only,
-  one miss in 32 (0.208, best figure, not adopted because it still misses).
-  The trace and the target are kept as defined.
-- The accuracy trace loads the sketch with 14,000 sources for 16,384 slots,
-  but about 66% of the slots hold a valid slot at the end of the trace, not
-  the 85% the requirement describes, because crossing scanners free their
-  slots and unadmitted misses take none.
-- Releases and software ops use free cycles only (design review DR-05). At a
-  sustained one header per clock they wait, so release within the scan
-  period holds only when a free cycle comes at least once per scan interval.
-  A pending software op or a scan op without event room can stretch the bound
-  further, and the formal release check is bounded (see `doc/formal.rst`).
-- The formal release check fails at frame 43 of its 50-cycle bound, even
-  with no software op and event room for every scan op. Its trace could not
-  be written, so it is not known whether the RTL or the derived bound is
-  wrong. It is listed in `formal/known_failures.txt` and does not fail CI.
-- The formal checks other than the commit group are bounded. The forward,
-  verdict, blkey and expiry groups start warm, with arbitrary table contents
-  that keep the design's invariants, and the table groups restrict keys and
-  fingerprints to a few values (see `doc/formal.rst`).
-- Layout (`make pnr`) has not been run, and timing is from synthesis before
-  placement.
+- Layout of `shm_sketch` misses setup by 2.6 ps at WC after global route, on
+  the path from `i_s8[59]` to `o_s8_insert_req`, after two attempts (`make
+  pnr UNIT=shm_sketch`). Hold repair pads the unit's inputs by about 500 ps,
+  because an input is constrained to change 50 ps after the ideal clock edge
+  while the unit's own clock tree reaches its flops 587 ps late. Its detailed
+  route was stopped at 12.2 GB and has no final figures. This layout was made
+  from the RTL before the admission change of the sketch. The minimum input
+  delays are kept as they are.
+- `shm_evt` (48,103 cells at every size) and the top-level glue of `shm_top`
+  are not laid out.
+- Layout of `shm_bl` reached global route with a setup slack of −19.4 ps
+  (TNS −27.8 ps), with the same hold padding on its inputs as `shm_sketch`.
+  Its run was stopped before detailed route for lack of time, after one
+  attempt (`make pnr UNIT=shm_bl`). The layout of `shm_cfg` had not finished
+  detailed route at the time of release, so it has no figures.
+- The formal groups other than commit are bounded, and none was proved
+  unbounded (k-induction and abc pdr stayed undecided). The forward, blkey
+  and expiry groups start from an arbitrary table state but keep only 3 free
+  key bits and 2 free fingerprint bits. The forward group assumes that a
+  header which skipped the sketch read is listed at S8. That assumption is
+  checked in every simulation (`p_skip_listed`) but its own formal group
+  timed out and is not part of `make formal`.
+- The formal release group reaches 42 cycles and assumes that no software op
+  is pending. Within that depth only the tighter lag form can fail, and only
+  at a scan interval of 4, so the stated release bound is checked in
+  simulation (`p_release_bound` in every scenario, and the worst delay in
+  `expire_4096`, `release`, `release_commit` and `release_busy`).
+- Releases and software ops use free cycles only (design review DR-05).
+  Release within one scan period plus 23 cycles holds only while no run of
+  accepted headers and software ops is longer than 15 cycles or the scan
+  interval minus 4, and every scan op has event room for its blacklist part
+  (specification, Release bound).
+- A refused source, blocked through its reported sketch slot, is unblocked by
+  a window-salt change or a commit that changes the key mode, and counted
+  afresh from then (design review AR-07). Software that lists or unlists a
+  refused source must also delete its sketch slot (AR-08).
+- Formal counterexample traces of the abc engines cannot be written, because
+  the witness conversion stops with an error.
+- The accuracy trace, as the verification document defines it, leaves about
+  27% of the sketch slots valid at its end, not the 85% the requirement
+  describes, because admission leaves most benign sources untracked. The
+  stress variant of `make accuracy` reaches 86% and meets every target.
+- The gate-level runs are zero-delay and check no timing.
+- `make mutants` was not run to completion on the released tree. A run cut
+  short at release had killed 13 rows and left 17 unfinished, among them the
+  two waived rows M04 and M14. The last complete run, before the sketch and
+  blacklist changes of this release, killed 28 rows and waived 2.
