@@ -126,7 +126,10 @@ Descriptor
    * - 319:304
      - ``ingress_port``
      - Ingress port (carried, not used)
-   * - 351:320
+   * - 335:320
+     - ``frame_len``
+     - Frame length in bytes, used by the volumetric meter. Ignored.
+   * - 351:336
      - reserved
      - Ignored
 
