@@ -342,8 +342,10 @@ package shm_vol_pkg;
     return !diff[MS_BITS-1] && (diff != '0);
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */  // only the valid, static and expiry fields decide
   function automatic logic entry_live(pol_entry_t entry, logic [MS_BITS-1:0] now);
     return entry.valid && (entry.is_static || expiry_live(entry.expiry, now));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
