@@ -239,7 +239,7 @@ module shm_vol_cfg_regs
       end
       ADDR_DETECT_PROFILE: begin
         write_target = TARGET_DETECT_PROFILE;
-        write_error  = wdata >= PROFILE_COUNT;
+        write_error  = DATA_W'(wdata[PROFILE_W-1:0]) >= PROFILE_COUNT;
       end
       ADDR_WSALT_LO: begin
         write_target = TARGET_WSALT_LO;
