@@ -1,0 +1,2 @@
+dv/vol/tb/tb_vol_pkg.sv
+dv/vol/tb/tb_vol_top.sv

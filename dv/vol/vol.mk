@@ -1,0 +1,28 @@
+VOL_BUILD := $(or $(BUILD),build)
+VOL_TB_SOURCES := $(wildcard rtl/*.sv rtl/models/*.sv dv/vol/tb/*.sv) rtl/shm_vol.f rtl/shm_models.f dv/vol/tb/tb.f
+VOL_TB_CFLAGS ?= -O2
+VOL_VERILATE := verilator --binary --timing --assert -Wall --x-initial unique -O3 -CFLAGS $(VOL_TB_CFLAGS) \
+	--timescale 1ns/1ps -j 0 --top-module tb_vol_top \
+	-f rtl/shm_models.f -f rtl/shm_vol.f -f dv/vol/tb/tb.f
+VOL_JOBS ?= $(shell nproc)
+
+-include dv/unit/vol_cms/unit.mk
+-include dv/unit/vol_pol/unit.mk
+
+.PHONY: vol-tb vol-test
+
+vol-tb: $(VOL_BUILD)/vol_tb/Vtb_vol_top $(VOL_BUILD)/vol_tb_formal/Vtb_vol_top
+
+$(VOL_BUILD)/vol_tb/Vtb_vol_top: $(VOL_TB_SOURCES)
+	@mkdir -p $(dir $@)
+	$(VOL_VERILATE) -Mdir $(VOL_BUILD)/vol_tb -o Vtb_vol_top
+
+$(VOL_BUILD)/vol_tb_formal/Vtb_vol_top: $(VOL_TB_SOURCES)
+	@mkdir -p $(dir $@)
+	$(VOL_VERILATE) +define+SHM_VOL_SIZE_FORMAL -Mdir $(VOL_BUILD)/vol_tb_formal -o Vtb_vol_top
+
+# the unit targets fail on their own mismatches, so reaching the scenarios means they passed
+vol-test: vol-unit-cms vol-unit-pol vol-tb
+	python3 dv/vol/run_tests.py --sim $(abspath $(VOL_BUILD))/vol_tb/Vtb_vol_top \
+	  --sim-formal $(abspath $(VOL_BUILD))/vol_tb_formal/Vtb_vol_top \
+	  --out $(abspath $(VOL_BUILD))/vol_tests --jobs $(VOL_JOBS)
