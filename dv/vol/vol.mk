@@ -1,8 +1,9 @@
 VOL_BUILD := $(or $(BUILD),build)
 VOL_TB_SOURCES := $(wildcard rtl/*.sv rtl/models/*.sv dv/vol/tb/*.sv) rtl/shm_vol.f rtl/shm_models.f dv/vol/tb/tb.f
 VOL_TB_CFLAGS ?= -O2
+VOL_VLT_JOBS ?= 0
 VOL_VERILATE := verilator --binary --timing --assert -Wall --x-initial unique -O3 -CFLAGS $(VOL_TB_CFLAGS) \
-	--timescale 1ns/1ps -j 0 --top-module tb_vol_top \
+	--timescale 1ns/1ps -j $(VOL_VLT_JOBS) --top-module tb_vol_top \
 	-f rtl/shm_models.f -f rtl/shm_vol.f -f dv/vol/tb/tb.f
 VOL_JOBS ?= $(shell nproc)
 

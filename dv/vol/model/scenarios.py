@@ -409,19 +409,19 @@ def random_traffic(b, cycles=6000, prefixes=60, ops=False, reset=False, stalls=T
     prof = b.prof
     formal = b.profile == "formal"
     # a mode commit waits for a tick, so the bus must tick well within the run
-    inc = b.rng.choice([10_000, 50_000, 200_000])
+    inc = b.rng.choice([1_000, 10_000, 40_000])
     b.time(0, TIME_BASE_NS + b.rng.getrandbits(40), inc)
     b.ready(0, 1, 1)
     threshold = b.rng.randint(3, 10)
     profiles = {}
     for index in range(prof.profiles):
-        profiles[index] = {"rate": (b.rng.randint(1, 4095), b.rng.randint(0, 14)),
+        profiles[index] = {"rate": (b.rng.randint(1, 4095), 8 + (index * 3 + b.rng.randint(0, 2)) % 11),
                            "tolerance": b.rng.choice([2_000, 50_000, 1_000_000]),
                            "action": b.rng.randint(1, 3)}
     # few modes, so that software keys and traffic meet
     modes = [(direction, metric, v4_len, v6_len) for direction in (0, 1) for metric in (0, 1)
              for v4_len in (24, 32) for v6_len in (48, 64)]
-    b.configure(threshold=threshold, window_ms=b.rng.choice([1, 2, 5, 100]), hold_ms=b.rng.choice([1, 3, 20]),
+    b.configure(threshold=threshold, window_ms=b.rng.choice([1, 2, 5, 100]), hold_ms=b.rng.choice([20, 200, 5000]),
                 scan_interval=b.rng.choice([4, 8, 64]), detect_profile=b.rng.randrange(prof.profiles),
                 mode=mode_word(*b.rng.choice(modes)), profiles=profiles)
     pool = [b.prefix(ipv4=b.rng.random() < 0.7) for _ in range(prefixes)]
@@ -452,7 +452,7 @@ def random_traffic(b, cycles=6000, prefixes=60, ops=False, reset=False, stalls=T
         elif choice < 0.25:
             index = b.rng.randrange(prof.profiles)
             b.configure(at=cycle, threshold=b.rng.randint(2, 12),
-                        profiles={index: {"rate": (b.rng.randint(1, 4095), b.rng.randint(0, 14)),
+                        profiles={index: {"rate": (b.rng.randint(1, 4095), b.rng.randint(8, 18)),
                                           "tolerance": b.rng.choice([1_000, 30_000, 400_000])}})
         elif choice < 0.3:
             b.write("WSALT_LO", b.rng.getrandbits(32), cycle)
@@ -490,7 +490,7 @@ def random_traffic(b, cycles=6000, prefixes=60, ops=False, reset=False, stalls=T
 
     def check_mix(result):
         seen = {reason_of(v) for _, v in result.verdicts}
-        b.check(RSN_DETECTED in seen, f"no detection in the run, reasons {sorted(seen)}")
+        b.check({RSN_DETECTED, RSN_CONFORM, RSN_EXCEED} <= seen, f"reasons {sorted(seen)} in the run")
     b.checks.append(check_mix)
 
 
