@@ -1,8 +1,6 @@
-module shm_fifo
-  import shm_pkg::*;
-#(
-    parameter int DEPTH = VFIFO_DEPTH,
-    parameter int WIDTH = VERDICT_W,
+module shm_fifo #(
+    parameter int DEPTH = 16,
+    parameter int WIDTH = 16,
     localparam int CW = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,
