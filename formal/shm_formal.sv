@@ -243,7 +243,7 @@ module shm_formal
     for (int s = 0; s < SK_SETS; s++) begin
       warm_tables &= u_shadow.sk_table_r[s] == u_dut.u_sketch.u_ram.g_flops.mem[s];
       warm_tables &= sketch_kept(u_dut.u_sketch.u_ram.g_flops.mem[s],
-                                 u_dut.u_age.epoch_r[STAMP_BITS-1:0]);
+                                 u_dut.epoch_now[STAMP_BITS-1:0]);
     end
     for (int s = 0; s < BL_SETS; s++) begin
       warm_tables &= u_shadow.bl_table_r[s] == u_dut.u_bl.u_ram.g_flops.mem[s];

@@ -61,23 +61,11 @@ module shm_age
   logic init_inject;
   logic init_bl;
 
-  logic anchored_r;
-  logic [63:0] prev_time_r;
-  logic [63:0] boundary_r;
-  logic [63:0] boundary_nxt;
-  logic [63:0] time_delta;
-  logic [63:0] boundary_delta;
   logic time_step;
   logic ms_tick;
-  logic [MS_BITS-1:0] ms_r;
-  logic [MS_BITS-1:0] ms_nxt;
-
-  logic [WINDOW_W-1:0] window_count_r;
-  logic [WINDOW_W-1:0] window_count_nxt;
-  logic window_full;
   logic window_end;
-  logic [EPOCH_W-1:0] epoch_r;
-  logic [EPOCH_W-1:0] epoch_nxt;
+  logic [MS_BITS-1:0] ms_now;
+  logic [EPOCH_W-1:0] epoch_now;
 
   logic [TIMER_W-1:0] scan_timer_r;
   logic [TIMER_W-1:0] scan_timer_nxt;
@@ -127,38 +115,26 @@ module shm_age
     init_done_nxt = init_done_r || (init_count_r == INIT_LAST_BUSY);
   end
 
-  // millisecond clock
-  // a backward step is a huge unsigned difference, so one compare catches both directions
-  always_comb begin
-    time_delta = i_time_ns - prev_time_r;
-    boundary_delta = i_time_ns - boundary_r;
-    time_step = anchored_r && (time_delta > STEP_LIMIT_NS);
-    ms_tick = anchored_r && !time_step && ($signed(boundary_delta) >= 0);
-
-    boundary_nxt = boundary_r;
-    ms_nxt = ms_r;
-    if (!anchored_r || time_step) begin
-      boundary_nxt = i_time_ns + NS_PER_MS;
-    end else if (ms_tick) begin
-      boundary_nxt = boundary_r + NS_PER_MS;
-      ms_nxt = ms_r + MS_BITS'(1);
-    end
-  end
-
-  // window counter and epoch
-  always_comb begin
-    window_full = ({1'b0, window_count_r} + (WINDOW_W + 1)'(1)) >= {1'b0, i_window_ms};
-    window_end = ms_tick && (window_full || i_mode_flip);
-
-    window_count_nxt = window_count_r;
-    epoch_nxt = epoch_r;
-    if (window_end) begin
-      window_count_nxt = '0;
-      epoch_nxt = epoch_r + EPOCH_W'(1);
-    end else if (ms_tick) begin
-      window_count_nxt = window_count_r + WINDOW_W'(1);
-    end
-  end
+  // millisecond clock and window epoch
+  shm_time_base #(
+      .TIME_W       (TIME_BITS),
+      .MS_W         (MS_BITS),
+      .WINDOW_W     (WINDOW_W),
+      .EPOCH_W      (EPOCH_W),
+      .NS_PER_MS    (NS_PER_MS),
+      .STEP_LIMIT_NS(STEP_LIMIT_NS)
+  ) u_time (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_time_ns   (i_time_ns),
+      .i_window_ms (i_window_ms),
+      .i_mode_flip (i_mode_flip),
+      .o_ms_tick   (ms_tick),
+      .o_time_step (time_step),
+      .o_window_end(window_end),
+      .o_ms        (ms_now),
+      .o_epoch     (epoch_now)
+  );
 
   // scan timer
   always_comb begin
@@ -259,8 +235,8 @@ module shm_age
   always_comb begin
     o_ctx = '0;
     o_ctx.kind = ITEM_HDR;
-    o_ctx.ms = ms_r;
-    o_ctx.epoch = epoch_r[STAMP_BITS-1:0];
+    o_ctx.ms = ms_now;
+    o_ctx.epoch = epoch_now[STAMP_BITS-1:0];
     o_ctx.sweep_pos = sk_ptr_r;
     o_ctx.cur_pass_old = cur_pass_old;
     o_ctx.prev_pass_old = prev_pass_old;
@@ -286,12 +262,6 @@ module shm_age
     if (!i_rst_n) begin
       init_count_r <= '0;
       init_done_r <= 1'b0;
-      anchored_r <= 1'b0;
-      prev_time_r <= '0;
-      boundary_r <= '0;
-      ms_r <= '0;
-      window_count_r <= '0;
-      epoch_r <= '0;
       scan_timer_r <= '0;
       scan_due_r <= '0;
       scan_recent_r <= '0;
@@ -303,12 +273,6 @@ module shm_age
     end else begin
       init_count_r <= init_count_nxt;
       init_done_r <= init_done_nxt;
-      anchored_r <= 1'b1;
-      prev_time_r <= i_time_ns;
-      boundary_r <= boundary_nxt;
-      ms_r <= ms_nxt;
-      window_count_r <= window_count_nxt;
-      epoch_r <= epoch_nxt;
       scan_timer_r <= scan_timer_nxt;
       scan_due_r <= scan_due_nxt;
       scan_recent_r <= scan_recent_nxt;
@@ -325,8 +289,8 @@ module shm_age
   assign o_sw_take = sw_inject;
   assign o_ms_tick = ms_tick;
   assign o_window_end = window_end;
-  assign o_ms = ms_r;
-  assign o_epoch = epoch_r;
+  assign o_ms = ms_now;
+  assign o_epoch = epoch_now;
   assign o_scan_wait = (scan_due_r != '0) && !scan_inject;
   assign o_time_step = time_step;
   assign o_overdue = prev_pass_old || (cur_pass_old && (sk_ptr_r != '0));
@@ -342,27 +306,17 @@ module shm_age
 
   // control inputs known
   a_controls_known :
-  assert property (!$isunknown({i_hdr_accept, i_sw_pending, i_mode_flip, i_time_ns}));
+  assert property (!$isunknown({i_hdr_accept, i_sw_pending}));
   a_no_inject_on_header :
   assert property (!(o_inject && i_hdr_accept));
   a_no_header_before_init :
   assert property (!(i_hdr_accept && !init_done_r));
-  a_mode_flip_on_tick :
-  assert property (i_mode_flip |-> ms_tick);
   a_sw_take_pending :
   assert property (o_sw_take |-> i_sw_pending);
   a_scan_gap :
   assert property (scan_inject |=> !scan_inject ##1 !scan_inject ##1 !scan_inject);
   a_scan_bl_room :
   assert property (scan_bl |-> (room_used + ROOM_W'(WORST_SCAN_BL)) <= ROOM_LIMIT);
-  a_ms_steps_by_one :
-  assert property ((ms_nxt == ms_r) || (ms_nxt == ms_r + MS_BITS'(1)));
-  a_epoch_on_tick :
-  assert property ((epoch_nxt != epoch_r) |-> ms_tick && (epoch_nxt == epoch_r + EPOCH_W'(1)));
-  a_window_in_tick :
-  assert property (window_end |-> ms_tick);
-  a_tick_not_step :
-  assert property (!(ms_tick && time_step));
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module shm_hash
     output hash_t                o_hash
 );
 
+  localparam int REM_W = 32;
   localparam int ROT_SEL_W = $clog2(ROT_ENTRIES);
   localparam int KEY_ROT_SEL_LSB = 0;
   localparam int FIELD_ROT_SEL_LSB = ROT_SEL_W;
@@ -23,11 +24,6 @@ module shm_hash
   function automatic logic [FIELD_W-1:0] rotate_field(logic [FIELD_W-1:0] value, int amount);
     return (value << amount) | (value >> (FIELD_W - amount));
   endfunction
-
-  localparam rem_matrix_t SK_SET_MATRIX = remainder_matrix(POLY_SK_SET);
-  localparam rem_matrix_t FP_MATRIX = remainder_matrix(POLY_FP);
-  localparam rem_matrix_t BM_BIT_MATRIX = remainder_matrix(POLY_BM_BIT);
-  localparam rem_matrix_t BL_SET_MATRIX = remainder_matrix(POLY_BL_SET);
 
   if (BM_IDX_W < ADMIT_BITS) begin : g_admit_check
     $error("admission needs at least %0d bitmap index bits", ADMIT_BITS);
@@ -53,12 +49,14 @@ module shm_hash
   logic [   KEY_BITS-1:0]               salted_blacklist_key;
   logic [   KEY_BITS-1:0]               salted_other_key;
   logic [    FIELD_W-1:0]               salted_field;
-  logic [   SK_SET_W-1:0]               sk_set_rem;
+  /* verilator lint_off UNUSEDSIGNAL */  // indexes take the low bits of their remainders
+  logic [      REM_W-1:0]               sk_set_rem;
   logic [      REM_W-1:0]               fp_rem;
-  logic [   BM_IDX_W-1:0]               bit_rem;
+  logic [      REM_W-1:0]               bit_rem;
+  logic [      REM_W-1:0]               bl_set_rem;
+  logic [      REM_W-1:0]               bl_other_set_rem;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ ADMIT_BITS-1:0]               admit_bits;
-  logic [   BL_SET_W-1:0]               bl_set_rem;
-  logic [   BL_SET_W-1:0]               bl_other_set_rem;
 
   // salt rotations
   always_comb begin
@@ -85,25 +83,64 @@ module shm_hash
     end
   end
 
-  assign salted_other_key    = other_rotated ^ i_bsalt;
+  assign salted_other_key = other_rotated ^ i_bsalt;
 
   // remainders
-  assign sk_set_rem          = SK_SET_W'(remainder(SK_SET_MATRIX, FIELD_W'(salted_key)));
-  assign fp_rem              = remainder(FP_MATRIX, FIELD_W'(salted_key));
-  assign bit_rem             = BM_IDX_W'(remainder(BM_BIT_MATRIX, salted_field));
-  assign bl_set_rem          = BL_SET_W'(remainder(BL_SET_MATRIX, FIELD_W'(salted_blacklist_key)));
-  assign bl_other_set_rem    = BL_SET_W'(remainder(BL_SET_MATRIX, FIELD_W'(salted_other_key)));
+  shm_remainder #(
+      .IN_W (KEY_BITS),
+      .REM_W(REM_W),
+      .POLY (POLY_SK_SET)
+  ) u_sk_set (
+      .i_value    (salted_key),
+      .o_remainder(sk_set_rem)
+  );
+
+  shm_remainder #(
+      .IN_W (KEY_BITS),
+      .REM_W(REM_W),
+      .POLY (POLY_FP)
+  ) u_fp (
+      .i_value    (salted_key),
+      .o_remainder(fp_rem)
+  );
+
+  shm_remainder #(
+      .IN_W (FIELD_W),
+      .REM_W(REM_W),
+      .POLY (POLY_BM_BIT)
+  ) u_bm_bit (
+      .i_value    (salted_field),
+      .o_remainder(bit_rem)
+  );
+
+  shm_remainder #(
+      .IN_W (KEY_BITS),
+      .REM_W(REM_W),
+      .POLY (POLY_BL_SET)
+  ) u_bl_set (
+      .i_value    (salted_blacklist_key),
+      .o_remainder(bl_set_rem)
+  );
+
+  shm_remainder #(
+      .IN_W (KEY_BITS),
+      .REM_W(REM_W),
+      .POLY (POLY_BL_SET)
+  ) u_bl_other_set (
+      .i_value    (salted_other_key),
+      .o_remainder(bl_other_set_rem)
+  );
 
   // admission bits, keyed by the fingerprint
   assign admit_bits          = bit_rem[ADMIT_BITS-1:0] ^ fp_rem[REM_W-1-:ADMIT_BITS];
 
   // results
-  assign o_hash.sk_set       = sk_set_rem;
+  assign o_hash.sk_set       = sk_set_rem[SK_SET_W-1:0];
   assign o_hash.fp           = fp_rem[FP_BITS-1:0];
   assign o_hash.bit_index    = bit_rem[BM_IDX_W-1:0];
   assign o_hash.admit        = (admit_bits == '0);
-  assign o_hash.bl_set       = bl_set_rem & BL_SET_MASK;
-  assign o_hash.bl_other_set = bl_other_set_rem & BL_SET_MASK;
+  assign o_hash.bl_set       = bl_set_rem[BL_SET_W-1:0] & BL_SET_MASK;
+  assign o_hash.bl_other_set = bl_other_set_rem[BL_SET_W-1:0] & BL_SET_MASK;
 
 `ifndef SYNTHESIS
   always_comb begin

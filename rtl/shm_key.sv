@@ -21,9 +21,7 @@ module shm_key
   localparam int TAG_W = $bits(KEY_TAG_V4_32);
   localparam int V6_PREFIX_W = 64;
   localparam int PORT_W = $bits(i_desc.dst_port);
-
-  localparam rem_matrix_t FOLD_UPPER_MATRIX = remainder_matrix(POLY_FOLD_UPPER);
-  localparam rem_matrix_t FOLD_LOWER_MATRIX = remainder_matrix(POLY_FOLD_LOWER);
+  localparam int FOLD_W = KEY_BITS / 2;
 
   logic [  ADDR_W-1:0] src;
   logic [  ADDR_W-1:0] dst_addr;
@@ -35,6 +33,8 @@ module shm_key
   logic [KEY_BITS-1:0] v4_key_32;
   logic [KEY_BITS-1:0] v4_key_24;
   logic [KEY_BITS-1:0] v6_key_64;
+  logic [  FOLD_W-1:0] fold_upper;
+  logic [  FOLD_W-1:0] fold_lower;
   logic [KEY_BITS-1:0] fold_key;
   logic                has_ports;
 
@@ -43,9 +43,25 @@ module shm_key
   assign has_ports = proto_has_ports(i_desc.protocol);
 
   // ipv6 /128 fold
-  assign fold_key = {
-    remainder(FOLD_UPPER_MATRIX, FIELD_W'(src)), remainder(FOLD_LOWER_MATRIX, FIELD_W'(src))
-  };
+  shm_remainder #(
+      .IN_W (ADDR_W),
+      .REM_W(FOLD_W),
+      .POLY (POLY_FOLD_UPPER)
+  ) u_fold_upper (
+      .i_value    (src),
+      .o_remainder(fold_upper)
+  );
+
+  shm_remainder #(
+      .IN_W (ADDR_W),
+      .REM_W(FOLD_W),
+      .POLY (POLY_FOLD_LOWER)
+  ) u_fold_lower (
+      .i_value    (src),
+      .o_remainder(fold_lower)
+  );
+
+  assign fold_key = {fold_upper, fold_lower};
 
   // source keys under both prefix modes
   always_comb begin

@@ -357,35 +357,6 @@ package shm_pkg;
     SK_REPORTED  = 3'd4
   } sk_outcome_e;
 
-  // remainder of v(x) * x^32 modulo a degree-32 generator, as a constant xor matrix
-  // Column j is x^(j+32) mod P, stepped like the encoder's shift register, so
-  // row i lists the input bits that feed remainder bit i.
-  localparam int REM_W = 32;
-
-  typedef logic [REM_W-1:0][FIELD_W-1:0] rem_matrix_t;
-
-  function automatic rem_matrix_t remainder_matrix(logic [REM_W-1:0] poly);
-    rem_matrix_t             matrix;
-    logic        [REM_W-1:0] column;
-    matrix = '0;
-    column = poly;
-    for (int j = 0; j < FIELD_W; j++) begin
-      for (int i = 0; i < REM_W; i++) begin
-        matrix[i][j] = column[i];
-      end
-      column = {column[REM_W-2:0], 1'b0} ^ (column[REM_W-1] ? poly : '0);
-    end
-    return matrix;
-  endfunction
-
-  function automatic logic [REM_W-1:0] remainder(rem_matrix_t matrix, logic [FIELD_W-1:0] value);
-    logic [REM_W-1:0] result;
-    for (int i = 0; i < REM_W; i++) begin
-      result[i] = ^(matrix[i] & value);
-    end
-    return result;
-  endfunction
-
   // helpers
   function automatic logic expiry_live(logic [31:0] expiry, logic [MS_BITS-1:0] now);
     logic [31:0] diff;
