@@ -11,6 +11,7 @@ rtl/shm_bl.sv
 rtl/shm_sketch.sv
 rtl/shm_time_base.sv
 rtl/shm_age.sv
+rtl/shm_axil_slave.sv
 rtl/shm_cfg_bus.sv
 rtl/shm_cfg.sv
 rtl/shm_evt.sv

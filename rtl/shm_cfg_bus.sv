@@ -7,9 +7,7 @@ module shm_cfg_bus
     input  logic                           i_s_axi_cfg_awvalid,
     output logic                           o_s_axi_cfg_awready,
     input  logic          [CFG_ADDR_W-1:0] i_s_axi_cfg_awaddr,
-    /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are ignored by the register map
     input  logic          [AXI_PROT_W-1:0] i_s_axi_cfg_awprot,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           i_s_axi_cfg_wvalid,
     output logic                           o_s_axi_cfg_wready,
     input  logic          [CFG_DATA_W-1:0] i_s_axi_cfg_wdata,
@@ -20,9 +18,7 @@ module shm_cfg_bus
     input  logic                           i_s_axi_cfg_arvalid,
     output logic                           o_s_axi_cfg_arready,
     input  logic          [CFG_ADDR_W-1:0] i_s_axi_cfg_araddr,
-    /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are ignored by the register map
     input  logic          [AXI_PROT_W-1:0] i_s_axi_cfg_arprot,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                           o_s_axi_cfg_rvalid,
     input  logic                           i_s_axi_cfg_rready,
     output logic          [CFG_DATA_W-1:0] o_s_axi_cfg_rdata,
@@ -96,8 +92,6 @@ module shm_cfg_bus
   localparam logic [3:0] ID_MAJOR = 4'd1;
   localparam logic [3:0] ID_MINOR = 4'd0;
   localparam logic [DATA_W-1:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
-  localparam logic [AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
-  localparam logic [AXI_RESP_W-1:0] RESP_SLVERR = 2'b10;
   localparam logic [CFG_STRB_W-1:0] STRB_FULL = '1;
   localparam logic [1:0] FIELD_RESERVED = 2'd3;
   localparam logic [2:0] OP_RESERVED = 3'd7;
@@ -107,22 +101,18 @@ module shm_cfg_bus
   localparam logic [DATA_W-1:0] SCAN_LOW = DATA_W'(SCAN_INTERVAL_MIN);
   localparam logic [DATA_W-1:0] SCAN_HIGH = DATA_W'(SCAN_INTERVAL_MAX);
 
-  // axi handshakes
+  // slave requests
   logic                             write_take;
+  logic          [      ADDR_W-1:0] write_addr;
+  logic          [      DATA_W-1:0] wdata;
+  logic          [  CFG_STRB_W-1:0] write_strb;
   logic                             read_take;
-  logic                             bvalid_r;
-  logic                             bvalid_nxt;
-  logic          [  AXI_RESP_W-1:0] bresp_r;
-  logic                             rvalid_r;
-  logic                             rvalid_nxt;
-  logic          [  AXI_RESP_W-1:0] rresp_r;
-  logic          [      DATA_W-1:0] rdata_r;
+  logic          [      ADDR_W-1:0] read_addr;
 
   // write decode
   write_target_e                    write_target;
   logic                             write_error;
   logic                             write_ok;
-  logic          [      DATA_W-1:0] wdata;
 
   // read decode
   logic          [      DATA_W-1:0] read_value;
@@ -132,57 +122,48 @@ module shm_cfg_bus
   logic          [RES_BITMAP_W-1:0] res_bitmap;
 
   // axi handshakes
-  assign write_take = i_rst_n && i_s_axi_cfg_awvalid && i_s_axi_cfg_wvalid && !bvalid_r;
-  assign read_take  = i_rst_n && i_s_axi_cfg_arvalid && !rvalid_r;
-  assign bvalid_nxt = write_take || (bvalid_r && !i_s_axi_cfg_bready);
-  assign rvalid_nxt = read_take || (rvalid_r && !i_s_axi_cfg_rready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bvalid_r <= 1'b0;
-      rvalid_r <= 1'b0;
-    end else begin
-      bvalid_r <= bvalid_nxt;
-      rvalid_r <= rvalid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bresp_r <= RESP_OKAY;
-    end else if (write_take) begin
-      bresp_r <= write_error ? RESP_SLVERR : RESP_OKAY;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rresp_r <= RESP_OKAY;
-      rdata_r <= '0;
-    end else if (read_take) begin
-      rresp_r <= read_error ? RESP_SLVERR : RESP_OKAY;
-      rdata_r <= read_value;
-    end
-  end
-
-  // ready and valid are gated with the reset, because the response flops clear only at the edge
-  assign o_s_axi_cfg_awready = write_take;
-  assign o_s_axi_cfg_wready = write_take;
-  assign o_s_axi_cfg_arready = read_take;
-  assign o_s_axi_cfg_bvalid = bvalid_r && i_rst_n;
-  assign o_s_axi_cfg_bresp = bresp_r;
-  assign o_s_axi_cfg_rvalid = rvalid_r && i_rst_n;
-  assign o_s_axi_cfg_rdata = rdata_r;
-  assign o_s_axi_cfg_rresp = rresp_r;
+  shm_axil_slave #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_slave (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_s_axi_awvalid(i_s_axi_cfg_awvalid),
+      .o_s_axi_awready(o_s_axi_cfg_awready),
+      .i_s_axi_awaddr (i_s_axi_cfg_awaddr),
+      .i_s_axi_awprot (i_s_axi_cfg_awprot),
+      .i_s_axi_wvalid (i_s_axi_cfg_wvalid),
+      .o_s_axi_wready (o_s_axi_cfg_wready),
+      .i_s_axi_wdata  (i_s_axi_cfg_wdata),
+      .i_s_axi_wstrb  (i_s_axi_cfg_wstrb),
+      .o_s_axi_bvalid (o_s_axi_cfg_bvalid),
+      .i_s_axi_bready (i_s_axi_cfg_bready),
+      .o_s_axi_bresp  (o_s_axi_cfg_bresp),
+      .i_s_axi_arvalid(i_s_axi_cfg_arvalid),
+      .o_s_axi_arready(o_s_axi_cfg_arready),
+      .i_s_axi_araddr (i_s_axi_cfg_araddr),
+      .i_s_axi_arprot (i_s_axi_cfg_arprot),
+      .o_s_axi_rvalid (o_s_axi_cfg_rvalid),
+      .i_s_axi_rready (i_s_axi_cfg_rready),
+      .o_s_axi_rdata  (o_s_axi_cfg_rdata),
+      .o_s_axi_rresp  (o_s_axi_cfg_rresp),
+      .o_wr_req       (write_take),
+      .o_wr_addr      (write_addr),
+      .o_wr_data      (wdata),
+      .o_wr_strb      (write_strb),
+      .i_wr_error     (write_error),
+      .o_rd_req       (read_take),
+      .o_rd_addr      (read_addr),
+      .i_rd_data      (read_value),
+      .i_rd_error     (read_error)
+  );
 
   // write decode
-  assign wdata = i_s_axi_cfg_wdata;
-
   always_comb begin
     write_target = TARGET_NONE;
     write_error  = 1'b0;
 
-    case (i_s_axi_cfg_awaddr)
+    case (write_addr)
       ADDR_STICKY: begin
         write_target = TARGET_STICKY;
       end
@@ -246,7 +227,7 @@ module shm_cfg_bus
       end
     endcase
 
-    if (i_s_axi_cfg_wstrb != STRB_FULL) begin
+    if (write_strb != STRB_FULL) begin
       write_error = 1'b1;
     end
 
@@ -261,7 +242,7 @@ module shm_cfg_bus
 
   assign o_write_ok = write_ok;
   assign o_write_target = write_target;
-  assign o_write_word = i_s_axi_cfg_awaddr[3:2];
+  assign o_write_word = write_addr[3:2];
   assign o_wdata = wdata;
 
   // read decode
@@ -277,7 +258,7 @@ module shm_cfg_bus
     read_value = '0;
     read_error = 1'b0;
 
-    case (i_s_axi_cfg_araddr)
+    case (read_addr)
       ADDR_ID: read_value = ID_VALUE;
       ADDR_STATUS:
       read_value = DATA_W'({
@@ -344,41 +325,11 @@ module shm_cfg_bus
   end
 
 `ifndef SYNTHESIS
-  // register port
-  a_write_ready_pair :
+  a_write_has_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axi_cfg_awready == o_s_axi_cfg_wready);
-  a_write_needs_both :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axi_cfg_awready |-> i_s_axi_cfg_awvalid && i_s_axi_cfg_wvalid);
-  a_no_write_while_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_s_axi_cfg_awready && o_s_axi_cfg_bvalid));
-  a_no_read_while_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_s_axi_cfg_arready && o_s_axi_cfg_rvalid));
-  a_bvalid_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axi_cfg_awready |=> o_s_axi_cfg_bvalid);
-  a_bvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axi_cfg_bvalid && !i_s_axi_cfg_bready |=> o_s_axi_cfg_bvalid && $stable(
-      o_s_axi_cfg_bresp
-  ));
-  a_rvalid_after_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axi_cfg_arready |=> o_s_axi_cfg_rvalid);
-  a_rvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axi_cfg_rvalid && !i_s_axi_cfg_rready |=>
-    o_s_axi_cfg_rvalid && $stable(
-      o_s_axi_cfg_rdata
-  ) && $stable(
-      o_s_axi_cfg_rresp
-  ));
-  a_slverr_zero_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axi_cfg_rvalid && (o_s_axi_cfg_rresp == RESP_SLVERR) |-> o_s_axi_cfg_rdata == '0);
+    o_write_ok |-> (o_write_target != TARGET_NONE));
+  a_read_answer_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_take |-> !$isunknown(read_error));
 `endif
 
 endmodule

@@ -19,6 +19,7 @@ UNITS = {
     "rtl/shm_bl.sv": "unit:bl",
     "rtl/shm_time_base.sv": "top:all",
     "rtl/shm_age.sv": "top:all",
+    "rtl/shm_axil_slave.sv": "top:all",
     "rtl/shm_cfg_bus.sv": "top:all",
     "rtl/shm_cfg.sv": "top:all",
     "rtl/shm_evt.sv": "top:all",
