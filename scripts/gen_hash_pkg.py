@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Choose the hash generator polynomials and salt rotations, check them with
-galois and write rtl/shm_hash_pkg.sv."""
+"""Choose the hash generator polynomials and salt rotations of both blocks, check
+them with galois and write rtl/shm_hash_pkg.sv and rtl/shm_vol_hash_pkg.sv."""
 
 import argparse
 import pathlib
@@ -27,6 +27,8 @@ ADMIT_BLOCK_BITS = 4
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PKG_IN = ROOT / "rtl" / "shm_pkg.sv"
 PKG_OUT = ROOT / "rtl" / "shm_hash_pkg.sv"
+VOL_PKG_IN = ROOT / "rtl" / "shm_vol_pkg.sv"
+VOL_PKG_OUT = ROOT / "rtl" / "shm_vol_hash_pkg.sv"
 
 GF2 = galois.GF2
 X32 = galois.Poly.Int(1 << DEGREE)
@@ -480,15 +482,274 @@ def vectors(path, count, profile, chosen, key_rot, field_rot, seed):
             )
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", type=pathlib.Path, default=PKG_OUT)
-    parser.add_argument("--vectors", type=pathlib.Path, help="write random test vectors here")
-    parser.add_argument("--count", type=int, default=2000)
-    parser.add_argument("--profile", choices=("full", "layout", "formal"), default="full")
-    parser.add_argument("--vector-seed", type=int, default=1)
-    args = parser.parse_args()
+# volumetric meter
 
+VOL_SEED = 72
+VOL_KEY_W = 72
+VOL_PREFIX_W = 64
+VOL_V4_W = 32
+VOL_V6_W = 64
+V4_ALIGN_ROT = 32
+CMS_ROWS = 4
+VOL_EXAMPLES = (
+    (0, 0, 32, 0xC0000201, 0),
+    (0, 1, 24, 0xC6336407, 0x0123_4567_89AB_CDEF),
+    (1, 0, 48, 0x2001_0DB8_0000_0001, 0xFEDC_BA98_7654_3210),
+)
+
+
+def read_vol_profiles(path):
+    text = path.read_text()
+    match = re.search(
+        r"`ifdef SHM_VOL_SIZE_FORMAL(.*?)`elsif SHM_VOL_SIZE_LAYOUT(.*?)`else(.*?)`endif",
+        text,
+        re.S,
+    )
+    if not match:
+        fail(f"size profile block not found in {path.name}")
+    profiles = {}
+    for name, body in zip(("formal", "layout", "full"), match.groups()):
+        values = {}
+        for field in ("CMS_DEPTH", "POL_SETS"):
+            found = re.search(rf"localparam int {field} = (\d+);", body)
+            if not found:
+                fail(f"{field} missing from the {name} profile in {path.name}")
+            values[field] = int(found.group(1))
+        profiles[name] = {
+            "CMS_DEPTH": values["CMS_DEPTH"],
+            "POL_SETS": values["POL_SETS"],
+            "CMS_IDX_W": clog2(values["CMS_DEPTH"]),
+            "POL_SET_W": clog2(values["POL_SETS"]),
+        }
+    return profiles
+
+
+def vol_sizes(profiles):
+    rows = sorted({p["CMS_IDX_W"] for p in profiles.values()}, reverse=True)
+    pol = sorted({p["POL_SET_W"] for p in profiles.values() if p["POL_SETS"] > 1}, reverse=True)
+    return rows, pol
+
+
+def vol_window(rotation, k):
+    """Salted positions of the top k prefix bits, the same for both families once aligned."""
+    return [(VOL_V6_W - 1 - i + rotation) % VOL_KEY_W for i in range(k)]
+
+
+def vol_masks(polys, sizes):
+    """Per candidate and rotation, whether the top k prefix bits reach k independent index bits."""
+    cols = columns(polys, VOL_KEY_W)
+    ok = np.ones((len(polys), VOL_KEY_W), dtype=bool)
+    for rotation in range(VOL_KEY_W):
+        for k in sizes:
+            window = cols[:, vol_window(rotation, k)] & np.uint32((1 << k) - 1)
+            ok[:, rotation] &= independent(window, k)
+    return ok
+
+
+def vol_key(ipv6, direction, length, address):
+    """72-bit key: tag {family, direction, length - 1} over the masked prefix."""
+    width = VOL_V6_W if ipv6 else VOL_V4_W
+    prefix = address & (((1 << length) - 1) << (width - length))
+    tag = ipv6 << 7 | direction << 6 | (length - 1)
+    return tag << VOL_PREFIX_W | prefix
+
+
+def vol_aligned(key):
+    return key if key >> (VOL_KEY_W - 1) else rotl(key, V4_ALIGN_ROT, VOL_KEY_W)
+
+
+def vol_index(key, salt, rotation, poly, width):
+    salted = rotl(vol_aligned(key), rotation, VOL_KEY_W) ^ salt
+    return remainder(salted, poly) & ((1 << width) - 1)
+
+
+def prefix_matrix(poly, rotation, ipv6, direction, k):
+    """Change of the index when one prefix bit flips, top bit first. The tag and the salt
+    cancel in the difference, so one matrix serves every prefix length of the family."""
+    width = VOL_V6_W if ipv6 else VOL_V4_W
+    base = vol_key(ipv6, direction, width, 0)
+    origin = vol_index(base, 0, rotation, poly, k)
+    matrix = np.zeros((k, width), dtype=np.uint8)
+    for j in range(width):
+        column = vol_index(base ^ (1 << (width - 1 - j)), 0, rotation, poly, k) ^ origin
+        for i in range(k):
+            matrix[i, j] = (column >> i) & 1
+    return matrix
+
+
+def full_rank_every_length(matrix):
+    """Rank of the first L columns is min(L, k) for every prefix length L."""
+    k, width = matrix.shape
+    reduced = np.asarray(GF2(matrix).row_reduce())
+    pivots = [int(np.flatnonzero(row)[0]) for row in reduced if row.any()]
+    return all(sum(pivot < length for pivot in pivots) == min(length, k) for length in range(1, width + 1))
+
+
+def vol_rotation_passes(poly, rotation, sizes):
+    for ipv6 in (0, 1):
+        for direction in (0, 1):
+            for k in sizes:
+                if not full_rank_every_length(prefix_matrix(poly, rotation, ipv6, direction, k)):
+                    return False
+    return True
+
+
+def stacked_rank(row_polys, tables, salt_index, direction, width):
+    """Rank of the four stacked row indexes over the bits of an IPv4 /32 key."""
+    salt = salt_index
+    base = vol_key(0, direction, VOL_V4_W, 0)
+    matrix = np.zeros((CMS_ROWS * width, VOL_V4_W), dtype=np.uint8)
+    for row, (poly, table) in enumerate(zip(row_polys, tables)):
+        rotation = table[salt_index]
+        origin = vol_index(base, salt, rotation, poly, width)
+        for j in range(VOL_V4_W):
+            column = vol_index(base ^ (1 << j), salt, rotation, poly, width) ^ origin
+            for i in range(width):
+                matrix[row * width + i, j] = (column >> i) & 1
+    return int(np.linalg.matrix_rank(GF2(matrix)))
+
+
+def stacked_injective(row_polys, tables, width):
+    return all(
+        stacked_rank(row_polys, tables, salt_index, direction, width) == VOL_V4_W
+        for salt_index in range(ROT_ENTRIES)
+        for direction in (0, 1)
+    )
+
+
+def scan_polys():
+    """Generators of the scan detector, as committed."""
+    return {int(value, 16) | 1 << DEGREE for value in re.findall(r"32'h([0-9a-f]{8})", PKG_OUT.read_text())}
+
+
+def vol_choose(profiles, excluded):
+    """Rows take the first irreducible candidates with 16 permitted rotations each, the last
+    row also keeping the stacked indexes injective; the policer set takes the next one."""
+    row_sizes, pol_sizes = vol_sizes(profiles)
+    full_width = profiles["full"]["CMS_IDX_W"]
+    rows = []
+    for first, polys in candidates(VOL_SEED):
+        row_ok = vol_masks(polys, row_sizes)
+        pol_ok = vol_masks(polys, pol_sizes)
+        for offset in range(len(polys)):
+            index = first + offset
+            poly = int(polys[offset])
+            if poly in excluded or any(poly == row[1] for row in rows):
+                continue
+            mask = row_ok[offset] if len(rows) < CMS_ROWS else pol_ok[offset]
+            if mask.sum() < ROT_ENTRIES or not irreducible(poly):
+                continue
+            table = [int(r) for r in np.flatnonzero(mask)[:ROT_ENTRIES]]
+            if len(rows) < CMS_ROWS - 1:
+                rows.append((index, poly, table))
+            elif len(rows) == CMS_ROWS - 1:
+                polys_so_far = [row[1] for row in rows] + [poly]
+                tables_so_far = [row[2] for row in rows] + [table]
+                if stacked_injective(polys_so_far, tables_so_far, full_width):
+                    rows.append((index, poly, table))
+            else:
+                return rows, (index, poly, table)
+    raise AssertionError("candidate stream ended")
+
+
+def vol_verify(profiles, rows, pol, excluded):
+    row_sizes, pol_sizes = vol_sizes(profiles)
+    polys = [row[1] for row in rows] + [pol[1]]
+    if len(set(polys)) != len(polys) or set(polys) & excluded:
+        fail("a meter generator repeats another generator")
+    for poly in polys:
+        shape = galois.Poly.Int(poly)
+        if shape.degree != DEGREE or not shape.is_irreducible():
+            fail(f"{poly:#x} is not an irreducible degree-32 polynomial")
+
+    roles = [(f"ROW_ROT[{r}]", row[1], row[2], row_sizes) for r, row in enumerate(rows)]
+    roles.append(("POL_ROT", pol[1], pol[2], pol_sizes))
+    for name, poly, table, sizes in roles:
+        if len(table) != ROT_ENTRIES:
+            fail(f"{name} has {len(table)} entries")
+        passing = [r for r in range(VOL_KEY_W) if vol_rotation_passes(poly, r, sizes)]
+        if table != passing[:ROT_ENTRIES]:
+            fail(f"{name} disagrees with galois: permitted {passing}")
+        failing = [r for r in range(table[-1]) if r not in table]
+        print(
+            f"{name}: {len(passing)} of {VOL_KEY_W} rotations pass at index widths {sizes}, "
+            f"failing below the last entry: {failing}"
+        )
+
+    full_width = profiles["full"]["CMS_IDX_W"]
+    row_polys = [row[1] for row in rows]
+    tables = [row[2] for row in rows]
+    if not stacked_injective(row_polys, tables, full_width):
+        fail("the stacked row indexes are not injective on IPv4 /32 keys")
+    print(
+        f"stacked row indexes: rank {VOL_V4_W} of {CMS_ROWS * full_width} x {VOL_V4_W} on IPv4 /32 keys, "
+        f"every salt index and direction"
+    )
+    for name, width in (("layout", profiles["layout"]["CMS_IDX_W"]), ("formal", profiles["formal"]["CMS_IDX_W"])):
+        ranks = sorted(
+            {stacked_rank(row_polys, tables, s, 0, width) for s in range(ROT_ENTRIES)}
+        )
+        print(f"stacked row indexes at the {name} size ({CMS_ROWS * width} bits): ranks {ranks}")
+
+
+def vol_package_text(rows, pol):
+    lines = [
+        "// generated by scripts/gen_hash_pkg.py, do not edit",
+        "package shm_vol_hash_pkg;",
+        "",
+        "  // generator polynomials, x^32 term implied",
+        f"  localparam logic [31:0] POLY_ROW[{CMS_ROWS}] = '{{"
+        + ", ".join(f"32'h{row[1] & 0xFFFFFFFF:08x}" for row in rows)
+        + "};",
+        f"  localparam logic [31:0] POLY_POL_SET = 32'h{pol[1] & 0xFFFFFFFF:08x};",
+        "",
+        "  // ipv4 keys are turned so that the address takes the place of an ipv6 /64 prefix",
+        f"  localparam int V4_ALIGN_ROT = {V4_ALIGN_ROT};",
+        "",
+        "  // permitted salt rotations",
+        f"  localparam int ROT_ENTRIES = {ROT_ENTRIES};",
+        f"  localparam int ROW_ROT[{CMS_ROWS}][ROT_ENTRIES] = '{{",
+        ",\n".join("      '{" + ", ".join(str(r) for r in row[2]) + "}" for row in rows),
+        "  };",
+        "  localparam int POL_ROT[ROT_ENTRIES] = '{",
+        ",\n".join(f"      {r}" for r in pol[2]),
+        "  };",
+        "",
+        "endpackage",
+        "",
+    ]
+    return "\n".join(lines)
+
+
+def vol_examples(profiles, rows, pol):
+    full = profiles["full"]
+    for ipv6, direction, length, address, salt in VOL_EXAMPLES:
+        key = vol_key(ipv6, direction, length, address)
+        indexes = [
+            vol_index(key, salt, row[2][salt & 0xF], row[1], full["CMS_IDX_W"]) for row in rows
+        ]
+        pol_set = vol_index(key, salt, pol[2][salt & 0xF], pol[1], full["POL_SET_W"])
+        print(
+            f"example key {key:#020x} salt {salt:#018x}: rows "
+            + " ".join(f"{index:#05x}" for index in indexes)
+            + f", policer set {pol_set:#04x}"
+        )
+
+
+def meter_block():
+    profiles = read_vol_profiles(VOL_PKG_IN)
+    excluded = scan_polys()
+    rows, pol = vol_choose(profiles, excluded)
+    print(f"meter seed {VOL_SEED}")
+    for r, (index, poly, table) in enumerate(rows):
+        print(f"P{r + 1} POLY_ROW[{r}]     {poly:#011x}  candidate {index}  rotations {table}")
+    print(f"P5 POLY_POL_SET    {pol[1]:#011x}  candidate {pol[0]}  rotations {pol[2]}")
+    vol_verify(profiles, rows, pol, excluded)
+    vol_examples(profiles, rows, pol)
+    return vol_package_text(rows, pol)
+
+
+def scan_block(args):
     profiles = read_profiles(PKG_IN)
     chosen, key_mask, field_mask, sizes = choose(profiles)
     key_rot = first_rotations(key_mask)
@@ -533,9 +794,6 @@ def main():
             fail(f"the example key admits nothing at W[7:4] = {salt_index}")
         print(f"example key, W[7:4] = {salt_index}: key term {key_term}, first admitted {dotted(first)}")
 
-    args.out.write_text(package_text(chosen, key_rot, field_rot))
-    print(f"wrote {args.out}")
-
     if args.vectors:
         vectors(
             args.vectors,
@@ -547,6 +805,36 @@ def main():
             args.vector_seed,
         )
         print(f"wrote {args.count} {args.profile} vectors to {args.vectors}")
+
+    return package_text(chosen, key_rot, field_rot)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=("all", "scan", "meter"), default="all")
+    parser.add_argument("--check", action="store_true", help="compare with the packages in rtl/, write nothing")
+    parser.add_argument("--out", type=pathlib.Path, default=PKG_OUT)
+    parser.add_argument("--vol-out", type=pathlib.Path, default=VOL_PKG_OUT)
+    parser.add_argument("--vectors", type=pathlib.Path, help="write random scan detector test vectors here")
+    parser.add_argument("--count", type=int, default=2000)
+    parser.add_argument("--profile", choices=("full", "layout", "formal"), default="full")
+    parser.add_argument("--vector-seed", type=int, default=1)
+    args = parser.parse_args()
+
+    outputs = []
+    if args.block in ("all", "scan"):
+        outputs.append((args.out, scan_block(args)))
+    if args.block in ("all", "meter"):
+        outputs.append((args.vol_out, meter_block()))
+
+    for path, text in outputs:
+        if args.check:
+            if not path.exists() or path.read_text() != text:
+                fail(f"{path} differs from the generator output")
+            print(f"{path} matches")
+        else:
+            path.write_text(text)
+            print(f"wrote {path}")
 
 
 if __name__ == "__main__":
