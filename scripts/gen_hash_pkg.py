@@ -664,17 +664,23 @@ def vol_verify(profiles, rows, pol, excluded):
 
     roles = [(f"ROW_ROT[{r}]", row[1], row[2], row_sizes) for r, row in enumerate(rows)]
     roles.append(("POL_ROT", pol[1], pol[2], pol_sizes))
+    common = set(range(VOL_KEY_W))
     for name, poly, table, sizes in roles:
         if len(table) != ROT_ENTRIES:
             fail(f"{name} has {len(table)} entries")
         passing = [r for r in range(VOL_KEY_W) if vol_rotation_passes(poly, r, sizes)]
         if table != passing[:ROT_ENTRIES]:
             fail(f"{name} disagrees with galois: permitted {passing}")
+        if name != "POL_ROT":
+            common &= set(passing)
         failing = [r for r in range(table[-1]) if r not in table]
+        # unaligned, the ipv4 window of rotation r is the aligned window of r - 32
+        unaligned = [r for r in passing if (r - V4_ALIGN_ROT) % VOL_KEY_W in passing]
         print(
-            f"{name}: {len(passing)} of {VOL_KEY_W} rotations pass at index widths {sizes}, "
-            f"failing below the last entry: {failing}"
+            f"{name}: {len(passing)} of {VOL_KEY_W} rotations pass at index widths {sizes} "
+            f"({len(unaligned)} without the IPv4 alignment), failing below the last entry: {failing}"
         )
+    print(f"rotations permitted for all four rows: {sorted(common)}")
 
     full_width = profiles["full"]["CMS_IDX_W"]
     row_polys = [row[1] for row in rows]
