@@ -1,18 +1,19 @@
 module tb_ram_1r1w;
 
-  localparam int LANES = 5;
+  localparam int LANES = 7;
   localparam int SLOTS = 4;
   localparam int CYCLES = 20000;
   localparam int WATCHDOG_CYCLES = 25000;
-  localparam int WORDS = 13;
+  localparam int WORDS = 23;
   localparam int VERSIONS = 3;
   localparam int LATENCY_MAX = 3;
   localparam int FLOP_BITS_MAX = 4096;
 
-  // full sketch, layout sketch, formal sketch, full blacklist, formal blacklist
-  localparam int DEPTHS[LANES] = '{8192, 2048, 4, 1024, 1};
-  localparam int WIDTHS[LANES] = '{340, 340, 116, 388, 388};
-  localparam bit LIVES[LANES] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+  // full sketch, layout sketch, formal sketch, full blacklist, formal blacklist, meter sketch row,
+  // meter policer
+  localparam int DEPTHS[LANES] = '{8192, 2048, 4, 1024, 1, 4096, 256};
+  localparam int WIDTHS[LANES] = '{340, 340, 116, 388, 388, 39, 724};
+  localparam bit LIVES[LANES] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b1};
 
   // rows that share a live-table row, and rows in other banks
   localparam int ROWS[LANES][SLOTS] = '{
@@ -20,7 +21,9 @@ module tb_ram_1r1w;
       '{0, 1, 64, 2047},
       '{0, 1, 2, 3},
       '{0, 255, 256, 1023},
-      '{0, 0, 0, 0}
+      '{0, 0, 0, 0},
+      '{1, 2, 2113, 4095},
+      '{0, 1, 128, 255}
   };
 
   logic clk = 1'b0;
@@ -209,6 +212,7 @@ module tb_ram_1r1w;
     check_lane(0, g_lane[0].choices, g_lane[0].returned, g_lane[0].skipped, g_lane[0].idle_reads);
     check_lane(1, g_lane[1].choices, g_lane[1].returned, g_lane[1].skipped, g_lane[1].idle_reads);
     check_lane(2, g_lane[2].choices, g_lane[2].returned, g_lane[2].skipped, g_lane[2].idle_reads);
+    check_lane(5, g_lane[5].choices, g_lane[5].returned, g_lane[5].skipped, g_lane[5].idle_reads);
 
     total_passed = 0;
     total_failed = 0;
