@@ -526,3 +526,53 @@ Error cases
        ``STICKY[1]`` set
    * - Verdict stream backpressured
      - Input closed until the verdict FIFO has drained
+
+Shared modules
+--------------
+
+The modules below know nothing of the scan detector's tables or registers and
+import no block package. The volumetric meter instantiates the same files with
+its own parameters, and neither block copies the other's logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters (scan detector values)
+     - Function
+   * - ``shm_fifo``
+     - ``DEPTH`` (16), ``WIDTH`` (16)
+     - Synchronous FIFO, used for verdicts
+   * - ``shm_ram_1r1w``
+     - ``DEPTH``, ``WIDTH``, ``LIVE_IN_FLOPS`` (sketch 8,192 x 340 with a
+       register-file live table, blacklist 1,024 x 388 with live bits in flops)
+     - One-read one-write table built from two single-port copies and a
+       live-copy table, with the read ordering given under Tables
+   * - ``shm_ram_1rw``
+     - ``DEPTH``, ``WIDTH``
+     - Single-port RAM on ``fakeram7_2048x39`` from 2,048 rows up and on
+       ``fakeram7_256x256`` below, flops up to 4,096 bits
+   * - ``shm_rf_1r1w``
+     - ``DEPTH``, ``WIDTH``
+     - Register file with a bit mask on ``fakeregfile_128x64``, flops up to
+       4,096 bits
+   * - ``shm_remainder``
+     - ``IN_W`` (64, 128 or 144), ``REM_W`` (32), ``POLY``
+     - Remainder of v(x)·x^REM_W modulo x^REM_W + ``POLY`` as one XOR
+       network, one instance per remainder
+   * - ``shm_time_base``
+     - ``TIME_W`` (64), ``MS_W`` (32), ``WINDOW_W`` (16), ``EPOCH_W`` (16),
+       ``NS_PER_MS`` (1,000,000), ``STEP_LIMIT_NS`` (1,000,000)
+     - Millisecond clock, tick, step detection, window counter, window end
+       and epoch, as in Time base and windows
+   * - ``shm_axil_slave``
+     - ``ADDR_W`` (12), ``DATA_W`` (32)
+     - AXI4-Lite handshakes and responses
+
+``shm_axil_slave`` takes writes and reads with the timing of the interface
+document (Register timing) and knows no register. In the cycle of a taken
+write it presents the address, data and strobes to the block's register
+decode, which returns the write's error flag in the same cycle. In the cycle
+of a taken read it presents the address, and the decode returns the read data
+and error flag in the same cycle. A read with its error flag set is answered
+with SLVERR and zero data, and a write with its error flag set with SLVERR.
