@@ -13,6 +13,14 @@ from vol_params import PROFILES  # noqa: E402
 from vol_stim import make_desc  # noqa: E402
 
 
+# examples of the meter's hashes document: key, salt (window and policer), row indexes, policer set
+EXAMPLES = (
+    (0x1F_0000_0000_C000_0201, 0, (0x510, 0xD54, 0x198, 0xD04), 0x86),
+    (0x57_0000_0000_C633_6400, 0x0123_4567_89AB_CDEF, (0xEB4, 0xB95, 0xF11, 0x75D), 0x38),
+    (0xAF_2001_0DB8_0000_0000, 0xFEDC_BA98_7654_3210, (0xA21, 0x4E8, 0xE7B, 0x639), 0xD6),
+)
+
+
 class SelfCheckError(Exception):
     pass
 
@@ -50,6 +58,14 @@ def run(vectors=400, quiet=False, seed=7, path=HASH_PKG):
     for table in package["row_rot"] + [package["pol_rot"]]:
         expect(all(0 <= amount < 72 for amount in table), "a rotation table holds a rotation outside 0 to 71")
     say(f"irreducible: {len(polys)} generators")
+
+    # examples of the hashes document, against the committed package only
+    if path == HASH_PKG:
+        hasher = Hasher(PROFILES["full"], package)
+        for key, salt, rows, pol_set in EXAMPLES:
+            expect(hasher.row_indexes(key, salt) == rows, f"row indexes of example key {key:#x} differ")
+            expect(hasher.pol_set(key, salt) == pol_set, f"policer set of example key {key:#x} differs")
+        say(f"examples: {len(EXAMPLES)} keys agree with the hashes document")
 
     # every remainder and salted index against galois division
     for prof in PROFILES.values():
