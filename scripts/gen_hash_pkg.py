@@ -693,7 +693,11 @@ def vol_verify(profiles, rows, pol, excluded):
     )
     for name, width in (("layout", profiles["layout"]["CMS_IDX_W"]), ("formal", profiles["formal"]["CMS_IDX_W"])):
         ranks = sorted(
-            {stacked_rank(row_polys, tables, s, 0, width) for s in range(ROT_ENTRIES)}
+            {
+                stacked_rank(row_polys, tables, s, direction, width)
+                for s in range(ROT_ENTRIES)
+                for direction in (0, 1)
+            }
         )
         print(f"stacked row indexes at the {name} size ({CMS_ROWS * width} bits): ranks {ranks}")
 
