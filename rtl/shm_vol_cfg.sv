@@ -7,9 +7,7 @@ module shm_vol_cfg
     input  logic                                      i_s_axi_cfg_awvalid,
     output logic                                      o_s_axi_cfg_awready,
     input  logic      [   CFG_ADDR_W-1:0]             i_s_axi_cfg_awaddr,
-    /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are ignored by the register map
     input  logic      [   AXI_PROT_W-1:0]             i_s_axi_cfg_awprot,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                      i_s_axi_cfg_wvalid,
     output logic                                      o_s_axi_cfg_wready,
     input  logic      [   CFG_DATA_W-1:0]             i_s_axi_cfg_wdata,
@@ -20,9 +18,7 @@ module shm_vol_cfg
     input  logic                                      i_s_axi_cfg_arvalid,
     output logic                                      o_s_axi_cfg_arready,
     input  logic      [   CFG_ADDR_W-1:0]             i_s_axi_cfg_araddr,
-    /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are ignored by the register map
     input  logic      [   AXI_PROT_W-1:0]             i_s_axi_cfg_arprot,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                      o_s_axi_cfg_rvalid,
     input  logic                                      i_s_axi_cfg_rready,
     output logic      [   CFG_DATA_W-1:0]             o_s_axi_cfg_rdata,
@@ -197,6 +193,7 @@ module shm_vol_cfg
       .i_s_axi_awvalid(i_s_axi_cfg_awvalid),
       .o_s_axi_awready(o_s_axi_cfg_awready),
       .i_s_axi_awaddr (i_s_axi_cfg_awaddr),
+      .i_s_axi_awprot (i_s_axi_cfg_awprot),
       .i_s_axi_wvalid (i_s_axi_cfg_wvalid),
       .o_s_axi_wready (o_s_axi_cfg_wready),
       .i_s_axi_wdata  (i_s_axi_cfg_wdata),
@@ -207,19 +204,20 @@ module shm_vol_cfg
       .i_s_axi_arvalid(i_s_axi_cfg_arvalid),
       .o_s_axi_arready(o_s_axi_cfg_arready),
       .i_s_axi_araddr (i_s_axi_cfg_araddr),
+      .i_s_axi_arprot (i_s_axi_cfg_arprot),
       .o_s_axi_rvalid (o_s_axi_cfg_rvalid),
       .i_s_axi_rready (i_s_axi_cfg_rready),
       .o_s_axi_rdata  (o_s_axi_cfg_rdata),
       .o_s_axi_rresp  (o_s_axi_cfg_rresp),
-      .o_write_req    (write_req),
-      .o_write_addr   (write_addr),
-      .o_write_data   (wdata),
-      .o_write_strb   (write_strb),
-      .i_write_error  (write_error),
-      .o_read_req     (read_req),
-      .o_read_addr    (read_addr),
-      .i_read_data    (read_data),
-      .i_read_error   (read_error)
+      .o_wr_req       (write_req),
+      .o_wr_addr      (write_addr),
+      .o_wr_data      (wdata),
+      .o_wr_strb      (write_strb),
+      .i_wr_error     (write_error),
+      .o_rd_req       (read_req),
+      .o_rd_addr      (read_addr),
+      .i_rd_data      (read_data),
+      .i_rd_error     (read_error)
   );
 
   // register decode
@@ -567,6 +565,12 @@ module shm_vol_cfg
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
+
+  // register port
+  a_read_known :
+  assert property (read_req |-> !$isunknown({read_error, read_data}));
+  a_write_known :
+  assert property (write_req |-> !$isunknown(write_error));
 
   // banks
   for (genvar b = 0; b < CFG_BANKS; b++) begin : g_bank_checks
