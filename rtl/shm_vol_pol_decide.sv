@@ -251,7 +251,7 @@ module shm_vol_pol_decide
     end else begin
       entry_new.is_static = i_sw_cmd.is_static;
       entry_new.profile = i_sw_cmd.profile;
-      entry_new.expiry = i_sw_cmd.is_static ? '0 : ms + sw_hold;
+      entry_new.expiry = ms + sw_hold;
       entry_new.tat = now72;
     end
   end
@@ -475,7 +475,7 @@ module shm_vol_pol_decide
   assign o_occupancy_inc = insert_ok && !key_expired && any_free;
   assign o_occupancy_dec = way_count(clear_ways);
   assign o_refuse = (is_hdr && !key_live && i_cross && !can_store) ||
-      (is_sw_insert && !key_live && !can_store);
+      (is_sw_insert && !key_live && gen_current && !space);
   assign o_bucket_write = insert_ok || (is_hdr && key_live && conform);
 
 endmodule
