@@ -1,35 +1,35 @@
-module shm_evt
-  import shm_pkg::*;
-(
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  record_t [RECS_PER_ITEM-1:0] i_rec,
-    input  logic    [RECS_PER_ITEM-1:0] i_rec_valid,
-    output logic                        o_m_axis_event_tvalid,
-    input  logic                        i_m_axis_event_tready,
-    output logic    [      EVENT_W-1:0] o_m_axis_event_tdata,
-    output logic    [  EVT_COUNT_W-1:0] o_count,
-    output logic    [   EVT_LOST_W-1:0] o_lost
+module shm_evt #(
+    parameter  int WIDTH   = 128,
+    parameter  int DEPTH   = 64,
+    parameter  int LANES   = 4,
+    localparam int COUNT_W = $clog2(DEPTH + 1),
+    localparam int LOST_W  = $clog2(LANES + 1)
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic [  LANES-1:0][WIDTH-1:0] i_rec,
+    input  logic [  LANES-1:0]            i_rec_valid,
+    output logic                          o_m_axis_event_tvalid,
+    input  logic                          i_m_axis_event_tready,
+    output logic [  WIDTH-1:0]            o_m_axis_event_tdata,
+    output logic [COUNT_W-1:0]            o_count,
+    output logic [ LOST_W-1:0]            o_lost
 );
 
-  localparam int BANKS = RECS_PER_ITEM;
+  localparam int BANKS = LANES;
   localparam int BANK_W = $clog2(BANKS);
-  localparam int ROWS = EFIFO_DEPTH / BANKS;
+  localparam int ROWS = DEPTH / BANKS;
   localparam int ROW_W = $clog2(ROWS);
-  localparam int PTR_W = $clog2(EFIFO_DEPTH);
-  localparam int COUNT_W = $clog2(EFIFO_DEPTH + 1);
-  localparam int TAKE_W = $clog2(RECS_PER_ITEM + 1);
-  localparam logic [COUNT_W-1:0] DEPTH_COUNT = COUNT_W'(EFIFO_DEPTH);
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int TAKE_W = LOST_W;
+  localparam logic [COUNT_W-1:0] DEPTH_COUNT = COUNT_W'(DEPTH);
 
   // geometry checks
-  if (EFIFO_DEPTH != 2 ** PTR_W) begin : g_depth_check
-    $error("shm_evt: EFIFO_DEPTH must be a power of two");
+  if (DEPTH != 2 ** PTR_W) begin : g_depth_check
+    $error("shm_evt: DEPTH must be a power of two");
   end
-  if (BANKS != 2 ** BANK_W) begin : g_banks_check
-    $error("shm_evt: RECS_PER_ITEM must be a power of two");
-  end
-  if ($bits(record_t) != EVENT_W) begin : g_record_check
-    $error("shm_evt: record_t must fill the event stream");
+  if ((BANKS != 2 ** BANK_W) || (BANKS < 2)) begin : g_banks_check
+    $error("shm_evt: LANES must be a power of two of at least 2");
   end
 
   logic [PTR_W-1:0] wr_ptr_r;
@@ -42,13 +42,13 @@ module shm_evt
   logic [TAKE_W-1:0] offered;
   logic [TAKE_W-1:0] taken;
   logic pop;
-  record_t [BANKS-1:0] bank_head;
-  record_t head;
+  logic [BANKS-1:0][WIDTH-1:0] bank_head;
+  logic [WIDTH-1:0] head;
 
   // records that fit
   always_comb begin
     offered = '0;
-    for (int k = 0; k < RECS_PER_ITEM; k++) begin
+    for (int k = 0; k < LANES; k++) begin
       offered = offered + TAKE_W'(i_rec_valid[k]);
     end
 
@@ -83,7 +83,7 @@ module shm_evt
   // interleaved banks
   // entry n sits in bank n[1:0], so the records of one cycle land in different banks
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    record_t mem[ROWS];
+    logic [WIDTH-1:0] mem[ROWS];
     logic [BANK_W-1:0] lane;
     logic row_carry;
     logic [ROW_W-1:0] row;
@@ -119,7 +119,7 @@ module shm_evt
   a_controls_known :
   assert property (!$isunknown({i_rec_valid, i_m_axis_event_tready}));
   a_valid_packed :
-  assert property ((i_rec_valid & (i_rec_valid + RECS_PER_ITEM'(1))) == '0);
+  assert property ((i_rec_valid & (i_rec_valid + LANES'(1))) == '0);
   a_count_range :
   assert property (count_r <= DEPTH_COUNT);
   a_pointers_match_count :

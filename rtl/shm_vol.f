@@ -12,7 +12,9 @@ rtl/shm_vol_key.sv
 rtl/shm_vol_hash.sv
 rtl/shm_vol_cost.sv
 rtl/shm_vol_cms.sv
+rtl/shm_vol_pol_decide.sv
 rtl/shm_vol_pol.sv
 rtl/shm_vol_age.sv
+rtl/shm_vol_cfg_regs.sv
 rtl/shm_vol_cfg.sv
 rtl/shm_vol_top.sv

@@ -18,7 +18,6 @@ module shm_vol_age
     output logic                               o_window_end,
     output logic      [           MS_BITS-1:0] o_ms,
     output logic      [        EPOCH_BITS-1:0] o_epoch,
-    output logic      [         TIME_BITS-1:0] o_now,
     output logic                               o_scan_wait,
     output logic                               o_time_step,
     output logic                               o_overdue
@@ -326,7 +325,6 @@ module shm_vol_age
   assign o_window_end = window_end;
   assign o_ms = ms;
   assign o_epoch = epoch;
-  assign o_now = now_r;
   assign o_scan_wait = (scan_due_r != '0) && !scan_inject;
   assign o_time_step = time_step;
   assign o_overdue = prev_pass_old || (cur_pass_old && (cms_ptr_r != '0));
