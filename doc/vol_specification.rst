@@ -243,7 +243,9 @@ and otherwise it is refused. An item whose policer salt generation is older
 than the current one is refused whatever the row holds, with an overflow
 record (cause 1). A refusal because the set is full writes an overflow record
 (cause 0) only when the set's overflow stamp is not already the item's epoch
-stamp, and sets the stamp. Every refusal is counted in ``CNT_REFUSE``. The
+stamp, and sets the stamp. ``CNT_REFUSE`` counts every refused header
+insert, for either cause, and every software insert refused because the set
+is full. The
 inserting header is checked against its new entry like a listed header, and
 its verdict is detected. A refused header passes with verdict refused. Every
 later header of a refused prefix whose estimate reaches the threshold tries
@@ -406,8 +408,14 @@ before it and the header accepted after it.
 
 The hold time is ``OP_ARG``, or ``HOLD_MS`` of the op's bank when
 ``OP_ARG`` is zero. A static entry keeps the expiry field it was written
-with and never expires. Every op reports its policer set. Fields of an op
-that found nothing read as zero.
+with and never expires.
+
+When an op completes, all result registers are replaced. A policer op
+reports its policer set. An insert that is done or updated reports the way,
+flags, profile, expiry and TAT of the entry as stored. A delete or read
+reports those of the entry it found. A sketch read reports the four counters
+and the estimate, and its policer fields read as zero. Every other field
+reads as zero, and so do all of them before the first op completes.
 
 Events
 ------
