@@ -101,7 +101,8 @@ module shm_top
 
   // pipeline registers
   logic        [      PIPE_LAST:1]             valid_r;
-  item_t                                       pipe_r         [1:PIPE_LAST];
+  // packed, so synthesis keeps the stages in flops instead of inferring one memory
+  item_t       [      PIPE_LAST:1]             pipe_r;
   item_t                                       s0_item;
   item_t                                       stage          [1:PIPE_LAST];
   item_t                                       stage_in       [1:PIPE_LAST];
