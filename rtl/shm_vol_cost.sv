@@ -5,9 +5,7 @@ module shm_vol_cost
     input  logic      [          7:2] i_stage_valid,
     input  logic      [    LEN_W-1:0] i_s2_len,
     input  logic      [TIME_BITS-1:0] i_s2_now,
-    /* verilator lint_off UNUSEDSIGNAL */  // the profile action is applied by the policer
     input  profiles_t                 i_s2_profiles,
-    /* verilator lint_on UNUSEDSIGNAL */
     output costs_t                    o_s8_cost
 );
 
@@ -16,147 +14,89 @@ module shm_vol_cost
   localparam int WIDE_W = PRODUCT_W + SHIFT_MAX;
   localparam int DROP_W = RATE_FRAC - TAT_FRAC;
   localparam int SPAN_W = TOLERANCE_W + TAT_FRAC;
-  localparam int GAP_W = COST_W + 1;
-  localparam int HALF_W = TAT_W / 2;
-  localparam int LOW_NOW_W = HALF_W - TAT_FRAC;
-  localparam int HIGH_NOW_W = TIME_BITS - LOW_NOW_W;
-  localparam int COST_HI_W = COST_W - HALF_W;
-  localparam int GAP_HI_W = GAP_W - HALF_W;
 
   if (WIDE_W - DROP_W != COST_W) begin : g_cost_check
     $error("COST_W does not hold the shifted product");
   end
 
-  if (COST_HI_W <= 0 || GAP_HI_W <= 0) begin : g_half_check
-    $error("bucket adds are split at bit %0d", HALF_W);
-  end
+  // s3 to s6 operands, carried unchanged
+  logic      [          6:3][      LEN_W-1:0] len_r;
+  logic      [          6:3][  TIME_BITS-1:0] now_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // the profile action is applied by the policer
+  profiles_t [          6:3]                  profiles_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // s3 operands
-  logic   [     LEN_W-1:0]                  s3_len_r;
-  logic   [ TIME_BITS-1:0]                  s3_now_r;
-  logic   [  PROFILES-1:0][RATE_MANT_W-1:0] s3_mant_r;
-  logic   [  PROFILES-1:0][ RATE_EXP_W-1:0] s3_exp_r;
-  logic   [  PROFILES-1:0][TOLERANCE_W-1:0] s3_tol_r;
-
-  // s4 products
-  logic   [ TIME_BITS-1:0]                  s4_now_r;
-  logic   [  PROFILES-1:0][  PRODUCT_W-1:0] s4_product_nxt;
-  logic   [  PROFILES-1:0][  PRODUCT_W-1:0] s4_product_r;
-  logic   [  PROFILES-1:0][ RATE_EXP_W-1:0] s4_exp_r;
-  logic   [  PROFILES-1:0][TOLERANCE_W-1:0] s4_tol_r;
-
-  // s5 costs
-  logic   [ TIME_BITS-1:0]                  s5_now_r;
-  logic   [  PROFILES-1:0][     COST_W-1:0] s5_cost_nxt;
-  logic   [  PROFILES-1:0][     COST_W-1:0] s5_cost_r;
-  logic   [  PROFILES-1:0][TOLERANCE_W-1:0] s5_tol_r;
-
-  // s6 tolerance left after the cost
-  logic   [ TIME_BITS-1:0]                  s6_now_r;
-  logic   [  PROFILES-1:0][      GAP_W-1:0] s6_gap_nxt;
-  logic   [  PROFILES-1:0][      GAP_W-1:0] s6_gap_r;
-  logic   [  PROFILES-1:0][     COST_W-1:0] s6_cost_r;
-  logic   [  PROFILES-1:0]                  s6_fits_r;
-
-  // s7 low halves
-  logic   [HIGH_NOW_W-1:0]                  s7_now_hi_r;
-  logic   [  PROFILES-1:0][       HALF_W:0] s7_sum_lo_nxt;
-  logic   [  PROFILES-1:0][       HALF_W:0] s7_sum_lo_r;
-  logic   [  PROFILES-1:0][       HALF_W:0] s7_limit_lo_nxt;
-  logic   [  PROFILES-1:0][       HALF_W:0] s7_limit_lo_r;
-  logic   [  PROFILES-1:0][   GAP_HI_W-1:0] s7_gap_hi_r;
-  logic   [  PROFILES-1:0][     COST_W-1:0] s7_cost_r;
-  logic   [  PROFILES-1:0]                  s7_fits_r;
+  // s7 costs
+  logic      [TIME_BITS-1:0]                  s7_now_r;
+  logic      [ PROFILES-1:0][     COST_W-1:0] s7_cost_nxt;
+  logic      [ PROFILES-1:0][     COST_W-1:0] s7_cost_r;
+  logic      [ PROFILES-1:0][TOLERANCE_W-1:0] s7_tol_r;
+  logic      [    TAT_W-1:0]                  s7_now72;
 
   // s8 figures
-  costs_t                                   s8_cost_nxt;
-  costs_t                                   s8_cost_r;
+  costs_t                                     s8_cost_nxt;
+  costs_t                                     s8_cost_r;
 
-  logic   [    HALF_W-1:0]                  s6_now72_lo;
-
-  assign s6_now72_lo = {s6_now_r[LOW_NOW_W-1:0], TAT_FRAC'(0)};
+  assign s7_now72 = {s7_now_r, TAT_FRAC'(0)};
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_profile
+    logic [PRODUCT_W-1:0] product;
     /* verilator lint_off UNUSEDSIGNAL */  // fractions below 1/256 ns are dropped
-    logic [WIDE_W-1:0] wide;
+    logic [   WIDE_W-1:0] wide;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [SPAN_W-1:0] span;
-    logic [HALF_W-1:0] cost_hi;
-    logic [HALF_W-1:0] gap_hi;
+    logic [   SPAN_W-1:0] span;
+    logic [    TAT_W-1:0] span_ext;
+    logic [    TAT_W-1:0] cost_neg;
+    logic [    TAT_W-1:0] save_sum;
+    logic [    TAT_W-1:0] save_carry;
 
-    // length times mantissa
-    assign s4_product_nxt[p] = s3_len_r * s3_mant_r[p];
+    // s6 length times rate, less the fraction bits dropped
+    assign product = len_r[6] * profiles_r[6][p].rate_mant;
+    assign wide = WIDE_W'(product) << profiles_r[6][p].rate_exp;
+    assign s7_cost_nxt[p] = wide[WIDE_W-1:DROP_W];
 
-    // exponent shift, less the fraction bits dropped
-    assign wide = WIDE_W'(s4_product_r[p]) << s4_exp_r[p];
-    assign s5_cost_nxt[p] = wide[WIDE_W-1:DROP_W];
-
-    // signed room, tolerance minus cost
-    assign span = {s5_tol_r[p], TAT_FRAC'(0)};
-    assign s6_gap_nxt[p] = GAP_W'(span) - GAP_W'(s5_cost_r[p]);
-
-    // low halves of now plus cost and now plus room
-    assign s7_sum_lo_nxt[p] = (HALF_W + 1)'(s6_now72_lo) + (HALF_W + 1)'(s6_cost_r[p][HALF_W-1:0]);
-    assign s7_limit_lo_nxt[p] = (HALF_W + 1)'(s6_now72_lo) + (HALF_W + 1)'(s6_gap_r[p][HALF_W-1:0]);
-
-    // high halves with the carries
-    assign cost_hi = HALF_W'(s7_cost_r[p][COST_W-1:HALF_W]);
-    assign gap_hi = HALF_W'($signed(s7_gap_hi_r[p]));
+    // s7 limit in carry-save form
+    // The +1 of the negated cost goes into the free low carry bit, so the stage keeps one carry chain.
+    assign span = {s7_tol_r[p], TAT_FRAC'(0)};
+    assign span_ext = TAT_W'(span);
+    assign cost_neg = ~TAT_W'(s7_cost_r[p]);
+    assign save_sum = s7_now72 ^ span_ext ^ cost_neg;
+    assign save_carry = {
+      (s7_now72[TAT_W-2:0] & span_ext[TAT_W-2:0]) |
+      (s7_now72[TAT_W-2:0] & cost_neg[TAT_W-2:0]) |
+      (span_ext[TAT_W-2:0] & cost_neg[TAT_W-2:0]),
+      1'b1
+    };
 
     always_comb begin
-      s8_cost_nxt[p].fits = s7_fits_r[p];
+      s8_cost_nxt[p].fits = (s7_cost_r[p] <= COST_W'(span));
       s8_cost_nxt[p].cost = s7_cost_r[p];
-      s8_cost_nxt[p].now_plus_cost = {
-        s7_now_hi_r + cost_hi + HALF_W'(s7_sum_lo_r[p][HALF_W]), s7_sum_lo_r[p][HALF_W-1:0]
-      };
-      s8_cost_nxt[p].limit = {
-        s7_now_hi_r + gap_hi + HALF_W'(s7_limit_lo_r[p][HALF_W]), s7_limit_lo_r[p][HALF_W-1:0]
-      };
+      s8_cost_nxt[p].limit = save_sum + save_carry;
+      s8_cost_nxt[p].now_plus_cost = s7_now72 + TAT_W'(s7_cost_r[p]);
     end
   end
 
   // stage registers
   always_ff @(posedge i_clk) begin
     if (i_stage_valid[2]) begin
-      s3_len_r <= i_s2_len;
-      s3_now_r <= i_s2_now;
-      for (int p = 0; p < PROFILES; p++) begin
-        s3_mant_r[p] <= i_s2_profiles[p].rate_mant;
-        s3_exp_r[p]  <= i_s2_profiles[p].rate_exp;
-        s3_tol_r[p]  <= i_s2_profiles[p].tolerance_ns;
-      end
+      len_r[3]      <= i_s2_len;
+      now_r[3]      <= i_s2_now;
+      profiles_r[3] <= i_s2_profiles;
     end
 
-    if (i_stage_valid[3]) begin
-      s4_now_r     <= s3_now_r;
-      s4_product_r <= s4_product_nxt;
-      s4_exp_r     <= s3_exp_r;
-      s4_tol_r     <= s3_tol_r;
-    end
-
-    if (i_stage_valid[4]) begin
-      s5_now_r  <= s4_now_r;
-      s5_cost_r <= s5_cost_nxt;
-      s5_tol_r  <= s4_tol_r;
-    end
-
-    if (i_stage_valid[5]) begin
-      s6_now_r  <= s5_now_r;
-      s6_gap_r  <= s6_gap_nxt;
-      s6_cost_r <= s5_cost_r;
-      for (int p = 0; p < PROFILES; p++) begin
-        s6_fits_r[p] <= !s6_gap_nxt[p][GAP_W-1];
+    for (int k = 3; k < 6; k++) begin
+      if (i_stage_valid[k]) begin
+        len_r[k+1]      <= len_r[k];
+        now_r[k+1]      <= now_r[k];
+        profiles_r[k+1] <= profiles_r[k];
       end
     end
 
     if (i_stage_valid[6]) begin
-      s7_now_hi_r   <= s6_now_r[TIME_BITS-1:LOW_NOW_W];
-      s7_sum_lo_r   <= s7_sum_lo_nxt;
-      s7_limit_lo_r <= s7_limit_lo_nxt;
-      s7_cost_r     <= s6_cost_r;
-      s7_fits_r     <= s6_fits_r;
+      s7_now_r  <= now_r[6];
+      s7_cost_r <= s7_cost_nxt;
       for (int p = 0; p < PROFILES; p++) begin
-        s7_gap_hi_r[p] <= s6_gap_r[p][GAP_W-1:HALF_W];
+        s7_tol_r[p] <= profiles_r[6][p].tolerance_ns;
       end
     end
 
