@@ -2,6 +2,7 @@ module shm_vol_cost
   import shm_vol_pkg::*;
 (
     input  logic                      i_clk,
+    input  logic                      i_rst_n,
     input  logic      [          7:2] i_stage_valid,
     input  logic      [    LEN_W-1:0] i_s2_len,
     input  logic      [TIME_BITS-1:0] i_s2_now,
@@ -140,24 +141,24 @@ module shm_vol_cost
   assign s8_now72 = o_s8_cost[0].now_plus_cost - TAT_W'(o_s8_cost[0].cost);
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_check
-    assert property (@(posedge i_clk) $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_stage_valid[7]
     ) |-> o_s8_cost[p] == $past(
         ref_r[7][p]
     ))
     else $error("profile %0d bucket figures disagree with the straight-line sum", p);
 
-    assert property (@(posedge i_clk) $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_stage_valid[7]
     ) && o_s8_cost[p].fits |-> (o_s8_cost[p].limit - s8_now72) < (TAT_W'(1) << SPAN_W))
     else $error("profile %0d fits but its limit is beyond now plus tolerance", p);
 
-    assert property (@(posedge i_clk) $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_stage_valid[7]
     ) |-> (o_s8_cost[p].now_plus_cost - TAT_W'(o_s8_cost[p].cost)) == s8_now72)
     else $error("profile %0d carries another now", p);
 
-    assert property (@(posedge i_clk) $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_stage_valid[7]
     ) && (o_s8_cost[p].cost == '0) |-> o_s8_cost[p].fits)
     else $error("profile %0d refuses a zero cost", p);

@@ -208,6 +208,7 @@ module shm_vol_top
 
   shm_vol_cost u_cost (
       .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_stage_valid(cost_stage_valid),
       .i_s2_len     (stage[2].len),
       .i_s2_now     (stage[2].ctx.now),
