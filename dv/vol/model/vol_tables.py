@@ -215,13 +215,13 @@ class Tables:
         result = {"result": RES_OK, "way": 0, "set": 0, "valid": 0, "static": 0, "profile": 0, "expiry": 0,
                   "tat": 0, "counts": [0] * prof.cms_rows, "estimate": 0}
         item.result = result
-        result["set"] = item.pol_set
         if op == OP_CMS_READ:
             counts = [self.cms_read(item, row, index) for row, index in enumerate(item.rows)]
             result["counts"] = counts
             result["estimate"] = min(counts)
             return
         row = self.pol[item.pol_set]
+        result["set"] = item.pol_set
         ms = item.ms
 
         def report(way):
@@ -245,7 +245,6 @@ class Tables:
                 return
             if item.gen != gen:
                 result["result"] = RES_STALE
-                item.refused = True
                 return
             way = self.insert(item, row, item.key, item.op_profile, item.op_static, expiry, (item.now << 8) & M72,
                               CAUSE_INS_SOFTWARE, 0)
