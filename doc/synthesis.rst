@@ -355,8 +355,14 @@ Constraints
 
 Every number in ``syn/pnr.sdc`` is in picoseconds. Every input and output
 has its own minimum and maximum delay. The reset input is timed like any
-other input, because placement has buffered its net. No timing exception is
-set.
+other input, because placement has buffered its net.
+
+A unit with a clock port times its inputs and outputs against the virtual
+clock ``io_clk``, which stands for the flops of the neighbouring units. Each
+unit is laid out with its own clock tree, so a neighbouring flop can see the
+clock as early as the earliest flop of any unit tree and as late as the
+latest. The latency of ``io_clk`` is therefore the spread of the unit trees
+measured so far, and it is the same for every unit.
 
 .. list-table::
    :header-rows: 1
@@ -367,16 +373,29 @@ set.
    * - clock ``core_clk`` on ``i_clk``
      - 3,000 ps (333 MHz)
      - the stated clock, propagated after clock tree synthesis
+   * - virtual clock ``io_clk``
+     - 3,000 ps
+     - reference of every input and output delay of a unit with a clock port
+   * - early source latency of ``io_clk``
+     - 61.8 ps
+     - the earliest flop of the ``shm_age`` tree after clock tree synthesis
+       (``report_clock_latency`` on ``4_cts.odb`` of ``make pnr
+       UNIT=shm_age``)
+   * - late source latency of ``io_clk``
+     - 587 ps
+     - the capturing flop of the worst hold path of ``shm_sketch`` after clock
+       tree synthesis (``4_cts_final.rpt`` of ``make pnr UNIT=shm_sketch``,
+       from the layout of the RTL before the admission change)
    * - maximum input delay, every input including ``i_rst_n``
-     - 600 ps
+     - 600 ps after ``io_clk``
      - 20% of the period for the launching flop and the wire of the
        neighbouring unit
    * - minimum input delay, every input including ``i_rst_n``
-     - 50 ps
+     - 50 ps after ``io_clk``
      - the earliest change of a neighbouring flop, so hold is checked at
        every input
    * - maximum output delay, every output
-     - 600 ps
+     - 600 ps before ``io_clk``
      - 20% of the period for the wire and the capturing flop of the
        neighbouring unit
    * - minimum output delay, every output
@@ -386,9 +405,17 @@ set.
      - ``BUFx2_ASAP7_75t_R``
      - a realistic input slew
 
+The latency is set as source latency with ``-early`` and ``-late``, because
+the flow propagates every clock after the tree is built and drops the network
+latency of a virtual clock. The spread of 525.2 ps applies to every boundary
+check. An input must still be held for 50 ps after the early latency, and an
+output must not change before the late latency. A path from an input straight
+to an output of the same unit is launched at the late latency and captured at
+the early latency, so it has 1,274.8 ps. No timing exception is set.
+
 ``shm_key`` and ``shm_hash`` have no clock port. They are timed port to
-port against a virtual clock of the same period, so a path through them has
-1,800 ps.
+port against a virtual clock ``core_clk`` of the same period with no latency,
+so a path through them has 1,800 ps.
 
 Pass criteria
 ~~~~~~~~~~~~~

@@ -35,3 +35,6 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay min -format full_clock_expanded \
     > $::env(REPORTS_DIR)/7_${corner}_min.rpt
 }
+
+# clock latency at the flops
+report_clock_latency -digits 1 > $::env(REPORTS_DIR)/7_clock_latency.rpt
