@@ -6,21 +6,46 @@ RTL      := $(shell cat rtl/shm.f)
 MODELS   := $(shell cat rtl/shm_models.f)
 PROFILES := FULL LAYOUT FORMAL
 VLT_LINT := verilator --lint-only -Wall --top-module shm_top
+NPROC    := $(shell nproc)
 
-.PHONY: all lint test elab accuracy mutants ci clean
+# a target that runs its own parts side by side takes every core, unless make was given -j
+PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC))
+
+# stages of make ci, which all run side by side under one make -j$(NPROC). another block appends
+# its own targets to these lists.
+CI_LINT     := lint
+CI_ELAB     := elab
+CI_COVERAGE := coverage
+CI_FORMAL   := formal
+CI_MUTANTS  := mutants
+
+# coverage runs every scenario and unit testbench of test with assertions on, so the test stage
+# holds only what coverage does not run
+CI_TEST     :=
+
+.PHONY: all lint test elab accuracy mutants ci ci-stages clean
 
 all: lint test elab
 
-lint:
-	@set -e; for p in $(PROFILES); do \
-	  echo "lint verilator $$p"; \
-	  case $$p in FULL) d="";; LAYOUT) d="+define+SHM_SIZE_LAYOUT";; FORMAL) d="+define+SHM_SIZE_FORMAL";; esac; \
-	  $(VLT_LINT) $$d $(MODELS) $(RTL); \
-	  echo "lint slang $$p"; \
-	  case $$p in FULL) d="";; LAYOUT) d="-D SHM_SIZE_LAYOUT";; FORMAL) d="-D SHM_SIZE_FORMAL";; esac; \
-	  slang --top shm_top $$d $(MODELS) $(RTL) > $(TMPDIR)/shm_slang_$$p.log 2>&1 || { cat $(TMPDIR)/shm_slang_$$p.log; exit 1; }; \
-	  grep -q "0 errors, 0 warnings" $(TMPDIR)/shm_slang_$$p.log || { cat $(TMPDIR)/shm_slang_$$p.log; exit 1; }; \
-	done
+# one run per profile and tool, so that make -j runs them side by side
+LINT_DIR  := $(BUILD)/lint
+LINT_RUNS := $(foreach p,$(PROFILES),lint-verilator-$(p) lint-slang-$(p))
+size_define = $(if $(filter LAYOUT,$(1)),SHM_SIZE_LAYOUT,$(if $(filter FORMAL,$(1)),SHM_SIZE_FORMAL))
+
+.PHONY: $(LINT_RUNS)
+
+lint: $(LINT_RUNS)
+
+$(addprefix lint-verilator-,$(PROFILES)): lint-verilator-%:
+	@echo "lint verilator $*"
+	@$(VLT_LINT) $(addprefix +define+,$(call size_define,$*)) $(MODELS) $(RTL)
+
+$(addprefix lint-slang-,$(PROFILES)): lint-slang-%:
+	@mkdir -p $(LINT_DIR)
+	@echo "lint slang $*"
+	@slang --top shm_top $(addprefix -D ,$(call size_define,$*)) $(MODELS) $(RTL) > $(LINT_DIR)/slang_$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/slang_$*.log; exit 1; }
+	@grep -q "0 errors, 0 warnings" $(LINT_DIR)/slang_$*.log || { cat $(LINT_DIR)/slang_$*.log; exit 1; }
 
 elab:
 	@mkdir -p $(BUILD)
@@ -49,10 +74,23 @@ accuracy:
 mutants:
 	python3 dv/mutants/run.py
 
-# everything CI runs, in this order
+# -k keeps the other stages going after a failure, and the summary fails when any stage failed
+CI_STAGES = $(CI_LINT) $(CI_ELAB) $(CI_TEST) $(CI_COVERAGE) $(CI_FORMAL) $(CI_MUTANTS)
+CI_DIR    := $(BUILD)/ci
+
 ci:
-	$(MAKE) lint elab
-	$(MAKE) -j4 test
-	$(MAKE) coverage
-	$(MAKE) -j3 formal
-	$(MAKE) mutants
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(NPROC) ci-stages; \
+	python3 dv/ci_summary.py --dir $(CI_DIR) --seconds $$(( $$(date +%s) - start )) --cores $(NPROC) $(CI_STAGES)
+
+ci-stages: $(addprefix ci-stage-,$(CI_STAGES))
+
+# a stage keeps its output in its own log, and its status and wall time in a file of its own
+ci-stage-%:
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then status=PASS; else status=FAIL; fi; \
+	echo "$$status $* $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.status; \
+	echo "$$status $* in $$(( $$(date +%s) - start )) s"; \
+	[ $$status = PASS ] || { tail -n 40 $(CI_DIR)/$*.log; exit 1; }

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import json
+import multiprocessing
 import os
 import pathlib
 import subprocess
@@ -9,11 +10,13 @@ import sys
 import time
 import traceback
 import zlib
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ProcessPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
 
+import jobserver  # noqa: E402
 import scenarios  # noqa: E402
 import selfcheck  # noqa: E402
 from shm_hash import Hasher  # noqa: E402
@@ -43,14 +46,42 @@ def generate(case, out_root, hashers):
     return folder
 
 
-def simulate(binary, folder, name, timeout):
+WORKER_HASHERS = {}
+
+
+def generate_in_worker(case, out_root):
+    profile = case.get("profile", "full")
+    if profile not in WORKER_HASHERS:
+        WORKER_HASHERS[profile] = Hasher(PROFILES[profile])
+    started = time.time()
+    generate(case, out_root, WORKER_HASHERS)
+    return time.time() - started
+
+
+def generate_all(cases, out_root, jobs):
+    """Generates the cases in worker processes and returns (case, folder or None, error) for each."""
+    context = multiprocessing.get_context("spawn")
+    with ProcessPoolExecutor(max_workers=max(jobs, os.cpu_count() or 1), mp_context=context) as pool:
+        def job(case):
+            try:
+                elapsed = pool.submit(generate_in_worker, case, out_root).result()
+            except Exception as error:
+                traceback.print_exception(error)
+                return case, None, f"generation failed: {error}"
+            print(f"generated {case['name']} in {elapsed:.1f} s", flush=True)
+            return case, os.path.join(out_root, case["name"]), ""
+        return jobserver.run_all(job, cases, jobs)
+
+
+def simulate(binary, stimulus, folder, name, timeout):
     if not os.path.isfile(binary) or not os.access(binary, os.X_OK):
         return False, f"simulator {binary} not found"
+    os.makedirs(folder, exist_ok=True)
     started = time.time()
     try:
         # registers and RAM models start from random state, seeded per scenario
         seed = zlib.crc32(name.encode()) % 1000000 + 1
-        run = subprocess.run([binary, f"+dir={folder}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        run = subprocess.run([binary, f"+dir={stimulus}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                              capture_output=True, text=True, timeout=timeout, cwd=folder)
     except subprocess.TimeoutExpired:
         return False, f"timed out after {timeout} s"
@@ -63,6 +94,10 @@ def simulate(binary, folder, name, timeout):
         return True, f"{elapsed:.1f} s"
     detail = verdict_line[-1] if verdict_line else f"exit {run.returncode}, no PASS/FAIL line"
     return False, detail
+
+
+def stimulus_size(folder):
+    return sum(entry.stat().st_size for entry in pathlib.Path(folder).iterdir() if entry.is_file())
 
 
 def known_failures(path):
@@ -97,37 +132,29 @@ def unit_results(path):
     return out
 
 
-def first_failure(args, cases, hashers, binaries, known, results):
+def first_failure(args, ready, binaries, known, results):
     """Runs scenarios, smallest stimulus first, until one fails: enough to kill a mutant."""
-    if results or not hashers:
+    if results:
         for name, _, detail in results:
             print(f"failed: {name}: {detail}")
         return 1
-    ready = []
-    for case in cases:
-        try:
-            folder = generate(case, args.out, hashers)
-        except Exception as error:
-            print(f"failed: {case['name']}: generation failed: {error}")
-            return 1
-        size = sum(entry.stat().st_size for entry in pathlib.Path(folder).iterdir() if entry.is_file())
-        ready.append((size, case, folder))
-    ready.sort(key=lambda entry: entry[0])
+    ready = sorted(ready, key=lambda entry: stimulus_size(entry[1]))
     stop = threading.Event()
 
     # scenarios still queued after a failure are not started
     def job(entry):
-        _, case, folder = entry
+        case, stimulus = entry
         if stop.is_set():
             return None
-        outcome = (case["name"],) + simulate(binaries[case.get("profile", "full")], folder, case["name"], args.timeout)
+        folder = os.path.join(args.out, case["name"])
+        outcome = (case["name"],) + simulate(binaries[case.get("profile", "full")], stimulus, folder,
+                                             case["name"], args.timeout)
         print(f"{'PASS' if outcome[1] else 'FAIL'} {outcome[0]} ({outcome[2]})", flush=True)
         if not outcome[1] and case["name"] not in known:
             stop.set()
         return outcome
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = [outcome for outcome in pool.map(job, ready) if outcome]
+    outcomes = [outcome for outcome in jobserver.run_all(job, ready, args.jobs) if outcome]
     failed = [outcome for outcome in outcomes if not outcome[1] and outcome[0] not in known]
     print(f"{len(outcomes)} run, {len(failed)} failed, {len(ready) - len(outcomes)} not started")
     return 1 if failed else 0
@@ -143,7 +170,8 @@ def main():
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--generate-only", action="store_true")
     parser.add_argument("--first-failure", action="store_true",
-                        help="stop generating and starting scenarios after the first failure")
+                        help="stop starting scenarios after the first failure")
+    parser.add_argument("--stimulus", help="folder of a --generate-only run to use instead of generating")
     parser.add_argument("--unit-results")
     parser.add_argument("--known-failures", default=os.path.join(ROOT, "dv", "tests", "known_failures.txt"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
@@ -151,17 +179,11 @@ def main():
     args = parser.parse_args()
 
     results = []
-    hashers = {}
     known = {}
     try:
         known = known_failures(args.known_failures)
     except (OSError, ValueError) as error:
         results.append(("known_failures", False, str(error)))
-    try:
-        selfcheck.run(vectors=500, quiet=True)
-        hashers = {name: Hasher(prof) for name, prof in PROFILES.items()}
-    except Exception as error:
-        results.append(("selfcheck", False, str(error)))
 
     cases = load_cases(args.cases, set(args.only))
     if args.only and len(cases) != len(set(args.only)):
@@ -170,37 +192,49 @@ def main():
             results.append((name, False, "no such case"))
     binaries = {"full": args.sim, "formal": args.sim_formal, "layout": args.sim_layout}
 
-    binaries = {"full": args.sim, "formal": args.sim_formal, "layout": args.sim_layout}
-    if args.first_failure and not args.generate_only:
-        return first_failure(args, cases, hashers, binaries, known, results)
-
+    # stimulus of an earlier --generate-only run is used as it is
     ready = []
-    for case in cases:
-        name = case["name"]
-        if not hashers:
-            results.append((name, False, "not generated, self-check failed"))
-            continue
-        started = time.time()
+    if args.stimulus:
+        for case in cases:
+            folder = os.path.join(os.path.abspath(args.stimulus), case["name"])
+            if os.path.isfile(os.path.join(folder, "stim.txt")):
+                ready.append((case, folder))
+            else:
+                results.append((case["name"], False, f"no stimulus in {folder}"))
+    else:
         try:
-            folder = generate(case, args.out, hashers)
+            selfcheck.run(vectors=500, quiet=True)
+            checked = True
         except Exception as error:
-            traceback.print_exc()
-            results.append((name, False, f"generation failed: {error}"))
-            continue
-        print(f"generated {name} in {time.time() - started:.1f} s", flush=True)
-        ready.append((case, folder))
+            results.append(("selfcheck", False, str(error)))
+            checked = False
+        for case in cases:
+            if not checked:
+                results.append((case["name"], False, "not generated, self-check failed"))
+        generated = generate_all(cases, args.out, args.jobs) if checked else []
+        for case, folder, error in generated:
+            if folder:
+                ready.append((case, folder))
+            else:
+                results.append((case["name"], False, error))
+
+    if args.first_failure and not args.generate_only:
+        return first_failure(args, ready, binaries, known, results)
 
     if args.generate_only:
         results += [(case["name"], True, "generated") for case, _ in ready]
     else:
+        # the longest runs start first
+        ready.sort(key=lambda entry: -stimulus_size(entry[1]))
+
         def job(entry):
-            case, folder = entry
+            case, stimulus = entry
             binary = binaries[case.get("profile", "full")]
-            return (case["name"],) + simulate(binary, folder, case["name"], args.timeout)
-        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            for outcome in pool.map(job, ready):
-                print(f"{'PASS' if outcome[1] else 'FAIL'} {outcome[0]} ({outcome[2]})", flush=True)
-                results.append(outcome)
+            folder = os.path.join(args.out, case["name"])
+            outcome = (case["name"],) + simulate(binary, stimulus, folder, case["name"], args.timeout)
+            print(f"{'PASS' if outcome[1] else 'FAIL'} {outcome[0]} ({outcome[2]})", flush=True)
+            return outcome
+        results += jobserver.run_all(job, ready, args.jobs)
 
     if args.unit_results:
         results += unit_results(args.unit_results)

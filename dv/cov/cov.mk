@@ -9,7 +9,7 @@ cov_unit_src = $(call unit_src,$(1)) $(if $(filter ram,$(1)),,$(COV_BIND))
 .PHONY: coverage cov-prepare $(addprefix cov-unit-,$(UNIT_RUNS))
 
 coverage:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j 8 cov-prepare
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(PARALLEL) cov-prepare
 	@status=0; \
 	cat $(addsuffix /result.txt,$(addprefix $(COV_DIR)/unit/,$(UNIT_RUNS))) > $(COV_DIR)/unit/results.txt || status=1; \
 	python3 dv/run_tests.py --sim $(COV_DIR)/tb/Vtb_top --sim-formal $(COV_DIR)/tb_formal/Vtb_top \

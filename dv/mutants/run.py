@@ -2,13 +2,18 @@
 """Apply each row of the mutant table to a copy of the tree and run its test."""
 import argparse
 import csv
+import os
 import pathlib
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+
+import jobserver  # noqa: E402
+
 PARTS = ("rtl", "dv", "syn", "formal", "Makefile")
 UNIT_RUNS = {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"], "bl": ["bl_full", "bl_formal"]}
 
@@ -38,7 +43,7 @@ def run(command, cwd, log):
         return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=3600).returncode
 
 
-def judge(row, work):
+def judge(row, work, stimulus, waived):
     tree = work / row["id"]
     if tree.exists():
         shutil.rmtree(tree)
@@ -55,7 +60,7 @@ def judge(row, work):
     kind, name = row["test"].split(":")
     if kind == "unit":
         for unit in UNIT_RUNS[name]:
-            run(["make", "BUILD=build", f"unit-{unit}"], tree, tree / f"unit_{unit}.log")
+            run(["make", "BUILD=build", "UNIT_CFLAGS=-O1", f"unit-{unit}"], tree, tree / f"unit_{unit}.log")
             result_file = tree / "build" / "unit" / unit / "result.txt"
             if not result_file.exists():
                 return "not run"
@@ -69,7 +74,10 @@ def judge(row, work):
     # a lighter compile: the mutant builds are many and their runs short
     if run(["make", "BUILD=build", "TB_CFLAGS=-O1", "tb"], tree, tree / "build.log") != 0:
         return "does not build"
-    code = run([sys.executable, "dv/run_tests.py", "--jobs", "2", "--first-failure"], tree, tree / "tests.log")
+    # a waived row is expected to survive every scenario, so it runs them all, longest first
+    order = [] if waived else ["--first-failure"]
+    code = run([sys.executable, "dv/run_tests.py", "--jobs", "2", *order, "--stimulus", str(stimulus)],
+               tree, tree / "tests.log")
     return "killed" if code != 0 else "survived"
 
 
@@ -84,17 +92,6 @@ def main():
     rows = [row for row in load(pathlib.Path(args.table)) if not args.only or row["id"] in args.only]
     work = pathlib.Path(args.work)
 
-    # every mutant starts from the committed tree, not from edits in progress
-    base = work / "base"
-    if base.exists():
-        shutil.rmtree(base)
-    base.mkdir(parents=True)
-    archive = subprocess.run(["git", "archive", "HEAD", *PARTS], cwd=ROOT,
-                             capture_output=True, check=True).stdout
-    subprocess.run(["tar", "-x", "-C", str(base)], input=archive, check=True)
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: judge(row, work), rows))
-
     # a survivor shown to be equivalent may be waived, at most two
     waivers = {}
     for line in (ROOT / "dv" / "mutants" / "waivers.txt").read_text().splitlines():
@@ -104,6 +101,37 @@ def main():
     if len(waivers) > 2:
         print(f"{len(waivers)} waivers listed, at most two are allowed")
         return 1
+
+    # every mutant starts from the committed tree, not from edits in progress
+    base = work / "base"
+    if base.exists():
+        shutil.rmtree(base)
+    base.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD", *PARTS], cwd=ROOT,
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(base)], input=archive, check=True)
+
+    # the scenarios do not depend on the RTL, so they are generated once for every mutant
+    started = time.time()
+    stimulus = work / "stimulus"
+    if stimulus.exists():
+        shutil.rmtree(stimulus)
+    if any(row["test"] == "top:all" for row in rows):
+        code = run([sys.executable, "dv/run_tests.py", "--generate-only", "--out", str(stimulus)], base,
+                   work / "stimulus.log")
+        if code != 0:
+            print(f"scenario generation failed, see {work / 'stimulus.log'}")
+            print(f"0 passed, {len(rows)} failed")
+            return 1
+
+    # waived rows and unit rows take longest, so they start first
+    def job(row):
+        outcome = judge(row, work, stimulus, row["id"] in waivers)
+        print(f"{row['id']} {outcome} after {time.time() - started:.0f} s", flush=True)
+        return row["id"], outcome
+    order = sorted(rows, key=lambda row: (row["id"] not in waivers, not row["test"].startswith("unit:")))
+    outcomes = dict(jobserver.run_all(job, order, args.jobs))
+    outcomes = [outcomes[row["id"]] for row in rows]
 
     killed = failed = dropped = 0
     with open(work / "results.tsv", "w") as handle:
@@ -117,6 +145,7 @@ def main():
             failed += outcome in ("survived", "not run")
     waived = len(rows) - killed - failed - dropped
     print(f"rows left out (line gone or not built): {dropped}, waived as equivalent: {waived}")
+    print(f"{len(rows)} rows in {time.time() - started:.0f} s on {os.cpu_count()} cores")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 

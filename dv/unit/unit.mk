@@ -1,7 +1,8 @@
 # the rtl is linted by the lint target; unit testbenches compile the shared packages whole but use
 # only part of them
+UNIT_CFLAGS ?= -O2
 UNIT_VLT := verilator --binary --timing --assert -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
-            -O3 -CFLAGS -O2 --timescale 1ns/1ps -j 0
+            -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 0
 UNIT_DIR := $(BUILD)/unit
 UNIT_RUNS := ram sketch_full sketch_formal bl_full bl_formal
 
