@@ -133,12 +133,13 @@ def unit_results(path):
 
 
 def first_failure(args, ready, binaries, known, results):
-    """Runs scenarios, smallest stimulus first, until one fails: enough to kill a mutant."""
+    """Runs scenarios, formal size first, then smallest stimulus first, until one fails."""
     if results:
         for name, _, detail in results:
             print(f"failed: {name}: {detail}")
         return 1
-    ready = sorted(ready, key=lambda entry: stimulus_size(entry[1]))
+    # a formal-size run takes about a second, a full-size one a minute or more
+    ready = sorted(ready, key=lambda entry: (entry[0].get("profile", "full") != "formal", stimulus_size(entry[1])))
     stop = threading.Event()
 
     # scenarios still queued after a failure are not started
