@@ -228,9 +228,19 @@ scenario passes only when the simulator exits with zero and prints
 counts as a failure, and the runner exits with 1 when anything failed.
 ``--only`` picks scenarios, ``--generate-only`` stops after the files, and
 ``--unit-results`` adds the lines of a unit test summary to the count.
+``--stimulus`` runs the files of an earlier ``--generate-only`` run instead of
+generating them, and each simulation then writes its log into its own folder
+under ``--out``.
 The case in ``dv/tests/cases/gls`` is not read by default, because it runs on
 the synthesized netlist (see Synthesis and timing, Gate-level run), where
 ``--cases`` and ``--sim-layout`` point the runner at it.
+
+The scenarios are generated in worker processes and simulated in parallel,
+largest stimulus first, so that the longest runs start early. Started by
+``make -jN``, the runner takes a slot from make's jobserver for every job
+beyond its first (``dv/jobserver.py``), so it shares the N slots with
+everything else that make runs. Without a jobserver it runs ``--jobs``
+simulations at once (half the cores by default).
 
 Scenarios that fail on the current RTL are listed in
 ``dv/tests/known_failures.txt``, one a line as the name and the reason. A
@@ -797,9 +807,16 @@ an assertion or the cycle watchdog. A build error or a wall-clock time-out is
 no kill. A survivor needs a new test, or an equivalence argument in
 ``dv/mutants/waivers.txt``, where at most two rows may stand.
 
-A mutant of a top-level test stops at its first failing scenario
-(``run_tests.py --first-failure``), because one failure kills it. The
-scenarios run smallest stimulus first, and only a survivor runs all of them.
+The runner generates the scenarios once into ``build/mutants/stimulus``,
+and every top-level mutant runs them from there. A mutant of a top-level
+test stops at its first failing scenario (``run_tests.py --first-failure``),
+because one failure kills it. The formal-size scenarios run first, because
+each takes about a second where a full-size one takes a minute or more, and
+then the full-size ones, smallest stimulus first. A waived row is expected
+to survive, so it runs every scenario, largest first, and it starts before
+the other rows together with the unit rows, whose builds take longest. The
+mutant builds use ``-O1`` instead of ``-O2``. Rows run in parallel, each in
+its own copy, within the job slots of make.
 
 The last complete run of ``make mutants``, on the table before M09 and M13
 left it and before the sketch and blacklist changes of this release, killed
@@ -812,3 +829,60 @@ which never decides because the previous pass is always at least as old,
 ``a_prev_pass_older``). M31 and M32 were run on their own against the
 released RTL and are killed. A run of ``make mutants`` on the released tree was cut short at release.
 By then 13 of the 30 rows had been run, all killed (M01 to M03, M05 to M08, M10 to M12 and M15 to M17), and the other 17 had not finished, including the waived M04 and M14.
+
+Continuous integration
+----------------------
+
+``make ci`` runs its stages as targets of one ``make -k -j$(nproc)``. They
+run side by side, and every runner takes its job slots from the jobserver of
+that make, so the run never has more jobs than cores. The stages are the
+targets listed in six Makefile variables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Targets
+     - Count in the summary
+   * - ``CI_LINT``
+     - ``lint`` (one run per profile and tool)
+     - one check
+   * - ``CI_ELAB``
+     - ``elab``
+     - one check
+   * - ``CI_TEST``
+     - none
+     - none
+   * - ``CI_COVERAGE``
+     - ``coverage``
+     - every scenario and unit run, plus one failure when a coverage target is missed
+   * - ``CI_FORMAL``
+     - ``formal`` (one target per group)
+     - every group
+   * - ``CI_MUTANTS``
+     - ``mutants``
+     - every killed row as passed, every survivor that is not waived as failed
+
+``make coverage`` builds the testbench at both sizes and the five unit
+testbenches once, with coverage and assertions on, and runs every scenario
+and unit run of ``make test`` on them. Its pass count is the test result of
+the run, so ``CI_TEST`` is empty and no simulator is built twice. Mutants are
+built on their own copies, and the formal groups build their own models.
+
+Each stage writes its output to ``build/ci/<stage>.log`` and prints one line
+when it ends, with its status and wall time. A failed stage also prints the
+end of its log. ``dv/ci_summary.py`` then prints a table of the stages and a
+closing line ``N passed, M failed``, which adds up the last count line of
+every stage log. A stage without a count line counts as one check, and a
+stage that failed with no failure in its count adds one. ``make ci`` fails
+when anything failed, and ``.ci/run`` repeats the closing line after make's
+own messages.
+
+A block added to the repository includes its own make file in the Makefile
+and appends its targets to these variables, for example ``CI_LINT +=
+vol-lint``. Its stages then run beside the others in the same jobserver. When
+its coverage target runs its tests, as here, only the coverage target is
+appended.
+
+The long runs stay out of CI: ``make accuracy``, ``make synth``, ``make
+pnr`` and ``make gls``.
