@@ -23,6 +23,10 @@ CI_MUTANTS  := mutants
 # holds only what coverage does not run
 CI_TEST     :=
 
+CI_LINT     += vol-lint
+CI_ELAB     += vol-elab
+CI_TEST     += vol-test
+
 .PHONY: all lint test elab accuracy mutants ci ci-stages clean
 
 all: lint test elab
@@ -51,6 +55,31 @@ elab:
 	@mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
 
+# the meter, on its own file list
+VOL_RTL       := $(shell cat rtl/shm_vol.f)
+VOL_VLT_LINT  := verilator --lint-only -Wall --top-module shm_vol_top
+VOL_LINT_RUNS := $(foreach p,$(PROFILES),vol-lint-verilator-$(p) vol-lint-slang-$(p))
+vol_size_define = $(if $(filter LAYOUT,$(1)),SHM_VOL_SIZE_LAYOUT,$(if $(filter FORMAL,$(1)),SHM_VOL_SIZE_FORMAL))
+
+.PHONY: vol-lint vol-elab $(VOL_LINT_RUNS)
+
+vol-lint: $(VOL_LINT_RUNS)
+
+$(addprefix vol-lint-verilator-,$(PROFILES)): vol-lint-verilator-%:
+	@echo "vol-lint verilator $*"
+	@$(VOL_VLT_LINT) $(addprefix +define+,$(call vol_size_define,$*)) $(MODELS) $(VOL_RTL)
+
+$(addprefix vol-lint-slang-,$(PROFILES)): vol-lint-slang-%:
+	@mkdir -p $(LINT_DIR)
+	@echo "vol-lint slang $*"
+	@slang --top shm_vol_top $(addprefix -D ,$(call vol_size_define,$*)) $(MODELS) $(VOL_RTL) \
+	  > $(LINT_DIR)/vol_slang_$*.log 2>&1 || { cat $(LINT_DIR)/vol_slang_$*.log; exit 1; }
+	@grep -q "0 errors, 0 warnings" $(LINT_DIR)/vol_slang_$*.log || { cat $(LINT_DIR)/vol_slang_$*.log; exit 1; }
+
+vol-elab:
+	@mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/vol_elab.log -s syn/elab_vol.ys
+
 include dv/tb/tb.mk
 include dv/unit/unit.mk
 include dv/cov/cov.mk
@@ -58,6 +87,7 @@ include syn/synth.mk
 include syn/gls.mk
 include syn/pnr.mk
 include formal/formal.mk
+include dv/vol/vol.mk
 
 test: unit-results tb
 	python3 dv/run_tests.py --sim $(abspath $(BUILD))/tb/Vtb_top --sim-formal $(abspath $(BUILD))/tb_formal/Vtb_top \
