@@ -271,3 +271,84 @@ specification carries every fix.
      - minor
      - The examples were recomputed under the new rule.
      - The model's hash self-check
+
+Volumetric meter
+----------------
+
+The meter's plan was reviewed before design work by a reviewer who had no
+part in it and read the requirements, the scan detector's architecture and
+the plan. The reviewer worked cases through the plan and recomputed its
+budgets. The meter's specification carries every fix. Scenario names refer
+to the meter's test plan in the verification document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VR-01
+     - A prefix's auto entry has expired in way 0 but is not released yet,
+       and way 1 is free. A header of the prefix reaches the threshold and
+       inserts into way 1, so the key is held twice, and a later release or
+       delete leaves it listed. A software insert of an expired key does the
+       same.
+     - serious
+     - An insert first looks for its own key. An expired, unreleased copy is
+       reused in place with a release record, then an insert record.
+     - ``expired_beside_free``, the duplicate-key assertion of the policer
+   * - VR-02
+     - A 1 Gb/s profile with a tolerance of one 1,500-byte frame passes the
+       frames at 0 and 1.2 us under the test "TAT at most now plus
+       tolerance", 3,000 bytes in 1.2 us against a bound of 1,650.
+     - serious
+     - A header conforms when max(TAT, now) plus its cost is at most now plus
+       the tolerance. The cost unit precomputes now plus tolerance minus cost
+       for every profile, so S8 still compares and adds once.
+     - ``burst_bound``
+   * - VR-03
+     - A 64-bit key cannot hold an IPv6 /64 prefix and a tag, so two /64
+       prefixes share an entry, or a static source entry polices
+       destination-keyed headers after a direction commit.
+     - serious
+     - The key is 72 bits, 64 prefix bits and a tag of family, direction and
+       length, through the key unit, hashes, entries, registers and records.
+     - ``ipv6_direction``
+   * - VR-04
+     - Indexes taken from the low bits of the plain remainder ignore key bits
+       12 to 31, so with IPv4 addresses there the four rows act as one and
+       about 0.5% of light prefixes are listed.
+     - serious
+     - Indexes come from the encoder's remainder of the key times x^32. The
+       generator checks full rank of every index on the varying key bits for
+       every rotation and key mode, and that the four rows together are
+       injective on IPv4 /32 keys.
+     - ``scripts/gen_hash_pkg.py --check``, ``row_collision``
+   * - VR-05
+     - Headers every cycle leave no free cycle, so no scan op runs. Once a
+       policer overdue limit has passed, every TAT reads as now and a prefix
+       at ten times its rate conforms on every header.
+     - serious
+     - TAT is kept on the 64-bit monotonic nanosecond clock with 8
+       fractional bits, which cannot wrap, so the policer needs no overdue
+       rule and no scan catch-up.
+     - ``starve_policing``
+   * - VR-06
+     - An insert record of key, profile, estimate and expiry does not fit one
+       128-bit beat.
+     - minor
+     - Records stay one beat. The insert record leaves out the expiry, which
+       software derives from the hold time.
+     - Every scenario's record check
+   * - VR-07
+     - A listed prefix is re-inserted by software with a 1 ms hold. A header
+       accepted just after the next tick skips the sketch at S4 under the old
+       expiry and is unlisted at S8 under the new one, with no counters to
+       count in.
+     - minor
+     - No header skips the sketch while a software policer insert or delete
+       is anywhere between S0 and S9.
+     - ``sw_shorten_hold``
