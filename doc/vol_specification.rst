@@ -435,6 +435,52 @@ The verdict is formed at S10 from the outcome at S8, as listed in the reason
 table of the interface document. ``CNT_CONFORM`` and ``CNT_EXCEED`` count
 verdicts as they are formed.
 
+Accuracy traces
+---------------
+
+Detection accuracy is measured on the meter's accuracy trace, defined here
+before any measurement. One trace is drawn for each of the seeds 1 to 5 and
+scored on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Headers
+     - 200,000, one per 50 ns of bus time, IPv4, key by source /32, metric
+       packets
+   * - Windows
+     - 1 ms each, so the trace spans 10 windows of 20,000 headers
+   * - Threshold
+     - 100 packets per window, hold time 1,000 ms
+   * - Heavy prefixes
+     - 20, each sending in every window a count drawn uniformly from 2 to
+       10 times the threshold
+   * - Light prefixes
+     - 25,000 distinct prefixes with Pareto sizes (shape 1.2), drawn per
+       window so that light headers fill the rest of each window
+   * - Order
+     - every header of a window is placed at a uniformly random position of
+       that window
+   * - Sketch
+     - full size, salts 0, no software op, no backpressure
+
+A prefix must be listed in every window in which its true count reaches the
+threshold, no later than the header at which its true count reaches it.
+At most 0.1% of the prefixes whose true count stays below half the
+threshold in every window may ever be listed. Both are scored against exact
+counts of the trace, on every seed, and the fraction of nonzero counters of
+each row is reported for every window (at least half is required).
+
+Policing accuracy is measured on a trace in which one prefix, already
+listed with a profile of 1 Gb/s and a tolerance of one 1,500-byte frame
+(12 us), sends 1,500-byte frames at 2 and at 10 times the rate for 100 ms of
+bus time. Over every interval of the run the bytes passed must be at most
+the rate times the interval plus the tolerance's worth of bytes, and over
+the whole run at least 99% of the rate times 100 ms. The RTL must match the
+model bit for bit on that trace.
+
 Reset
 -----
 
