@@ -453,13 +453,15 @@ scored on its own.
    * - Windows
      - 1 ms each, so the trace spans 10 windows of 20,000 headers
    * - Threshold
-     - 100 packets per window, hold time 1,000 ms
+     - 50 packets per window, hold time 1,000 ms
    * - Heavy prefixes
      - 20, each sending in every window a count drawn uniformly from 2 to
        10 times the threshold
    * - Light prefixes
-     - 25,000 distinct prefixes with Pareto sizes (shape 1.2), drawn per
-       window so that light headers fill the rest of each window
+     - drawn in each window from a pool of 25,000 distinct prefixes, each
+       with a count from a Pareto distribution (shape 1.2, minimum 1,
+       rounded down, at most 24), until light headers fill the rest of the
+       window
    * - Order
      - every header of a window is placed at a uniformly random position of
        that window
