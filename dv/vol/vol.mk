@@ -26,4 +26,5 @@ $(VOL_BUILD)/vol_tb_formal/Vtb_vol_top: $(VOL_TB_SOURCES)
 vol-test: vol-unit-cms vol-unit-pol vol-tb
 	python3 dv/vol/run_tests.py --sim $(abspath $(VOL_BUILD))/vol_tb/Vtb_vol_top \
 	  --sim-formal $(abspath $(VOL_BUILD))/vol_tb_formal/Vtb_vol_top \
-	  --out $(abspath $(VOL_BUILD))/vol_tests --jobs $(VOL_JOBS)
+	  --out $(abspath $(VOL_BUILD))/vol_tests --jobs $(VOL_JOBS) \
+	  --unit-results $(foreach run,$(VOL_CMS_RUNS) $(VOL_POL_RUNS),$(VOL_BUILD)/unit/$(run)/result.txt)
