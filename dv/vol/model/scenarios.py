@@ -1046,6 +1046,10 @@ GENERATORS = {
     "latency_trace": latency_trace,
 }
 
+# the accuracy script builds on the helpers above, so it is imported once they exist
+from vol_accuracy import policing_accuracy  # noqa: E402
+GENERATORS["policing_accuracy"] = policing_accuracy
+
 
 def build(case, hasher):
     name = case["name"]
