@@ -10,7 +10,7 @@ VOL_JOBS ?= $(shell nproc)
 -include dv/unit/vol_cms/unit.mk
 -include dv/unit/vol_pol/unit.mk
 
-.PHONY: vol-tb vol-test
+.PHONY: vol-tb vol-test vol-accuracy
 
 vol-tb: $(VOL_BUILD)/vol_tb/Vtb_vol_top $(VOL_BUILD)/vol_tb_formal/Vtb_vol_top
 
@@ -28,3 +28,7 @@ vol-test: vol-unit-cms vol-unit-pol vol-tb
 	  --sim-formal $(abspath $(VOL_BUILD))/vol_tb_formal/Vtb_vol_top \
 	  --out $(abspath $(VOL_BUILD))/vol_tests --jobs $(VOL_JOBS) \
 	  --unit-results $(foreach run,$(VOL_CMS_RUNS) $(VOL_POL_RUNS),$(VOL_BUILD)/unit/$(run)/result.txt)
+
+# detection and policing accuracy of the model, every seed, outside CI
+vol-accuracy:
+	python3 dv/vol/model/vol_accuracy.py
