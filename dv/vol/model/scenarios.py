@@ -1021,6 +1021,152 @@ def latency_trace(b, headers=200_000, prefixes=3000):
     b.checks.append(check)
 
 
+def same_set_storm(b, cycles=5000, threshold=4):
+    b.note("eight prefixes of one policer set and two of another meet at every distance, with software ops and scans")
+    prof = b.prof
+    setup(b, inc=40_000, threshold=threshold, window_ms=2, hold_ms=3, scan_interval=4, detect_profile=1,
+          profiles={0: {"rate": (2048, 14), "tolerance": 100_000, "action": 1},
+                    1: {"rate": (3000, 12), "tolerance": 300_000, "action": 3}})
+    first = b.prefix()
+    crowd = [first] + same_set(b, first, 7)
+    second = b.prefix()
+    crowd += [second] + same_set(b, second, 1)
+    start = b.done + 10
+    cycle = start
+    recent = []
+    while cycle < start + cycles:
+        if recent and b.rng.random() < 0.6:
+            src = recent[-b.rng.randint(1, min(len(recent), 8))]
+        else:
+            src = b.rng.choice(crowd)
+        b.header(cycle, src.desc(frame_len=b.rng.choice([64, 512, 1500])))
+        recent = (recent + [src])[-8:]
+        cycle += 1 if b.rng.random() < 0.85 else b.rng.randint(2, 6)
+    cycle = start
+    while cycle < start + cycles:
+        src = b.rng.choice(crowd)
+        op = b.rng.choice([OP_POL_INSERT, OP_POL_DELETE, OP_POL_READ, OP_CMS_READ])
+        b.sw(op, src.key(), cycle, arg=b.rng.choice([0, 2, 5]), profile=b.rng.randrange(prof.profiles),
+             static=b.rng.random() < 0.1)
+        b.sw_results(b.wnext + 20, counts=op == OP_CMS_READ)
+        cycle = b.rnext + b.rng.randint(5, 60)
+    b.counters(start + cycles + 100)
+
+    def check(result):
+        seen = {reason_of(v) for _, v in result.verdicts}
+        b.check(seen == {RSN_NOT_LISTED, RSN_CONFORM, RSN_EXCEED, RSN_DETECTED, RSN_REFUSED},
+                f"reasons {sorted(seen)}")
+        b.check(insert_release_pairs(result), "insert and release records do not pair")
+    b.checks.append(check)
+
+
+def psalt_stale(b, threshold=3):
+    b.note("policer salt writes against inserts in flight: stale header and software inserts, and a write in the "
+           "cycle of an S8 store")
+    setup(b, inc=40_000, threshold=threshold)
+    src = b.prefix()
+    start = b.done + 20
+    for index in range(threshold):
+        b.header(start + index, src.desc())
+    crossing = start + threshold - 1
+    b.write("PSALT_LO", 0x0BAD_F00D, crossing + 4)
+    for index in range(2):
+        b.header(crossing + 12 + index, src.desc())
+    b.write("PSALT_HI", 0x1234_5678, crossing + 40)
+    b.reads(["PSALT_LO", "PSALT_HI", "PSALT_GEN", "POL_OCCUPANCY"], b.wnext)
+    b.sw(OP_POL_DELETE, src.key(), b.rnext + 4)
+    b.sw_results(b.wnext + 14)
+    other = b.prefix()
+    # op injected in the cycle after its command, the salt write three cycles later
+    at = b.sw(OP_POL_INSERT, other.key(), b.rnext + 4, arg=9)
+    b.write("PSALT_LO", 0x2222_3333, at + 3)
+    b.sw_results(b.wnext + 14)
+    # the salt write meets the S8 store of the next insert
+    at = b.sw(OP_POL_INSERT, other.key(), b.rnext + 4, arg=9)
+    b.write("PSALT_HI", 0x4444_5555, at + 9)
+    b.reads(["PSALT_HI", "PSALT_GEN", "OP_STATUS", "POL_OCCUPANCY", "CNT_REFUSE"], b.wnext)
+
+    def check(result):
+        b.check(reason_of(verdict_at(result, crossing)) == RSN_REFUSED, "crossing header not refused as stale")
+        b.check(reason_of(verdict_at(result, crossing + 12)) == RSN_DETECTED, "next header not inserted")
+        overflow = [record_fields(v) for v in records(result, REC_OVERFLOW)]
+        b.check([f["cause"] for f in overflow] == [1], f"overflow records {overflow}")
+        responses = [entry[2] for entry in result.axi if entry[0] == "B"]
+        b.check(responses.count(2) == 2, f"write responses {responses}")
+    b.checks.append(check)
+
+
+def wsalt_boundary(b, threshold=20):
+    b.note("a staged window salt takes effect at a window end while a prefix sends every cycle across it")
+    setup(b, inc=40_000, window_ms=1, threshold=threshold)
+    b.write("WSALT_LO", 0x89AB_CDEF, b.done)
+    b.write("WSALT_HI", 0x0123_4567, b.done)
+    staged = b.write("CTRL", 2, b.done)
+    end = first_window_end(b.probe(b.done + 200), staged + 5)
+    src = b.prefix()
+    other = b.prefix()
+    for offset in range(-12, 30):
+        b.header(end + offset, (src if offset % 3 else other).desc())
+    b.sw(OP_CMS_READ, src.key(), end + 40)
+    b.sw_results(b.wnext + 14, counts=True)
+    b.reads(["STATUS", "EPOCH"], b.rnext)
+
+    def check(result):
+        b.check(result.trace["wsalt_flip"] == [end], f"salt flips {result.trace['wsalt_flip']}")
+    b.checks.append(check)
+
+
+EDGE_REGISTERS = ("CNT_HEADERS", "CNT_CONFORM", "CNT_EXCEED", "CNT_INSERT", "CNT_RELEASE", "CNT_REFUSE",
+                  "CNT_EVT_LOSS", "CNT_SCAN_WAIT", "CNT_TIME_STEP", "POL_OCCUPANCY")
+
+
+def register_edges(b, cycles=3000, threshold=3, side=0):
+    b.note("reads of every counter in the cycle before it changes and in the first cycle it shows the change")
+    inc = 40_000
+    setup(b, inc=inc, threshold=threshold, hold_ms=2, window_ms=3, scan_interval=8, detect_profile=1,
+          profiles={1: {"rate": (2048, 13), "tolerance": 50_000, "action": 2}})
+    start = b.done + 20
+    b.time(start + cycles // 2, TIME_BASE_NS + (start + cycles // 2) * inc - 5_000_000, inc)
+    first = b.prefix()
+    pool = [first] + same_set(b, first, 5) + [b.prefix() for _ in range(10)]
+    cycle = start
+    while cycle < start + cycles:
+        for _ in range(b.rng.randint(1, 30)):
+            b.header(cycle, b.rng.choice(pool).desc(frame_len=b.rng.choice([64, 1500])))
+            cycle += 1
+        cycle += b.rng.choice([1, 2, 3, 8])
+    b.ready(start + cycles // 3, event=0)
+    b.ready(start + cycles // 3 + 600, event=1)
+    for index in range(4):
+        b.sw(OP_POL_INSERT, pool[b.rng.randrange(len(pool))].key(), start + 400 * index + 100, arg=1)
+
+    # reads change nothing, so a probe without them gives the final change cycles
+    changes = b.probe().trace["visible"]
+    targets = []
+    for name in EDGE_REGISTERS:
+        seen = [c for c in changes.get(name, ()) if start <= c <= start + cycles]
+        picks = seen[::max(1, len(seen) // 6)][:6]
+        targets += [(c - 1 + ((index + side) % 2), name) for index, c in enumerate(picks)]
+    taken = -10
+    for at, name in sorted(targets):
+        if at - taken >= 2 and at >= b.rnext:
+            b.read(name, at)
+            taken = at
+    b.counters(start + cycles + 100)
+
+    def check(result):
+        read_cycles = {}
+        for entry in result.axi:
+            if entry[0] == "R":
+                read_cycles.setdefault(entry[4], set()).add(entry[1] - 1)
+        for name in EDGE_REGISTERS:
+            seen = result.trace["visible"].get(name, ())
+            hits = [c for c in seen if c in read_cycles.get(b.regs[name], set())
+                    or c - 1 in read_cycles.get(b.regs[name], set())]
+            b.check(hits, f"{name}: no read next to any of its {len(seen)} changes")
+    b.checks.append(check)
+
+
 GENERATORS = {
     "prefix_stream": prefix_stream,
     "regmap": regmap,
@@ -1044,6 +1190,10 @@ GENERATORS = {
     "event_loss": event_loss,
     "reset_mid": reset_mid,
     "latency_trace": latency_trace,
+    "same_set_storm": same_set_storm,
+    "psalt_stale": psalt_stale,
+    "wsalt_boundary": wsalt_boundary,
+    "register_edges": register_edges,
 }
 
 # the accuracy script builds on the helpers above, so it is imported once they exist

@@ -74,7 +74,7 @@ class Result:
         self.axi = []
         self.items = []
         self.trace = {"window_end": [], "tick": [], "step": [], "commit": [], "wsalt_flip": [], "scan": [],
-                      "sw": [], "reset": [], "lost": []}
+                      "sw": [], "reset": [], "lost": [], "visible": {}}
         self.end = None
         self.stats = {}
 
@@ -283,7 +283,9 @@ class CycleModel:
         self.landing.setdefault(visible, []).append((name, delta))
 
     def land(self, cycle):
+        changed = self.res.trace["visible"]
         for name, delta in self.landing.pop(cycle, ()):
+            changed.setdefault(name, []).append(cycle)
             if name == "POL_OCCUPANCY":
                 self.occupancy += delta
             else:
