@@ -1167,6 +1167,94 @@ def register_edges(b, cycles=3000, threshold=3, side=0):
     b.checks.append(check)
 
 
+def bucket_extremes(b):
+    b.note("profiles at the ends of their ranges: zero-length frames, a cost equal to the tolerance, and a cost "
+           "far beyond any tolerance")
+    prof = b.prof
+    last = prof.profiles - 1
+    setup(b, inc=1_000, profiles={0: {"rate": (1, 0), "tolerance": 1, "action": 1},
+                                  last: {"rate": (4095, 31), "tolerance": 0xFFFF_FFFF, "action": 3}})
+    slow = b.prefix()
+    fast = b.prefix(ipv4=False)
+    exact = b.prefix()
+    b.sw(OP_POL_INSERT, slow.key(), b.done, profile=last, static=True)
+    b.sw(OP_POL_INSERT, fast.key(), b.done + 20, profile=0, static=True)
+    b.configure(at=b.done + 40, profiles={1: {"rate": (2048, 8), "tolerance": 12_000, "action": 2}})
+    b.sw(OP_POL_INSERT, exact.key(), b.done + 60, profile=1, static=True)
+    start = b.done + 120
+    cycle = start
+    for length in (0, 1, 64, 1500, 9000, 65535, 0, 65535):
+        for src in (slow, fast, exact):
+            b.header(cycle, src.desc(frame_len=length))
+            cycle += 1
+    # 1,500 bytes at 8 ns a byte is exactly the tolerance, once per 12 us
+    for index in range(30):
+        b.header(cycle + 12 * index, exact.desc(frame_len=1500))
+        b.header(cycle + 12 * index + 5, exact.desc(frame_len=1501))
+    b.sw(OP_POL_READ, exact.key(), cycle + 400)
+    b.sw_results(b.wnext + 14)
+    b.counters(b.rnext + 2)
+
+    def check(result):
+        got = {reason_of(verdict_at(result, c)) for c in result.accepts}
+        b.check(got == {RSN_CONFORM, RSN_EXCEED}, f"reasons {got}")
+    b.checks.append(check)
+
+
+def time_step_forward(b, threshold=4):
+    b.note("the time bus jumps 20 ms forward and then moves by exactly the step limit while a listed prefix sends")
+    inc = 40_000
+    rate = (2048, 12)
+    setup(b, inc=inc, threshold=threshold, window_ms=2, hold_ms=500, detect_profile=1,
+          profiles={1: {"rate": rate, "tolerance": 100_000, "action": 2}})
+    src = b.prefix()
+    start = b.done + 20
+    jump = start + 300
+    b.time(jump, TIME_BASE_NS + jump * inc + 20_000_000, inc)
+    limit = jump + 200
+    at_limit = TIME_BASE_NS + limit * inc + 20_000_000
+    b.time(limit, at_limit, 1_000_000)
+    back = limit + 20
+    at_back = at_limit + 20 * 1_000_000
+    b.time(back, at_back, 1_000_001)
+    calm = back + 3
+    b.time(calm, at_back + 2 * 1_000_001 + inc, inc)
+    for offset in range(0, 700, 2):
+        b.header(start + offset, src.desc(frame_len=1000))
+    b.counters(start + 760)
+    b.reads(["MS_NOW", "EPOCH", "CNT_TIME_STEP"], b.rnext)
+
+    def check(result):
+        steps = result.trace["step"]
+        b.check(jump in steps and back + 1 in steps, f"steps {steps}")
+        b.check(not any(limit < c <= back for c in steps), "a move of exactly the step limit counted as a step")
+        after = [reason_of(verdict_at(result, c)) for c in range(jump + 2, jump + 40, 2)]
+        b.check(RSN_EXCEED in after, "the jump let every header conform")
+    b.checks.append(check)
+
+
+def verdict_backpressure(b, stall=200):
+    b.note("verdict ready low for 200 cycles under full traffic: the input closes, reopens only once the verdict "
+           "FIFO is empty, and the latency returns to 11")
+    setup(b, inc=1_000, threshold=30)
+    pool = [b.prefix() for _ in range(20)]
+    start = b.done + 5
+    for offset in range(1200):
+        b.header(start + offset, b.rng.choice(pool).desc())
+    b.ready(start + 300, verdict=0)
+    b.ready(start + 300 + stall, verdict=1)
+    b.ready(start + 700, verdict=0)
+    b.ready(start + 701, verdict=1)
+    b.counters(start + 1700)
+
+    def check(result):
+        gaps = [later - earlier for earlier, later in zip(result.accepts, result.accepts[1:]) if later - earlier > 1]
+        b.check(len(gaps) >= 2, f"input did not close twice: {gaps}")
+        last = [(v - a) for a, (v, _) in zip(result.accepts[-50:], result.verdicts[-50:])]
+        b.check(set(last) == {11}, f"latency after the stalls {set(last)}")
+    b.checks.append(check)
+
+
 GENERATORS = {
     "prefix_stream": prefix_stream,
     "regmap": regmap,
@@ -1194,6 +1282,9 @@ GENERATORS = {
     "psalt_stale": psalt_stale,
     "wsalt_boundary": wsalt_boundary,
     "register_edges": register_edges,
+    "bucket_extremes": bucket_extremes,
+    "time_step_forward": time_step_forward,
+    "verdict_backpressure": verdict_backpressure,
 }
 
 # the accuracy script builds on the helpers above, so it is imported once they exist
