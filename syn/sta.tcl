@@ -3,6 +3,10 @@ suppress_msg 1212
 
 set lib_dir $::env(SHM_SYN_LIB)
 set out_dir $::env(SHM_SYN_OUT)
+set top shm_top
+if {[info exists ::env(SHM_SYN_TOP)]} {
+  set top $::env(SHM_SYN_TOP)
+}
 
 # standard cells first, so their picosecond unit holds for the constraints
 foreach lib [lsort [glob -directory $lib_dir asap7sc7p5t_*.lib]] {
@@ -11,8 +15,8 @@ foreach lib [lsort [glob -directory $lib_dir asap7sc7p5t_*.lib]] {
 foreach lib [lsort [glob -directory $lib_dir fake*.lib]] {
   read_liberty $lib
 }
-read_verilog $out_dir/shm_top.v
-link_design shm_top
+read_verilog $out_dir/$top.v
+link_design $top
 read_sdc syn/shm.sdc
 
 set time_unit [sta::unit_scale_abbreviation time][sta::unit_suffix time]

@@ -10,6 +10,12 @@ set cell_libs [lsort [glob -directory $lib_dir asap7sc7p5t_*.lib]]
 set macro_libs [lsort [glob -directory $lib_dir fake*.lib]]
 set seq_lib [glob -directory $lib_dir asap7sc7p5t_SEQ_*.lib]
 set macros $::env(SHM_SYN_MACROS)
+set top shm_top
+set file_list rtl/shm.f
+if {[info exists ::env(SHM_SYN_TOP)]} {
+  set top $::env(SHM_SYN_TOP)
+  set file_list $::env(SHM_SYN_FILES)
+}
 
 # clock period from the constraints
 set sdc [open syn/shm.sdc r]
@@ -48,16 +54,16 @@ if {[info exists ::env(SHM_SYN_DEFINES)]} {
     lappend defines -D $define
   }
 }
-read_slang {*}$defines --top shm_top -f rtl/shm.f
-hierarchy -check -top shm_top
+read_slang {*}$defines --top $top -f $file_list
+hierarchy -check -top $top
 foreach macro $macros {
   select -assert-min 1 t:$macro
 }
 
 # coarse and fine
-synth -flatten -top shm_top -run :fine \
+synth -flatten -top $top -run :fine \
   -extra-map $flow_home/platforms/common/lcu_kogge_stone.v
-synth -top shm_top -run fine:check
+synth -top $top -run fine:check
 chformal -remove
 delete t:\$print
 # tcl owns rename, so the yosys command is named in full
@@ -86,4 +92,4 @@ insbuf -buf BUFx2_ASAP7_75t_R A Y
 # checks and reports
 tee -o $out_dir/check.txt check -assert -mapped
 tee -o $out_dir/stat.txt stat {*}$lib_args
-write_verilog -noattr -noexpr -nohex -nodec $out_dir/shm_top.v
+write_verilog -noattr -noexpr -nohex -nodec $out_dir/$top.v
