@@ -1287,8 +1287,12 @@ GENERATORS = {
     "verdict_backpressure": verdict_backpressure,
 }
 
-# the accuracy script builds on the helpers above, so it is imported once they exist
-from vol_accuracy import policing_accuracy  # noqa: E402
+def policing_accuracy(b, factor=10):
+    # imported on use because the accuracy script itself imports this module
+    from vol_accuracy import policing_accuracy as generator
+    generator(b, factor)
+
+
 GENERATORS["policing_accuracy"] = policing_accuracy
 
 
