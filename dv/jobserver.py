@@ -1,6 +1,7 @@
 """Parallel jobs within the job slots of make, or within a fixed count without make."""
 import os
 import re
+import select
 import threading
 from concurrent.futures import ThreadPoolExecutor
 
@@ -10,30 +11,42 @@ def _fifo():
     if not match:
         return None
     try:
-        return os.open(match.group(1), os.O_RDWR)
+        fifo = os.open(match.group(1), os.O_RDWR)
     except OSError:
         return None
+    os.set_blocking(fifo, False)
+    return fifo
 
 
 def run_all(function, items, jobs):
     # under make -jN this process already holds one slot, and every further job takes a token from
     # the jobserver, so all runners of one make share its N slots
     fifo = _fifo()
-    own_slot = threading.Lock()
+    own_slots = threading.Semaphore(1 if fifo is not None else max(1, jobs))
 
-    def job(item):
-        if fifo is None or own_slot.acquire(blocking=False):
+    # a slot is taken before its job is handed to a thread, so that no queued job waits on a token
+    # while the own slot is free
+    def take_slot():
+        while True:
+            if own_slots.acquire(timeout=0.0 if fifo is not None else None):
+                return None
+            select.select([fifo], [], [], 0.2)
             try:
-                return function(item)
-            finally:
-                if fifo is not None:
-                    own_slot.release()
-        token = os.read(fifo, 1)
+                token = os.read(fifo, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
+
+    def job(item, token):
         try:
             return function(item)
         finally:
-            os.write(fifo, token)
+            if token is None:
+                own_slots.release()
+            else:
+                os.write(fifo, token)
 
-    workers = max(1, jobs if fifo is None else max(jobs, os.cpu_count() or 1))
-    with ThreadPoolExecutor(max_workers=workers) as pool:
-        return list(pool.map(job, items))
+    with ThreadPoolExecutor(max_workers=max(1, len(items))) as pool:
+        futures = [pool.submit(job, item, take_slot()) for item in items]
+        return [future.result() for future in futures]
