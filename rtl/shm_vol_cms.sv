@@ -211,10 +211,7 @@ module shm_vol_cms
         wr_nxt[r].data = '0;
       end else if (scan_item) begin
         wr_en_nxt[r] = retire[r];
-        wr_nxt[r].data.count = retire[r] ? '0 : value[r].count;
-        if (!retire[r]) begin
-          wr_nxt[r].data.stamp = value[r].stamp;
-        end
+        wr_nxt[r].data.count = '0;
       end else if (sw_read) begin
         wr_en_nxt[r] = 1'b0;
         wr_nxt[r].data.count = count[r];
