@@ -404,7 +404,7 @@ def regmap(b):
     b.reads(names, b.rnext + 4)
 
 
-def random_traffic(b, cycles=6000, prefixes=60, ops=False, reset=False, stalls=True):
+def random_traffic(b, cycles=6000, prefixes=60, ops=False, reset=False, stalls=True, churn=False):
     b.note("random traffic, modes, commits and backpressure on both streams" + (", software ops" if ops else ""))
     prof = b.prof
     formal = b.profile == "formal"
@@ -413,6 +413,9 @@ def random_traffic(b, cycles=6000, prefixes=60, ops=False, reset=False, stalls=T
     b.time(0, TIME_BASE_NS + b.rng.getrandbits(40), inc)
     b.ready(0, 1, 1)
     threshold = b.rng.randint(3, 10)
+    # churn: short holds, sparse traffic and policer salt writes, so that entries come and go
+    holds = [1, 2, 3] if churn else [20, 200, 5000]
+    gaps = [0, 1, 3, 8, 30] if churn else [0, 0, 1, 2, 5, 20]
     profiles = {}
     for index in range(prof.profiles):
         profiles[index] = {"rate": (b.rng.randint(1, 4095), 8 + (index * 3 + b.rng.randint(0, 2)) % 11),
@@ -421,7 +424,7 @@ def random_traffic(b, cycles=6000, prefixes=60, ops=False, reset=False, stalls=T
     # few modes, so that software keys and traffic meet
     modes = [(direction, metric, v4_len, v6_len) for direction in (0, 1) for metric in (0, 1)
              for v4_len in (24, 32) for v6_len in (48, 64)]
-    b.configure(threshold=threshold, window_ms=b.rng.choice([1, 2, 5, 100]), hold_ms=b.rng.choice([20, 200, 5000]),
+    b.configure(threshold=threshold, window_ms=b.rng.choice([1, 2, 5, 100]), hold_ms=b.rng.choice(holds),
                 scan_interval=b.rng.choice([4, 8, 64]), detect_profile=b.rng.randrange(prof.profiles),
                 mode=mode_word(*b.rng.choice(modes)), profiles=profiles)
     pool = [b.prefix(ipv4=b.rng.random() < 0.7) for _ in range(prefixes)]
@@ -435,7 +438,7 @@ def random_traffic(b, cycles=6000, prefixes=60, ops=False, reset=False, stalls=T
             b.header(cycle, src.desc(frame_len=b.rng.choice([0, 64, 200, 1500, 9000]),
                                      direction=b.rng.getrandbits(1)))
             cycle += 1
-        cycle += b.rng.choice([0, 0, 1, 2, 5, 20])
+        cycle += b.rng.choice(gaps)
     if stalls:
         for cycle in range(start, end, 97):
             if b.rng.random() < 0.3:
@@ -458,6 +461,9 @@ def random_traffic(b, cycles=6000, prefixes=60, ops=False, reset=False, stalls=T
             b.write("WSALT_LO", b.rng.getrandbits(32), cycle)
             b.write("WSALT_HI", b.rng.getrandbits(32), cycle)
             b.write("CTRL", 2, cycle)
+        elif choice < 0.4 and churn:
+            b.write(b.rng.choice(["PSALT_LO", "PSALT_HI"]), b.rng.getrandbits(32), cycle)
+            b.configure(at=cycle, hold_ms=b.rng.choice(holds), scan_interval=b.rng.choice([4, 5, 16]))
         elif choice < 0.6 and ops:
             src = b.rng.choice(pool)
             op = b.rng.choice([OP_POL_INSERT, OP_POL_INSERT, OP_POL_DELETE, OP_POL_READ, OP_CMS_READ])
