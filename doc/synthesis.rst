@@ -320,10 +320,10 @@ memory of 4,640 bits.
      - 26,936
      - yes, on its own
    * - ``shm_evt``
-     - 48,103
+     - 36,883
      - none
-     - 6,476
-     - no, over 40,000 cells at every size
+     - 5,760
+     - yes
    * - ``shm_cfg``
      - 8,724
      - none
@@ -349,6 +349,17 @@ The logic of ``shm_top`` itself (pipeline registers, verdict FIFO and the
 glue between units) is not laid out as a unit. The event FIFO of
 ``shm_evt`` is not scaled by the size profiles, so the unit keeps its full
 size in the layout build.
+
+The 8,192 bits of the event FIFO are flops, because each of its four banks
+(16 records of 128 bits) is below the flow's memory limit. The library has
+neither an enable flop nor a multiplexer cell, so every entry bit needs a
+hold multiplexer of about two cells, which account for 16,512 cells. The
+write data is already selected once per bank, and leaving that selection out
+altogether saved only 2,033 cells in a trial synthesis. The head used to be a
+64-to-1 multiplexer tree on the binary read pointer, at about 2.2 cells per
+entry bit (18,028 cells). It is now an and-or of the entries under one-hot
+row and bank selects that are kept beside the read pointer, which takes
+6,278 cells and took the unit from 48,103 to 36,883 cells.
 
 Constraints
 ~~~~~~~~~~~

@@ -21,15 +21,15 @@ module shm_evt #(
   localparam int ROWS = DEPTH / BANKS;
   localparam int ROW_W = $clog2(ROWS);
   localparam int PTR_W = $clog2(DEPTH);
-  localparam int TAKE_W = LOST_W;
+  localparam int TAKE_W = $clog2(LANES + 1);
   localparam logic [COUNT_W-1:0] DEPTH_COUNT = COUNT_W'(DEPTH);
 
   // geometry checks
-  if (DEPTH != 2 ** PTR_W) begin : g_depth_check
-    $error("shm_evt: DEPTH must be a power of two");
-  end
-  if ((BANKS != 2 ** BANK_W) || (BANKS < 2)) begin : g_banks_check
+  if (LANES < 2 || BANKS != 2 ** BANK_W) begin : g_lanes_check
     $error("shm_evt: LANES must be a power of two of at least 2");
+  end
+  if (DEPTH != 2 ** PTR_W || DEPTH < 2 * LANES) begin : g_depth_check
+    $error("shm_evt: DEPTH must be a power of two of at least 2 * LANES");
   end
 
   logic [PTR_W-1:0] wr_ptr_r;
@@ -42,6 +42,8 @@ module shm_evt #(
   logic [TAKE_W-1:0] offered;
   logic [TAKE_W-1:0] taken;
   logic pop;
+  logic [BANKS-1:0] bank_select_r;
+  logic [ROWS-1:0] row_select_r;
   logic [BANKS-1:0][WIDTH-1:0] bank_head;
   logic [WIDTH-1:0] head;
 
@@ -80,8 +82,23 @@ module shm_evt #(
     end
   end
 
+  // one-hot copies of the read pointer
+  // The head is an and-or of the entries under these selects, which maps to about a third
+  // of the cells of a multiplexer tree on the binary pointer (the library has no mux cell).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_select_r <= BANKS'(1);
+      row_select_r  <= ROWS'(1);
+    end else if (pop) begin
+      bank_select_r <= {bank_select_r[BANKS-2:0], bank_select_r[BANKS-1]};
+      if (bank_select_r[BANKS-1]) begin
+        row_select_r <= {row_select_r[ROWS-2:0], row_select_r[ROWS-1]};
+      end
+    end
+  end
+
   // interleaved banks
-  // entry n sits in bank n[1:0], so the records of one cycle land in different banks
+  // entry n sits in bank n modulo BANKS, so the records of one cycle land in different banks
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [WIDTH-1:0] mem[ROWS];
     logic [BANK_W-1:0] lane;
@@ -100,15 +117,27 @@ module shm_evt #(
       end
     end
 
-    assign bank_head[b] = mem[rd_ptr_r[PTR_W-1:BANK_W]];
+    always_comb begin
+      bank_head[b] = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        bank_head[b] |= {WIDTH{row_select_r[r]}} & mem[r];
+      end
+    end
+  end
+
+  // head
+  always_comb begin
+    head = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      head |= {WIDTH{bank_select_r[b]}} & bank_head[b];
+    end
   end
 
   // valid drops in the first reset cycle, before the count clears
   assign o_m_axis_event_tvalid = i_rst_n && (count_r != '0);
-  assign head = bank_head[rd_ptr_r[BANK_W-1:0]];
   assign o_m_axis_event_tdata = head;
   assign o_count = count_r;
-  assign o_lost = offered - taken;
+  assign o_lost = LOST_W'(offered - taken);
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -126,6 +155,9 @@ module shm_evt #(
   assert property ((wr_ptr_r - rd_ptr_r) == count_r[PTR_W-1:0]);
   a_loss_only_when_full :
   assert property ((o_lost != '0) |-> (COUNT_W'(taken) == free_count));
+  a_selects_match_pointer :
+  assert property ((bank_select_r == BANKS'(1) << rd_ptr_r[BANK_W-1:0]) &&
+                   (row_select_r == ROWS'(1) << rd_ptr_r[PTR_W-1:BANK_W]));
   a_tvalid_held :
   assert property (o_m_axis_event_tvalid && !i_m_axis_event_tready |=> o_m_axis_event_tvalid);
   a_tdata_stable :

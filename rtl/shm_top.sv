@@ -424,7 +424,11 @@ module shm_top
   end
 
   // events
-  shm_evt u_evt (
+  shm_evt #(
+      .WIDTH(EVENT_W),
+      .DEPTH(EFIFO_DEPTH),
+      .LANES(RECS_PER_ITEM)
+  ) u_evt (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_rec                (s9_rec),

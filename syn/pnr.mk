@@ -1,6 +1,4 @@
-# shm_evt is left out of the loop because it has more than 40,000 cells even at the layout
-# size. UNIT=shm_evt still runs it.
-PNR_UNITS := shm_sketch shm_bl shm_cfg shm_hash shm_key shm_age
+PNR_UNITS := shm_sketch shm_bl shm_evt shm_cfg shm_hash shm_key shm_age
 PNR_OUT   := $(abspath $(BUILD))/pnr
 PNR_LIST   = $(or $(UNIT),$(PNR_UNITS))
 PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
@@ -25,7 +23,7 @@ pnr-check:
 
 # synthesis only, for the cell count of the whole block and of each unit
 pnr-cells:
-	@status=0; for unit in shm_top $(PNR_UNITS) shm_evt; do \
+	@status=0; for unit in shm_top $(PNR_UNITS); do \
 	  mkdir -p $(PNR_OUT)/$$unit; \
 	  if ! ( cd $(PNR_OUT)/$$unit && $(PNR_FLOW) UNIT=$$unit synth > synth.log 2>&1 ); then \
 	    echo "$$unit synthesis failed, see $(PNR_OUT)/$$unit/synth.log"; status=1; continue; \
