@@ -117,10 +117,13 @@ ci:
 
 ci-stages: $(addprefix ci-stage-,$(CI_STAGES))
 
-# a stage keeps its output in its own log, and its status and wall time in a file of its own
+# a stage keeps its output in its own log, and its status, wall time and processor time in a file
+# of its own. the processor time is that of every process the stage waited for, from the shell's times.
 ci-stage-%:
 	@start=$$(date +%s); \
 	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then status=PASS; else status=FAIL; fi; \
-	echo "$$status $* $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.status; \
-	echo "$$status $* in $$(( $$(date +%s) - start )) s"; \
+	times > $(CI_DIR)/$*.times; \
+	cpu=$$(awk 'NR == 2 {gsub(/[ms]/, " "); print int($$1 * 60 + $$2 + $$3 * 60 + $$4)}' $(CI_DIR)/$*.times); \
+	echo "$$status $* $$(( $$(date +%s) - start )) $$cpu" > $(CI_DIR)/$*.status; \
+	echo "$$status $* in $$(( $$(date +%s) - start )) s, processor time $$cpu s"; \
 	[ $$status = PASS ] || { tail -n 40 $(CI_DIR)/$*.log; exit 1; }

@@ -18,12 +18,13 @@ def main():
     folder = pathlib.Path(args.dir)
 
     # a stage's count is the last count line of its log, and a stage without one counts as one check
-    passed = failed = 0
-    lines = ["stage        status  wall time  checks"]
+    passed = failed = processor = 0
+    lines = ["stage        status  wall time  processor time  checks"]
     for stage in args.stages:
         status_file = folder / f"{stage}.status"
-        fields = status_file.read_text().split() if status_file.exists() else ["FAIL", stage, "0"]
-        status, seconds = fields[0], int(fields[2])
+        fields = status_file.read_text().split() if status_file.exists() else ["FAIL", stage, "0", "0"]
+        status, seconds, cpu = fields[0], int(fields[2]), int(fields[3])
+        processor += cpu
         log = folder / f"{stage}.log"
         counts = [COUNT.match(line) for line in log.read_text(errors="replace").splitlines()] if log.exists() else []
         counts = [match for match in counts if match]
@@ -39,8 +40,8 @@ def main():
             status = "NOT RUN"
         passed += stage_passed
         failed += stage_failed
-        lines.append(f"{stage:<12} {status:<7} {seconds:>6} s   {stage_passed} passed, {stage_failed} failed")
-    lines.append(f"make ci took {args.seconds} s on {args.cores} cores")
+        lines.append(f"{stage:<12} {status:<7} {seconds:>7} s {cpu:>12} s    {stage_passed} passed, {stage_failed} failed")
+    lines.append(f"make ci took {args.seconds} s on {args.cores} cores, {processor} s of processor time")
     lines.append(f"{passed} passed, {failed} failed")
     print("\n".join(lines))
     (folder / "summary.txt").write_text("\n".join(lines) + "\n")
