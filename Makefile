@@ -102,7 +102,7 @@ accuracy:
 
 # one-line faults from the mutant table, each on a copy of the committed tree
 mutants:
-	python3 dv/mutants/run.py
+	python3 dv/mutants/run.py $(MUTANT_ARGS)
 
 # -k keeps the other stages going after a failure, and the summary fails when any stage failed
 CI_STAGES = $(CI_LINT) $(CI_ELAB) $(CI_TEST) $(CI_COVERAGE) $(CI_FORMAL) $(CI_MUTANTS)

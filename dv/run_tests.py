@@ -151,14 +151,25 @@ def first_failure(args, ready, binaries, known, results):
         outcome = (case["name"],) + simulate(binaries[case.get("profile", "full")], stimulus, folder,
                                              case["name"], args.timeout)
         print(f"{'PASS' if outcome[1] else 'FAIL'} {outcome[0]} ({outcome[2]})", flush=True)
-        if not outcome[1] and case["name"] not in known:
+        if not outcome[1] and case["name"] not in known and not timed_out(outcome):
             stop.set()
         return outcome
 
     outcomes = [outcome for outcome in jobserver.run_all(job, ready, args.jobs) if outcome]
     failed = [outcome for outcome in outcomes if not outcome[1] and outcome[0] not in known]
     print(f"{len(outcomes)} run, {len(failed)} failed, {len(ready) - len(outcomes)} not started")
-    return 1 if failed else 0
+    return exit_code(failed)
+
+
+# a run whose only failures are wall-clock time-outs exits with 3, which kills no mutant
+def timed_out(outcome):
+    return outcome[2].startswith("timed out")
+
+
+def exit_code(failed):
+    if not failed:
+        return 0
+    return 3 if all(timed_out(outcome) for outcome in failed) else 1
 
 
 def main():
@@ -248,6 +259,7 @@ def main():
         names = {case["name"] for case in cases}
         results += [(name, False, "listed as a known failure but no such case") for name in known if name not in names]
     passed = failed = 0
+    failures = []
     for name, ok, detail in results:
         if name in known and not ok and detail.startswith("FAIL "):
             print(f"known failure: {name}: {known[name]}")
@@ -259,8 +271,13 @@ def main():
         else:
             print(f"failed: {name}: {detail}")
             failed += 1
+            failures.append((name, ok, detail))
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not results else 0
+    if not results:
+        return 1
+    if failed and failed == len(failures):
+        return exit_code(failures)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

@@ -38,9 +38,13 @@ def apply(row, tree):
     return False
 
 
+# a command past its hour returns None, which is no kill
 def run(command, cwd, log):
     with open(log, "w") as handle:
-        return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=3600).returncode
+        try:
+            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=3600).returncode
+        except subprocess.TimeoutExpired:
+            return None
 
 
 def judge(row, work, stimulus, waived):
@@ -60,7 +64,8 @@ def judge(row, work, stimulus, waived):
     kind, name = row["test"].split(":")
     if kind == "unit":
         for unit in UNIT_RUNS[name]:
-            run(["make", "BUILD=build", "UNIT_CFLAGS=-O1", f"unit-{unit}"], tree, tree / f"unit_{unit}.log")
+            if run(["make", "BUILD=build", "UNIT_CFLAGS=-O1", f"unit-{unit}"], tree, tree / f"unit_{unit}.log") is None:
+                return "timed out"
             result_file = tree / "build" / "unit" / unit / "result.txt"
             if not result_file.exists():
                 return "not run"
@@ -72,13 +77,16 @@ def judge(row, work, stimulus, waived):
         return "survived"
 
     # a lighter compile: the mutant builds are many and their runs short
-    if run(["make", "BUILD=build", "TB_CFLAGS=-O1", "tb"], tree, tree / "build.log") != 0:
+    code = run(["make", "BUILD=build", "TB_CFLAGS=-O1", "tb"], tree, tree / "build.log")
+    if code is None:
+        return "timed out"
+    if code != 0:
         return "does not build"
     # a waived row is expected to survive every scenario, so it runs them all, longest first
     order = [] if waived else ["--first-failure"]
     code = run([sys.executable, "dv/run_tests.py", "--jobs", "2", *order, "--stimulus", str(stimulus)],
                tree, tree / "tests.log")
-    return "killed" if code != 0 else "survived"
+    return {0: "survived", 3: "timed out", None: "timed out"}.get(code, "killed")
 
 
 def main():
@@ -142,7 +150,7 @@ def main():
             handle.write(f"{row['id']}\t{outcome}\n")
             killed += outcome == "killed"
             dropped += outcome in ("line gone", "does not build")
-            failed += outcome in ("survived", "not run")
+            failed += outcome in ("survived", "not run", "timed out")
     waived = len(rows) - killed - failed - dropped
     print(f"rows left out (line gone or not built): {dropped}, waived as equivalent: {waived}")
     print(f"{len(rows)} rows in {time.time() - started:.0f} s on {os.cpu_count()} cores")
