@@ -78,6 +78,15 @@ module shm_vol_formal
   localparam int TAT_KEPT = 16;
   localparam int NOW_KEPT = TAT_KEPT - TAT_FRAC - 2;
 
+  // millisecond times, hold times and expiries are kept small for the same reason. an expiry of a
+  // few milliseconds ahead or behind reaches live, expired and refreshed entries alike.
+  localparam int MS_KEPT = 6;
+  localparam int EXPIRY_KEPT = MS_KEPT + 1;
+
+  // thresholds below 256 still meet counts on both sides of them and saturated sums, while the
+  // compare of the threshold test stays narrow enough for the solver to match the two forms of it
+  localparam int THRESHOLD_KEPT = 8;
+
   // reset in the first cycle only
   logic started_r = 1'b0;
 
@@ -196,6 +205,7 @@ module shm_vol_formal
   // reference state
   cms_cell_t [CMS_ROWS-1:0] cms_cell;
   pol_row_t pol_row;
+  logic cms_count_ok;
   logic cms_write_ok;
   logic cms_cross;
   logic s8_live;
@@ -225,6 +235,8 @@ module shm_vol_formal
       .i_s8            (s8_item),
       .i_s7_threshold  (u_dut.bank_cfg[s7_item.ctx.bank].threshold),
       .i_s8_listed     (u_dut.s8_listed),
+      .i_s8_cms_value  (cms_s8_value),
+      .i_s8_cms_count  (u_dut.u_cms.count),
       .i_s8_cms_wr_en  (u_dut.u_cms.wr_en_nxt),
       .i_s8_cms_wr_cell(cms_s8_cell),
       .i_ms            (u_dut.ms_now),
@@ -237,6 +249,7 @@ module shm_vol_formal
       .i_bank_cfg      (u_dut.bank_cfg),
       .o_cms_cell      (cms_cell),
       .o_pol_row       (pol_row),
+      .o_cms_count_ok  (cms_count_ok),
       .o_cms_write_ok  (cms_write_ok),
       .o_cms_cross     (cms_cross),
       .o_s8_live       (s8_live),
@@ -319,6 +332,7 @@ module shm_vol_formal
       for (int w = 0; w < POL_WAYS; w++) begin
         warm_tables &= warm_pol_row.way[w].key[KEY_W-1:KEY_KEPT] == '0;
         warm_tables &= warm_pol_row.way[w].tat[TAT_W-1:TAT_KEPT] == '0;
+        warm_tables &= warm_pol_row.way[w].expiry[MS_BITS-1:EXPIRY_KEPT] == '0;
       end
 `endif
     end
@@ -338,6 +352,14 @@ module shm_vol_formal
   assume property (@(posedge i_clk) u_dut.key_out[KEY_W-1:KEY_KEPT] == '0);
   assume property (@(posedge i_clk) u_dut.sw_cmd.key[KEY_W-1:KEY_KEPT] == '0);
   assume property (@(posedge i_clk) u_dut.u_age.now_r[TIME_BITS-1:NOW_KEPT] == '0);
+  assume property (@(posedge i_clk) u_dut.u_age.ms[MS_BITS-1:MS_KEPT] == '0);
+  assume property (@(posedge i_clk) u_dut.sw_cmd.hold_ms[HOLD_MS_BITS-1:MS_KEPT] == '0);
+
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_narrow_bank
+    assume property (@(posedge i_clk)
+      (u_dut.bank_cfg[b].hold_ms[HOLD_MS_BITS-1:MS_KEPT] == '0) &&
+      (u_dut.bank_cfg[b].threshold[THRESHOLD_BITS-1:THRESHOLD_KEPT] == '0));
+  end
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_narrow_cost
     assume property (@(posedge i_clk)
@@ -348,12 +370,13 @@ module shm_vol_formal
 `endif
 
 `ifdef CHECK_CMS
-  // the script cuts the policer outcomes, which the skip and expiry groups check. a header that
-  // skipped the sketch read must still be listed at s8, which f_skip_listed states.
-  assume property (@(posedge i_clk) !(i_rst_n && s8_skips) || u_dut.s8_listed);
-
   f_cms_cells :
   assert property (@(posedge i_clk) !(i_rst_n && s8_cms_reads) || (cms_s8_value == cms_cell));
+`endif
+
+`ifdef CHECK_CMS_RULE
+  f_cms_count :
+  assert property (@(posedge i_clk) !i_rst_n || cms_count_ok);
 
   f_cms_write :
   assert property (@(posedge i_clk) !i_rst_n || cms_write_ok);
@@ -363,8 +386,17 @@ module shm_vol_formal
 `endif
 
 `ifdef CHECK_POL
+  // the .sby script cuts the policer decision, so any row can be written, but only by an item at s8
+  assume property (@(posedge i_clk) !u_dut.u_pol.s9_wr_nxt || s8_item.valid);
+
   f_pol_row :
   assert property (@(posedge i_clk)
+    !(i_rst_n && s8_pol_reads) || (u_dut.u_pol.u_decide.row == pol_row));
+`endif
+
+`ifdef ASSUME_POL_ROW
+  // the .sby script cuts the carried row at s8, and the row that vol_pol proves takes its place
+  assume property (@(posedge i_clk)
     !(i_rst_n && s8_pol_reads) || (u_dut.u_pol.u_decide.row == pol_row));
 `endif
 

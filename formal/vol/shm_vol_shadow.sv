@@ -21,6 +21,8 @@ module shm_vol_shadow
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [    THRESHOLD_BITS-1:0]                  i_s7_threshold,
     input  logic                                                i_s8_listed,
+    input  cms_cell_t [          CMS_ROWS-1:0]                  i_s8_cms_value,
+    input  cms_counts_t                                         i_s8_cms_count,
     input  logic      [          CMS_ROWS-1:0]                  i_s8_cms_wr_en,
     input  cms_cell_t [          CMS_ROWS-1:0]                  i_s8_cms_wr_cell,
     // scanner premise
@@ -36,6 +38,7 @@ module shm_vol_shadow
     // sequential state at s8
     output cms_cell_t [          CMS_ROWS-1:0]                  o_cms_cell,
     output pol_row_t                                            o_pol_row,
+    output logic                                                o_cms_count_ok,
     output logic                                                o_cms_write_ok,
     output logic                                                o_cms_cross,
     output logic                                                o_s8_live,
@@ -96,7 +99,10 @@ module shm_vol_shadow
     end
   end
 
-  // sketch rule applied to the sequential counters
+  // sketch rule applied to the counters the item sees, which f_cms_cells checks against the
+  // sequential ones. the rule checks the count read from each counter on its own and adds the
+  // increment to the rtl's count, so that the solver never has to match two adders whose inputs
+  // differ in form.
   logic                                 hdr_read;
   logic                                 scan_item;
   logic                                 init_item;
@@ -104,6 +110,7 @@ module shm_vol_shadow
   logic [CMS_ROWS-1:0]                  fresh;
   logic [CMS_ROWS-1:0]                  retire;
   logic [CMS_ROWS-1:0]                  reach;
+  cms_counts_t                          count_read;
   logic [CMS_ROWS-1:0][COUNT_W-1:0]     count_new;
   logic [CMS_ROWS-1:0]                  rule_wr_en;
   cms_cell_t [CMS_ROWS-1:0]             rule_cell;
@@ -114,17 +121,16 @@ module shm_vol_shadow
 
   always_comb begin
     for (int r = 0; r < CMS_ROWS; r++) begin
-      logic [COUNT_W-1:0] count;
       logic [COUNT_W:0] sum;
       logic [STAMP_BITS-1:0] age;
       overdue[r] = (i_s8.hash.row_index[r] < i_s8.ctx.sweep_pos) ? i_s8.ctx.cur_pass_old :
           i_s8.ctx.prev_pass_old;
-      fresh[r] = !overdue[r] && (o_cms_cell[r].stamp == i_s8.ctx.epoch);
-      count = fresh[r] ? o_cms_cell[r].count : '0;
-      sum = {1'b0, count} + (COUNT_W + 1)'(i_s8.incr);
+      fresh[r] = !overdue[r] && (i_s8_cms_value[r].stamp == i_s8.ctx.epoch);
+      count_read[r] = fresh[r] ? i_s8_cms_value[r].count : '0;
+      sum = {1'b0, i_s8_cms_count[r]} + (COUNT_W + 1)'(i_s8.incr);
       count_new[r] = sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
-      age = i_s8.ctx.epoch - o_cms_cell[r].stamp;
-      retire[r] = (overdue[r] || (age >= AGE_LIMIT)) && (o_cms_cell[r].count != '0);
+      age = i_s8.ctx.epoch - i_s8_cms_value[r].stamp;
+      retire[r] = (overdue[r] || (age >= AGE_LIMIT)) && (i_s8_cms_value[r].count != '0);
       reach[r] = THRESHOLD_BITS'(count_new[r]) >= s8_threshold_r;
 
       rule_cell[r].stamp = i_s8.ctx.epoch;
@@ -143,6 +149,8 @@ module shm_vol_shadow
   end
 
   assign o_cms_cross = hdr_read && (&reach);
+
+  assign o_cms_count_ok = !(i_s8.valid && i_s8.cms_read) || (i_s8_cms_count == count_read);
 
   always_comb begin
     o_cms_write_ok = i_s8_cms_wr_en == rule_wr_en;
