@@ -804,8 +804,12 @@ row, applies the fault, and runs the row's test: the unit testbench of the
 sketch, the blacklist or the RAM wrapper at both sizes, or every top-level
 scenario (``top:all``). A mutant is killed when its test fails, including by
 an assertion or the cycle watchdog. A build error or a wall-clock time-out is
-no kill. A survivor needs a new test, or an equivalence argument in
-``dv/mutants/waivers.txt``, where at most two rows may stand.
+no kill: the test runner exits with 3 when time-outs are its only failures,
+and the mutant runner then reports the row as timed out, which counts as a
+failure of ``make mutants`` like a survivor. A survivor needs a new test, or
+an equivalence argument in ``dv/mutants/waivers.txt``, where at most two rows
+may stand. ``make mutants MUTANT_ARGS="--only M01 M02"`` runs a part of the
+table.
 
 The runner generates the scenarios once into ``build/mutants/stimulus``,
 and every top-level mutant runs them from there. A mutant of a top-level
