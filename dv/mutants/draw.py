@@ -26,6 +26,25 @@ UNITS = {
     "rtl/shm_top.sv": "top:all",
 }
 
+VOL_UNITS = {
+    "rtl/shm_vol_key.sv": "top:vol",
+    "rtl/shm_vol_hash.sv": "top:vol",
+    "rtl/shm_vol_cost.sv": "top:vol",
+    "rtl/shm_vol_cms.sv": "unit:vol_cms",
+    "rtl/shm_vol_pol.sv": "unit:vol_pol",
+    "rtl/shm_vol_pol_decide.sv": "unit:vol_pol",
+    "rtl/shm_vol_age.sv": "top:vol",
+    "rtl/shm_vol_cfg.sv": "top:vol",
+    "rtl/shm_vol_cfg_regs.sv": "top:vol",
+    "rtl/shm_vol_top.sv": "top:vol",
+}
+
+# units, table, default seed and row prefix of each block
+BLOCKS = {
+    "scan": (UNITS, "dv/mutants/mutants.tsv", "shamisen", "M"),
+    "meter": (VOL_UNITS, "dv/vol/mutants.tsv", "shamisen-meter", "V"),
+}
+
 # fixed operator list, tried in this order on the drawn line
 OPERATORS = [
     (r"==", "!="),
@@ -79,17 +98,26 @@ def drawn_lines(table):
     return {(row[1], " ".join(row[5].split())) for row in rows}, max(int(row[0][1:]) for row in rows)
 
 
+def write_rows(handle, rows, first, prefix, units):
+    for index, (path, number, old, new, is_control) in enumerate(rows, start=first):
+        kind = "control" if is_control else "data"
+        handle.write(f"{prefix}{index:02d}\t{path}\t{number}\t{kind}\t{units[path]}\t{old.strip()}\t{new.strip()}\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--seed", default="shamisen")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="scan")
+    parser.add_argument("--seed")
     parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--table")
     parser.add_argument("--add", action="store_true", help="append a later draw to the table")
     parser.add_argument("--control-only", action="store_true")
     args = parser.parse_args()
+    units, table_path, seed, prefix = BLOCKS[args.block]
+    seed = args.seed or seed
 
-    pool = [c for unit in UNITS for c in candidates(unit)]
-    table = pathlib.Path(args.table)
+    pool = [c for unit in units for c in candidates(unit)]
+    table = pathlib.Path(args.table or table_path)
 
     # a later draw adds rows on lines not drawn before and never rewrites the table
     if args.add:
@@ -99,24 +127,20 @@ def main():
         pool = [c for c in pool if (c[0], " ".join(c[2].split())) not in taken]
         if args.control_only:
             pool = [c for c in pool if c[4]]
-        rows = shuf(pool, args.count, args.seed + ":added")
+        rows = shuf(pool, args.count, seed + ":added")
         with table.open("a") as handle:
-            for index, (path, number, old, new, is_control) in enumerate(rows, start=last + 1):
-                kind = "control" if is_control else "data"
-                handle.write(f"M{index:02d}\t{path}\t{number}\t{kind}\t{UNITS[path]}\t{old.strip()}\t{new.strip()}\n")
+            write_rows(handle, rows, last + 1, prefix, units)
         print(f"added {len(rows)} faults to {table}")
         return
 
-    control = shuf([c for c in pool if c[4]], args.count // 2, args.seed + ":control")
-    data = shuf([c for c in pool if not c[4]], args.count - args.count // 2, args.seed + ":data")
+    control = shuf([c for c in pool if c[4]], args.count // 2, seed + ":control")
+    data = shuf([c for c in pool if not c[4]], args.count - args.count // 2, seed + ":data")
     if table.exists():
         sys.exit(f"{table} exists: a draw is made once, later draws only add rows")
     with table.open("w") as handle:
         handle.write("# deliberate test bugs: each row is applied to a copy of rtl/ and must be caught\n")
         handle.write("id\tfile\tline\tclass\ttest\told\tnew\n")
-        for index, (path, number, old, new, is_control) in enumerate(control + data, start=1):
-            kind = "control" if is_control else "data"
-            handle.write(f"M{index:02d}\t{path}\t{number}\t{kind}\t{UNITS[path]}\t{old.strip()}\t{new.strip()}\n")
+        write_rows(handle, control + data, 1, prefix, units)
     print(f"drew {len(control) + len(data)} faults into {table}")
 
 
