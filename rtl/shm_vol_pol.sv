@@ -89,8 +89,8 @@ module shm_vol_pol
   pol_row_t s10_row_r;
 
   // policer table
-  // both enables are held off in reset, because the item and write flops keep their power-up
-  // values until the first reset edge
+  // the stage and s9 flops hold power-up values until the first reset edge, so reset gates both
+  // enables
   assign ram_rd_en = i_rst_n && reads_row(i_s3, i_sw_cmd.op);
   assign ram_wr_en = i_rst_n && s9_wr_r;
 
@@ -110,10 +110,10 @@ module shm_vol_pol
   );
 
   // forwarding distances
-  // the s3 read in cycle c sees writes issued up to c-1, which are those of items seven or more
-  // ahead. the items six and five ahead are at s10 and s9 when the row arrives at s4. the items
-  // four, three and two ahead pass s9 while this item moves s5 to s6, s6 to s7 and s7 to s8, and
-  // the item one ahead is at s9 while this item is at s8.
+  // a read issued at s3 in cycle c misses the writes issued in cycle c and later, so the row
+  // lacks the items up to six ahead. when it arrives at s4 the items six and five ahead sit in
+  // the s10 and s9 write registers. each later step takes the s9 register once more (items four,
+  // three and two ahead), and s8 selects the decision of the item one ahead.
   pol_row_t s4_row;
   logic s4_hdr;
 

@@ -365,11 +365,16 @@ module tb_vol_pol;
     logic [TAT_W-1:0] tolerance_frac;
     now = {t.item.ctx.now, 8'h00};
     for (int p = 0; p < PROFILES; p++) begin
-      product = (TAT_W + LEN_W + RATE_MANT_W + 32)'(t.item.len) * rate_mant[p];
-      product = product << rate_exp[p];
+      if (!t.rates_forced) begin
+        t.forced_mant = rate_mant[p];
+        t.forced_exp = rate_exp[p];
+        t.forced_tolerance = tolerance[p];
+      end
+      product = (TAT_W + LEN_W + RATE_MANT_W + 32)'(t.item.len) * t.forced_mant;
+      product = product << t.forced_exp;
       t.cost[p] = COST_W'(product >> (RATE_FRAC - TAT_FRAC));
-      t.tolerance[p] = tolerance[p];
-      tolerance_frac = TAT_W'(tolerance[p]) << TAT_FRAC;
+      t.tolerance[p] = t.forced_tolerance;
+      tolerance_frac = TAT_W'(t.forced_tolerance) << TAT_FRAC;
       t.costs[p].cost = t.cost[p];
       t.costs[p].fits = TAT_W'(t.cost[p]) <= tolerance_frac;
       t.costs[p].limit = now + tolerance_frac - TAT_W'(t.cost[p]);
@@ -533,7 +538,11 @@ module tb_vol_pol;
     if (t.exp_s4_listed >= 0 && t.s4_listed != t.exp_s4_listed[0]) begin
       why = {why, $sformatf(" s4 listed %0b", t.s4_listed)};
     end
-    if (t.exp_outcome >= 0 || t.exp_records >= 0 || t.exp_result >= 0 || t.exp_s4_listed >= 0) begin
+    if (t.exp_write >= 0 && e.row_written != t.exp_write[0]) begin
+      why = {why, $sformatf(" write %0b", e.row_written)};
+    end
+    if (t.exp_outcome >= 0 || t.exp_records >= 0 || t.exp_result >= 0 || t.exp_s4_listed >= 0 ||
+        t.exp_write >= 0) begin
       if (why == "") begin
         pass_check();
       end else begin
@@ -857,6 +866,16 @@ module tb_vol_pol;
     return t;
   endfunction
 
+  // every profile of the item gets these rates, and the frame is 64 bytes
+  function automatic pol_txn d_rated(pol_txn t, int mant, int exponent, int tolerance_ns);
+    t.rates_forced = 1'b1;
+    t.forced_mant = RATE_MANT_W'(mant);
+    t.forced_exp = RATE_EXP_W'(exponent);
+    t.forced_tolerance = TOLERANCE_W'(tolerance_ns);
+    t.item.len = LEN_W'(64);
+    return t;
+  endfunction
+
   function automatic pol_txn d_scan(int records);
     pol_txn t;
     t = make_scan(directed_set, 1'b1);
@@ -919,9 +938,11 @@ module tb_vol_pol;
     t = d_hdr(0, 1'b1, int'(POL_DETECTED), 1);
     t.gap = 12;
     push(t);
+    push(d_sw(OP_POL_DELETE, 0, 0, 1'b0, ok, 1));
     t = d_hdr(5, 1'b1, int'(POL_DETECTED), 2);
     t.ms_step = 60;
     push(t);
+    push(d_hdr(5, 1'b0, -1, 0));
     push(d_sw(OP_POL_READ, 5, 0, 1'b0, ok, 0));
     push(d_sw(OP_POL_READ, 1, 0, 1'b0, nf, 0));
     push(d_sw(OP_POL_INSERT, 5, 7, 1'b1, upd, 0));
@@ -979,6 +1000,33 @@ module tb_vol_pol;
     push(d_hdr(1, 1'b0, -1, 0));
     push(d_sw(OP_POL_READ, 1, 0, 1'b0, ok, 0));
     push(d_sw(OP_POL_READ, 2, 0, 1'b0, nf, 0));
+    d_flush();
+
+    // bucket at its limit: the second frame ends exactly at now plus the tolerance
+    push(d_rated(d_sw(OP_POL_INSERT, 0, 0, 1'b0, ok, 1), 2048, 0, 4));
+    push(d_rated(d_hdr(0, 1'b0, int'(POL_CONFORM), 0), 2048, 0, 4));
+    push(d_rated(d_hdr(0, 1'b0, int'(POL_CONFORM), 0), 2048, 0, 4));
+    t = d_rated(d_hdr(0, 1'b0, int'(POL_EXCEED), 0), 2048, 0, 4);
+    t.exp_write = 0;
+    push(t);
+
+    // hold refresh of an exceeding header starts below half the hold time
+    t = d_sw(OP_POL_INSERT, 1, 10, 1'b0, ok, 1);
+    t.ms_step = 1;
+    push(t);
+    t = d_rated(d_hdr(1, 1'b0, int'(POL_EXCEED), 0), 4095, 5, 1);
+    t.hold_ms = 10;
+    t.ms_step = 5;
+    t.exp_write = 0;
+    push(t);
+    t = d_rated(d_hdr(1, 1'b0, int'(POL_EXCEED), 0), 4095, 5, 1);
+    t.hold_ms = 10;
+    t.ms_step = 1;
+    t.exp_write = 1;
+    push(t);
+    t = d_hdr(1, 1'b0, no, 0);
+    t.ms_step = 10;
+    push(t);
     d_flush();
 
     // expiry at the exact millisecond
