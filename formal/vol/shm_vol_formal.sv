@@ -87,6 +87,9 @@ module shm_vol_formal
   // compare of the threshold test stays narrow enough for the solver to match the two forms of it
   localparam int THRESHOLD_KEPT = 8;
 
+  // rows written by a cut policer decision
+  localparam int ROW_KEPT = 8;
+
   // reset in the first cycle only
   logic started_r = 1'b0;
 
@@ -297,6 +300,7 @@ module shm_vol_formal
 
   logic settled_r = 1'b0;
   logic warm_tables;
+  logic warm_rows_narrow;
   pol_row_t warm_pol_row;
 
   always_ff @(posedge i_clk) begin
@@ -323,8 +327,10 @@ module shm_vol_formal
 
   always_comb begin
     warm_tables = &warm_cms;
+    warm_rows_narrow = 1'b1;
     for (int s = 0; s < POL_SETS; s++) begin
       warm_pol_row = pol_row_t'(u_dut.u_pol.u_ram.g_flops.mem[s]);
+      warm_rows_narrow &= warm_pol_row[POL_ROW_W-1:ROW_KEPT] == '0;
       warm_tables &= u_shadow.pol_table_r[s] == warm_pol_row;
       warm_tables &= keys_unique(warm_pol_row);
       warm_tables &= expiry_kept(warm_pol_row, u_dut.ms_now);
@@ -388,6 +394,11 @@ module shm_vol_formal
 `ifdef CHECK_POL
   // the .sby script cuts the policer decision, so any row can be written, but only by an item at s8
   assume property (@(posedge i_clk) !u_dut.u_pol.s9_wr_nxt || s8_item.valid);
+
+  // forwarding moves rows by set and write enable and never looks into them, so rows that differ
+  // only in their low bits show every wrong choice of row
+  assume property (@(posedge i_clk) u_dut.u_pol.row_nxt[POL_ROW_W-1:ROW_KEPT] == '0);
+  assume property (@(posedge i_clk) !warm_cycle || warm_rows_narrow);
 
   f_pol_row :
   assert property (@(posedge i_clk)
