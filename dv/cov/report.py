@@ -95,26 +95,33 @@ def main():
     parser.add_argument("--runs", nargs="+", required=True, help="run folders holding coverage.dat")
     parser.add_argument("--merged", required=True)
     parser.add_argument("--annotate")
-    parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "cov", "exclusions.txt"))
+    parser.add_argument("--exclusions", nargs="+", default=[os.path.join(ROOT, "dv", "cov", "exclusions.txt")])
     parser.add_argument("--covers", default=os.path.join(ROOT, "dv", "cov", "shm_cover.sv"))
+    parser.add_argument("--file-list", help="count only the rtl files of this file list")
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
 
     failures = []
     merge(args.runs, args.merged, args.annotate, failures)
     points = read_points(args.merged)
-    rules = read_exclusions(args.exclusions)
+    rules = [rule for path in args.exclusions for rule in read_exclusions(path)]
+    counted = None
+    if args.file_list:
+        with open(args.file_list) as handle:
+            counted = {line.strip() for line in handle if line.strip()}
 
     # merge instances of one source point
     code = collections.defaultdict(int)
     covers = collections.defaultdict(int)
     for point in points:
-        if point.get("t") == "user" and point["f"].endswith("shm_cover.sv"):
+        if point.get("t") == "user" and point["f"].endswith(os.path.basename(args.covers)):
             covers[point["o"]] += point["count"]
-        elif RTL_FILE.fullmatch(point["f"]) and point.get("t") in ("line", "branch"):
+        elif not RTL_FILE.fullmatch(point["f"]) or (counted is not None and point["f"] not in counted):
+            continue
+        elif point.get("t") in ("line", "branch"):
             key = (point["f"], int(point["l"]), point.get("n", ""), point["t"], point.get("o", ""))
             code[key] += point["count"]
-        elif RTL_FILE.fullmatch(point["f"]):
+        else:
             sys.exit(f"error: point of unexpected type {point.get('t')} in {point['f']}")
 
     # exclusions
@@ -148,7 +155,10 @@ def main():
     def percent(pair):
         return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
-    print(f"{'file':24} {'line points':>16} {'branch points':>16} {'excluded':>9}")
+    width = max([24] + [len(name) for name in table])
+    if args.file_list:
+        print(f"counted: the rtl files of {args.file_list}, shared modules included\n")
+    print(f"{'file':{width}} {'line points':>16} {'branch points':>16} {'excluded':>9}")
     total = {"line": [0, 0], "branch": [0, 0], "excluded": 0}
     for name in sorted(table):
         row = table[name]
@@ -156,10 +166,10 @@ def main():
             total[kind][0] += row[kind][0]
             total[kind][1] += row[kind][1]
         total["excluded"] += row["excluded"]
-        print(f"{name:24} {row['line'][0]:5}/{row['line'][1]:<4} {percent(row['line']):5.1f}%"
+        print(f"{name:{width}} {row['line'][0]:5}/{row['line'][1]:<4} {percent(row['line']):5.1f}%"
               f" {row['branch'][0]:5}/{row['branch'][1]:<4} {percent(row['branch']):5.1f}%"
               f" {row['excluded']:9}")
-    print(f"{'total':24} {total['line'][0]:5}/{total['line'][1]:<4} {percent(total['line']):5.1f}%"
+    print(f"{'total':{width}} {total['line'][0]:5}/{total['line'][1]:<4} {percent(total['line']):5.1f}%"
           f" {total['branch'][0]:5}/{total['branch'][1]:<4} {percent(total['branch']):5.1f}%"
           f" {total['excluded']:9}")
     for kind in ("line", "branch"):
@@ -173,9 +183,10 @@ def main():
     # cover points, in source order
     with open(args.covers) as handle:
         labels = [m.group(1) for m in map(COVER_LABEL.match, handle) if m]
-    print(f"\n{'cover point':28} {'hits':>10}")
+    width = max([28] + [len(label) for label in labels])
+    print(f"\n{'cover point':{width}} {'hits':>10}")
     for label in labels:
-        print(f"{label:28} {covers.get(label, 0):10}")
+        print(f"{label:{width}} {covers.get(label, 0):10}")
         if label not in covers:
             failures.append(f"cover point {label} is not in the coverage data")
         elif covers[label] == 0:

@@ -32,3 +32,4 @@ vol-test: vol-unit-cms vol-unit-pol vol-tb
 # detection and policing accuracy of the model, every seed, outside CI
 vol-accuracy:
 	python3 dv/vol/model/vol_accuracy.py
+include dv/vol/cov.mk
