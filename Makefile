@@ -25,7 +25,7 @@ CI_TEST     :=
 
 CI_LINT     += vol-lint
 CI_ELAB     += vol-elab
-CI_TEST     += vol-test
+CI_COVERAGE += vol-coverage
 
 .PHONY: all lint test elab accuracy mutants ci ci-stages clean
 
