@@ -184,6 +184,7 @@ def main():
     parser.add_argument("--first-failure", action="store_true",
                         help="stop starting scenarios after the first failure")
     parser.add_argument("--stimulus", help="folder of a --generate-only run to use instead of generating")
+    parser.add_argument("--profile", help="run only the cases of this size profile")
     parser.add_argument("--unit-results")
     parser.add_argument("--known-failures", default=os.path.join(ROOT, "dv", "tests", "known_failures.txt"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
@@ -198,6 +199,8 @@ def main():
         results.append(("known_failures", False, str(error)))
 
     cases = load_cases(args.cases, set(args.only))
+    if args.profile:
+        cases = [case for case in cases if case.get("profile", "full") == args.profile]
     if args.only and len(cases) != len(set(args.only)):
         found = {case["name"] for case in cases}
         for name in sorted(set(args.only) - found):
