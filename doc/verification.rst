@@ -814,13 +814,15 @@ table.
 The runner generates the scenarios once into ``build/mutants/stimulus``,
 and every top-level mutant runs them from there. A mutant of a top-level
 test stops at its first failing scenario (``run_tests.py --first-failure``),
-because one failure kills it. The formal-size scenarios run first, because
-each takes about a second where a full-size one takes a minute or more, and
-then the full-size ones, smallest stimulus first. A waived row is expected
-to survive, so it runs every scenario, largest first, and it starts before
-the other rows together with the unit rows, whose builds take longest. The
-mutant builds use ``-O1`` instead of ``-O2``. Rows run in parallel, each in
-its own copy, within the job slots of make.
+because one failure kills it. The formal-size testbench is built and run
+first, because each of its scenarios takes about a second where a full-size
+one takes a minute or more. Only a row that it does not kill gets the
+full-size build, and then runs every scenario, smallest stimulus first after
+the formal-size ones. A waived row is expected to survive, so it runs every
+scenario, largest first, and it starts before the other rows together with
+the unit rows, whose builds take longest. The mutant builds use ``-O1``
+instead of ``-O2``. Rows run in parallel, each in its own copy, within the
+job slots of make.
 
 The last complete run of ``make mutants``, on the table before M09 and M13
 left it and before the sketch and blacklist changes of this release, killed
