@@ -1,0 +1,279 @@
+Volumetric meter coverage
+=========================
+
+Code coverage of the meter is collected by Verilator on coverage builds of
+the meter's testbench (``tb_vol_top``) at the full and the formal size. Both
+builds use the sources of the plain testbench build, add
+``--coverage-line --coverage-user`` and bind the cover points of
+``dv/vol/cov/shm_vol_cover.sv`` into the meter. Every scenario of
+``dv/tests/cases/vol`` runs on them through ``dv/vol/run_tests.py``, with
+assertions on and the random initial state of the plain runs. The unit
+testbenches of ``shm_vol_cms`` and ``shm_vol_pol`` are rebuilt with the same
+options at both sizes and run once each, without the cover points, which
+bind into the top level only. Each run writes its own ``coverage.dat``.
+
+``make vol-coverage`` does all of this in ``build/vol_cov`` and then calls
+``dv/cov/report.py``, the report of the scan detector's coverage, with the
+meter's file list, its cover point file and its exclusions. The report
+merges the data with ``verilator_coverage --write``, writes annotated
+sources with ``verilator_coverage --annotate`` and computes the figures.
+Line and branch points are counted as in the Coverage document, so points of
+one source location in several instances are merged, and continuous
+assignments carry no points.
+
+Counted files
+-------------
+
+Only the files of ``rtl/shm_vol.f`` are counted. They include the shared
+modules that the meter instantiates (``shm_remainder``, ``shm_fifo``,
+``shm_ram_1rw``, ``shm_rf_1r1w``, ``shm_ram_1r1w``, ``shm_axil_slave``,
+``shm_time_base`` and ``shm_evt``), so these are counted for the meter, with
+figures from the meter's own runs alone. The scan detector's data is never
+merged in. The macro models in ``rtl/models`` are not counted, and the two
+packages (``shm_vol_pkg`` and ``shm_vol_hash_pkg``) carry no points.
+
+``make vol-coverage`` fails when total line or branch coverage is under 90%,
+when a cover point is not hit, when a scenario or unit run failed or left no
+coverage data, when a line of the merged data cannot be parsed, or when an
+exclusion matches no point. A scenario listed in
+``dv/vol/known_failures.txt`` is handled as in ``make vol-test``, but a run
+that left no coverage data fails the report even when it is listed.
+
+Exclusions
+----------
+
+Each entry names a region of source, never a single point that happened to
+be missed. The first rule is the scan detector's own
+(``dv/cov/exclusions.txt``), and the second is in
+``dv/vol/cov/exclusions.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Reason
+   * - Every ```ifndef SYNTHESIS`` block in ``rtl/*.sv``
+     - Concurrent assertions and their bookkeeping, which synthesis never
+       sees
+   * - Function ``remainder_matrix`` in ``shm_remainder.sv``
+     - Constant function that builds the XOR matrix during elaboration, so
+       no simulation executes its lines
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in small modules that are
+bound into ``shm_vol_top``, ``shm_vol_cfg``, ``shm_vol_cms`` and
+``shm_vol_pol`` and read their internal signals (the policer's decision
+signals through ``u_decide``). A hit is a cycle in which the condition holds,
+summed over every run. A distance of k means the item k places ahead of the
+item that takes the forwarded data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+     - Hits
+   * - ``c_cms_row0_ahead1`` to ``c_cms_row3_ahead1``
+     - Sketch counter of row 0 to 3 taken at S8 from the write of the item
+       one ahead
+     - 4,782, 4,813, 4,849, 4,754
+   * - ``c_cms_row0_ahead2`` to ``c_cms_row3_ahead2``
+     - Counter taken at S7 from the item two ahead
+     - 4,738, 4,657, 4,759, 4,622
+   * - ``c_cms_row0_ahead3`` to ``c_cms_row3_ahead3``
+     - Counter taken at S7 from the item three ahead, no younger write to the
+       same index
+     - 3,271, 3,211, 3,226, 3,173
+   * - ``c_cms_row0_ahead4`` to ``c_cms_row3_ahead4``
+     - Counter taken at S7 from the item four ahead, no younger write to the
+       same index
+     - 2,450, 2,484, 2,466, 2,442
+   * - ``c_cms_row0_ahead5`` to ``c_cms_row3_ahead5``
+     - Counter taken at S7 from the item five ahead, no younger write to the
+       same index
+     - 1,902, 1,922, 1,982, 1,990
+   * - ``c_pol_ahead6``, ``c_pol_ahead5``
+     - Policer row at S4 merged with the write at S10 or S9
+     - 28,137, 27,390
+   * - ``c_pol_ahead4``, ``c_pol_ahead3``, ``c_pol_ahead2``
+     - Carried policer row updated by the write at S9 while at S5, S6 or S7
+     - 28,123, 27,394, 28,205
+   * - ``c_pol_ahead1``
+     - Policer row at S8 taken from the decision of the item one ahead
+     - 27,572
+   * - ``c_pol_insert_reuse``
+     - Insert reuses the expired, unreleased way of its own key
+     - 1,583
+   * - ``c_pol_insert_free``
+     - Insert takes a free way
+     - 3,847
+   * - ``c_pol_insert_replace``
+     - Insert replaces an expired auto entry of another key
+     - 501
+   * - ``c_pol_refused_record``
+     - Header insert refused on a full set, with an overflow record
+     - 436
+   * - ``c_pol_refused_quiet``
+     - Header insert refused on a full set whose overflow stamp is already
+       the item's epoch, so no record
+     - 9,910
+   * - ``c_pol_refused_stale``
+     - Insert by an item of an older policer salt generation
+     - 2
+   * - ``c_pol_conform_behind``
+     - Conforming header with TAT behind now
+     - 51,636
+   * - ``c_pol_conform_ahead``
+     - Conforming header with TAT at or ahead of now
+     - 28,203
+   * - ``c_pol_exceed_refresh``
+     - Exceeding header that refreshes the hold of its entry
+     - 417
+   * - ``c_pol_exceed_held``
+     - Exceeding header without a refresh
+     - 107,020
+   * - ``c_pol_sw_update``
+     - Software insert of a live key, updated in place
+     - 13
+   * - ``c_pol_sw_delete``, ``c_pol_sw_read``
+     - Software delete or read that finds its key
+     - 12, 17
+   * - ``c_cms_sw_read``
+     - Sketch read by software
+     - 38
+   * - ``c_pol_scan_release1`` to ``c_pol_scan_release4``
+     - Scan op that releases one, two, three or four entries
+     - 440, 174, 120, 163
+   * - ``c_cms_overdue_read``
+     - Counted header that reads an overdue index in some row
+     - 5,227
+   * - ``c_cms_overdue_retire``
+     - Scan op that retires a counter at an overdue index
+     - 2,031
+   * - ``c_cms_saturate``
+     - Counted header whose add saturates in some row
+     - 2,646
+   * - ``c_event_loss``
+     - Records dropped at a full event FIFO
+     - 284
+   * - ``c_commit_mode_flip``
+     - Commit that changes the key mode or metric, applied at a tick
+     - 44
+   * - ``c_wsalt_staged``
+     - Staged window salt waiting for the window end
+     - 11,201
+   * - ``c_wsalt_applied``
+     - Staged window salt applied at a window end
+     - 17
+   * - ``c_verdict_stall``
+     - Verdict offered while ``m_axis_verdict`` ready is low
+     - 2,027
+   * - ``c_input_held``
+     - Descriptor offered while the input is held closed after a stall
+     - 3,201
+
+Every cover point was hit.
+
+Results
+-------
+
+The figures below were measured by ``make vol-coverage`` over the 40
+scenarios of ``dv/tests/cases/vol`` (35 at the full size and 5 at the formal
+size) and the four unit runs, all of which passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Line points
+     - Branch points
+     - Excluded
+   * - ``shm_axil_slave.sv``
+     - 5 of 5
+     - 12 of 12
+     - 0
+   * - ``shm_evt.sv``
+     - 5 of 5
+     - 6 of 6
+     - 0
+   * - ``shm_fifo.sv``
+     - 4 of 4
+     - 14 of 14
+     - 0
+   * - ``shm_ram_1r1w.sv``
+     - 14 of 14
+     - 26 of 26
+     - 0
+   * - ``shm_ram_1rw.sv``
+     - 1 of 1
+     - 2 of 2
+     - 0
+   * - ``shm_remainder.sv``
+     - 2 of 2
+     - none
+     - 3
+   * - ``shm_rf_1r1w.sv``
+     - 2 of 2
+     - 4 of 4
+     - 0
+   * - ``shm_time_base.sv``
+     - 5 of 5
+     - 6 of 6
+     - 0
+   * - ``shm_vol_age.sv``
+     - 16 of 16
+     - 32 of 32
+     - 0
+   * - ``shm_vol_cfg.sv``
+     - 27 of 27
+     - 74 of 74
+     - 0
+   * - ``shm_vol_cfg_regs.sv``
+     - 79 of 79
+     - 8 of 8
+     - 0
+   * - ``shm_vol_cms.sv``
+     - 26 of 26
+     - 36 of 36
+     - 13
+   * - ``shm_vol_cost.sv``
+     - 4 of 4
+     - 8 of 8
+     - 8
+   * - ``shm_vol_hash.sv``
+     - 5 of 5
+     - 4 of 4
+     - 2
+   * - ``shm_vol_key.sv``
+     - 1 of 1
+     - 8 of 8
+     - 0
+   * - ``shm_vol_pol.sv``
+     - 14 of 14
+     - 22 of 22
+     - 11
+   * - ``shm_vol_pol_decide.sv``
+     - 49 of 49
+     - 52 of 52
+     - 0
+   * - ``shm_vol_top.sv``
+     - 36 of 36
+     - 28 of 28
+     - 9
+   * - Total
+     - 295 of 295 (100.0%)
+     - 342 of 342 (100.0%)
+     - 46
+
+No line or branch point is missed.
+
+Not run
+-------
+
+Toggle and expression coverage are not collected. The layout size is not
+built for coverage, and the cover points are not bound into the unit
+testbenches. The detection accuracy script (``make vol-accuracy``) runs the
+model alone, so it adds no coverage. Points in the meter's packages, in the
+testbenches and in the macro models are not counted.
