@@ -15,7 +15,14 @@ sys.path.insert(0, str(ROOT / "dv"))
 import jobserver  # noqa: E402
 
 PARTS = ("rtl", "dv", "syn", "formal", "Makefile")
-UNIT_RUNS = {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"], "bl": ["bl_full", "bl_formal"]}
+UNIT_RUNS = {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"], "bl": ["bl_full", "bl_formal"],
+             "vol_cms": ["vol_cms_full", "vol_cms_formal"], "vol_pol": ["vol_pol_full", "vol_pol_formal"]}
+
+# table, waivers and work folder of each block
+BLOCKS = {
+    "scan": ("dv/mutants/mutants.tsv", "dv/mutants/waivers.txt", "build/mutants"),
+    "meter": ("dv/vol/mutants.tsv", "dv/vol/mutant_waivers.txt", "build/vol_mutants"),
+}
 
 
 def load(table):
@@ -64,7 +71,8 @@ def judge(row, work, stimulus, waived):
     kind, name = row["test"].split(":")
     if kind == "unit":
         for unit in UNIT_RUNS[name]:
-            if run(["make", "BUILD=build", "UNIT_CFLAGS=-O1", f"unit-{unit}"], tree, tree / f"unit_{unit}.log") is None:
+            target = f"vol-unit-{unit}" if name.startswith("vol_") else f"unit-{unit}"
+            if run(["make", "BUILD=build", "UNIT_CFLAGS=-O1", target], tree, tree / f"unit_{unit}.log") is None:
                 return "timed out"
             result_file = tree / "build" / "unit" / unit / "result.txt"
             if not result_file.exists():
@@ -77,25 +85,33 @@ def judge(row, work, stimulus, waived):
         return "survived"
 
     # a lighter compile: the mutant builds are many and their runs short
+    if name == "vol":
+        flags = ["VOL_TB_CFLAGS=-O1", "VOL_VLT_JOBS=2"]
+        runner = ["dv/vol/run_tests.py", "--jobs", "1"]
+        formal_tb, full_tb = "build/vol_tb_formal/Vtb_vol_top", "build/vol_tb/Vtb_vol_top"
+    else:
+        flags = ["TB_CFLAGS=-O1"]
+        runner = ["dv/run_tests.py", "--jobs", "2"]
+        formal_tb, full_tb = "build/tb_formal/Vtb_top", "build/tb/Vtb_top"
+
     def build(target, log):
-        code = run(["make", "BUILD=build", "TB_CFLAGS=-O1", target], tree, tree / log)
+        code = run(["make", "BUILD=build", *flags, target], tree, tree / log)
         return {0: "", None: "timed out"}.get(code, "does not build")
 
     def test(options, log):
-        code = run([sys.executable, "dv/run_tests.py", "--jobs", "2", *options, "--stimulus", str(stimulus)],
-                   tree, tree / log)
+        code = run([sys.executable, *runner, *options, "--stimulus", str(stimulus)], tree, tree / log)
         return {0: "survived", 3: "timed out", None: "timed out"}.get(code, "killed")
 
     # the formal-size scenarios kill most rows within seconds, so the full-size testbench is built
     # only for a row that they miss. a waived row is expected to survive, so it runs every scenario.
-    problem = build("build/tb_formal/Vtb_top", "build_formal.log")
+    problem = build(formal_tb, "build_formal.log")
     if problem:
         return problem
     if not waived:
         outcome = test(["--first-failure", "--profile", "formal"], "tests_formal.log")
         if outcome == "killed":
             return outcome
-    problem = build("build/tb/Vtb_top", "build.log")
+    problem = build(full_tb, "build.log")
     if problem:
         return problem
     return test([] if waived else ["--first-failure"], "tests.log")
@@ -103,18 +119,21 @@ def judge(row, work, stimulus, waived):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
-    parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="scan")
+    parser.add_argument("--table")
+    parser.add_argument("--waivers")
+    parser.add_argument("--work")
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
+    table, waiver_file, work = (ROOT / path for path in BLOCKS[args.block])
 
-    rows = [row for row in load(pathlib.Path(args.table)) if not args.only or row["id"] in args.only]
-    work = pathlib.Path(args.work)
+    rows = [row for row in load(pathlib.Path(args.table or table)) if not args.only or row["id"] in args.only]
+    work = pathlib.Path(args.work or work)
 
     # a survivor shown to be equivalent may be waived, at most two
     waivers = {}
-    for line in (ROOT / "dv" / "mutants" / "waivers.txt").read_text().splitlines():
+    for line in pathlib.Path(args.waivers or waiver_file).read_text().splitlines():
         if line.strip() and not line.startswith("#"):
             name, reason = line.split(None, 1)
             waivers[name] = reason
@@ -136,9 +155,13 @@ def main():
     stimulus = work / "stimulus"
     if stimulus.exists():
         shutil.rmtree(stimulus)
-    if any(row["test"] == "top:all" for row in rows):
-        code = run([sys.executable, "dv/run_tests.py", "--generate-only", "--out", str(stimulus)], base,
-                   work / "stimulus.log")
+    top_tests = {row["test"] for row in rows if row["test"].startswith("top:")}
+    if top_tests:
+        if len(top_tests) > 1:
+            print(f"one table holds top-level tests of two blocks: {', '.join(sorted(top_tests))}")
+            return 1
+        generate = ["dv/vol/run_tests.py", "--jobs", str(args.jobs)] if top_tests == {"top:vol"} else ["dv/run_tests.py"]
+        code = run([sys.executable, *generate, "--generate-only", "--out", str(stimulus)], base, work / "stimulus.log")
         if code != 0:
             print(f"scenario generation failed, see {work / 'stimulus.log'}")
             print(f"0 passed, {len(rows)} failed")

@@ -165,6 +165,7 @@ def main():
     parser.add_argument("--first-failure", action="store_true",
                         help="stop starting scenarios after the first failure")
     parser.add_argument("--stimulus", help="folder of a --generate-only run to use instead of generating")
+    parser.add_argument("--profile", help="run only the cases of this size profile")
     parser.add_argument("--unit-results", nargs="*", default=[])
     parser.add_argument("--known-failures", default=os.path.join(ROOT, "dv", "vol", "known_failures.txt"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -186,6 +187,8 @@ def main():
             results.append(("selfcheck", False, str(error)))
 
     cases = load_cases(args.cases, set(args.only))
+    if args.profile:
+        cases = [case for case in cases if case.get("profile", "full") == args.profile]
     if not cases:
         results.append(("cases", False, f"no scenario found in {args.cases}"))
     if args.only and len(cases) != len(set(args.only)):
@@ -240,7 +243,7 @@ def main():
     # failure, and a generation error, missing simulator or time-out is never taken for the listed failure
     if args.generate_only:
         known = {}
-    if not args.only:
+    if not args.only and not args.profile:
         names = {case["name"] for case in cases}
         results += [(name, False, "listed as a known failure but no such case") for name in known if name not in names]
     passed = failed = 0
