@@ -26,6 +26,7 @@ CI_TEST     :=
 CI_LINT     += vol-lint
 CI_ELAB     += vol-elab
 CI_COVERAGE += vol-coverage
+CI_MUTANTS  += vol-mutants
 
 .PHONY: all lint test elab accuracy mutants ci ci-stages clean
 

@@ -10,7 +10,7 @@ VOL_JOBS ?= $(shell nproc)
 -include dv/unit/vol_cms/unit.mk
 -include dv/unit/vol_pol/unit.mk
 
-.PHONY: vol-tb vol-test vol-accuracy
+.PHONY: vol-tb vol-test vol-accuracy vol-mutants
 
 vol-tb: $(VOL_BUILD)/vol_tb/Vtb_vol_top $(VOL_BUILD)/vol_tb_formal/Vtb_vol_top
 
@@ -32,4 +32,8 @@ vol-test: vol-unit-cms vol-unit-pol vol-tb
 # detection and policing accuracy of the model, every seed, outside CI
 vol-accuracy:
 	python3 dv/vol/model/vol_accuracy.py
+
+# one-line faults from the meter's mutant table, each on a copy of the committed tree
+vol-mutants:
+	python3 dv/mutants/run.py --block meter $(VOL_MUTANT_ARGS)
 include dv/vol/cov.mk
