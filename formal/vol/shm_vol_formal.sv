@@ -403,6 +403,19 @@ module shm_vol_formal
   f_pol_row :
   assert property (@(posedge i_clk)
     !(i_rst_n && s8_pol_reads) || (u_dut.u_pol.u_decide.row == pol_row));
+
+  // the table memory keeps the reference rows, which the induction step needs
+  logic pol_mem_kept;
+
+  always_comb begin
+    pol_mem_kept = 1'b1;
+    for (int s = 0; s < POL_SETS; s++) begin
+      pol_mem_kept &= u_shadow.pol_table_r[s] == pol_row_t'(u_dut.u_pol.u_ram.g_flops.mem[s]);
+    end
+  end
+
+  f_pol_mem :
+  assert property (@(posedge i_clk) !i_rst_n || pol_mem_kept);
 `endif
 
 `ifdef ASSUME_POL_ROW
@@ -417,6 +430,20 @@ module shm_vol_formal
 `endif
 
 `ifdef CHECK_KEYS
+  // the reference table keeps the rows written at s9, so this is the same statement for every row
+  // and the induction step needs it
+  logic table_unique;
+
+  always_comb begin
+    table_unique = 1'b1;
+    for (int s = 0; s < POL_SETS; s++) begin
+      table_unique &= keys_unique(u_shadow.pol_table_r[s]);
+    end
+  end
+
+  f_table_unique :
+  assert property (@(posedge i_clk) !i_rst_n || table_unique);
+
   f_keys_unique :
   assert property (@(posedge i_clk)
     !(i_rst_n && u_dut.u_pol.u_ram.i_wr_en) ||
