@@ -78,10 +78,10 @@ item that takes the forwarded data.
    * - ``c_cms_row0_ahead1`` to ``c_cms_row3_ahead1``
      - Sketch counter of row 0 to 3 taken at S8 from the write of the item
        one ahead
-     - 4,782, 4,813, 4,849, 4,754
+     - 4,978, 5,009, 5,045, 4,950
    * - ``c_cms_row0_ahead2`` to ``c_cms_row3_ahead2``
      - Counter taken at S7 from the item two ahead
-     - 4,738, 4,657, 4,759, 4,622
+     - 4,842, 4,761, 4,863, 4,726
    * - ``c_cms_row0_ahead3`` to ``c_cms_row3_ahead3``
      - Counter taken at S7 from the item three ahead, no younger write to the
        same index
@@ -96,19 +96,19 @@ item that takes the forwarded data.
      - 1,902, 1,922, 1,982, 1,990
    * - ``c_pol_ahead6``, ``c_pol_ahead5``
      - Policer row at S4 merged with the write at S10 or S9
-     - 28,137, 27,390
+     - 28,518, 27,771
    * - ``c_pol_ahead4``, ``c_pol_ahead3``, ``c_pol_ahead2``
      - Carried policer row updated by the write at S9 while at S5, S6 or S7
-     - 28,123, 27,394, 28,205
+     - 28,504, 27,775, 28,586
    * - ``c_pol_ahead1``
      - Policer row at S8 taken from the decision of the item one ahead
-     - 27,572
+     - 27,965
    * - ``c_pol_insert_reuse``
      - Insert reuses the expired, unreleased way of its own key
      - 1,583
    * - ``c_pol_insert_free``
      - Insert takes a free way
-     - 3,847
+     - 3,940
    * - ``c_pol_insert_replace``
      - Insert replaces an expired auto entry of another key
      - 501
@@ -124,7 +124,7 @@ item that takes the forwarded data.
      - 2
    * - ``c_pol_conform_behind``
      - Conforming header with TAT behind now
-     - 51,636
+     - 52,029
    * - ``c_pol_conform_ahead``
      - Conforming header with TAT at or ahead of now
      - 28,203
@@ -133,19 +133,19 @@ item that takes the forwarded data.
      - 417
    * - ``c_pol_exceed_held``
      - Exceeding header without a refresh
-     - 107,020
+     - 107,689
    * - ``c_pol_sw_update``
      - Software insert of a live key, updated in place
      - 13
    * - ``c_pol_sw_delete``, ``c_pol_sw_read``
      - Software delete or read that finds its key
-     - 12, 17
+     - 12, 18
    * - ``c_cms_sw_read``
      - Sketch read by software
-     - 38
+     - 39
    * - ``c_pol_scan_release1`` to ``c_pol_scan_release4``
      - Scan op that releases one, two, three or four entries
-     - 440, 174, 120, 163
+     - 452, 174, 120, 163
    * - ``c_cms_overdue_read``
      - Counted header that reads an overdue index in some row
      - 5,227
@@ -157,7 +157,7 @@ item that takes the forwarded data.
      - 2,646
    * - ``c_event_loss``
      - Records dropped at a full event FIFO
-     - 284
+     - 300
    * - ``c_commit_mode_flip``
      - Commit that changes the key mode or metric, applied at a tick
      - 44
@@ -179,8 +179,8 @@ Every cover point was hit.
 Results
 -------
 
-The figures below were measured by ``make vol-coverage`` over the 40
-scenarios of ``dv/tests/cases/vol`` (35 at the full size and 5 at the formal
+The figures below were measured by ``make vol-coverage`` over the 43
+scenarios of ``dv/tests/cases/vol`` (38 at the full size and 5 at the formal
 size) and the four unit runs, all of which passed.
 
 .. list-table::
@@ -195,8 +195,8 @@ size) and the four unit runs, all of which passed.
      - 12 of 12
      - 0
    * - ``shm_evt.sv``
-     - 5 of 5
-     - 6 of 6
+     - 11 of 11
+     - 10 of 10
      - 0
    * - ``shm_fifo.sv``
      - 4 of 4
@@ -263,8 +263,8 @@ size) and the four unit runs, all of which passed.
      - 28 of 28
      - 9
    * - Total
-     - 295 of 295 (100.0%)
-     - 342 of 342 (100.0%)
+     - 301 of 301 (100.0%)
+     - 346 of 346 (100.0%)
      - 46
 
 No line or branch point is missed.
