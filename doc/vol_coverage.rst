@@ -21,6 +21,10 @@ Line and branch points are counted as in the Coverage document, so points of
 one source location in several instances are merged, and continuous
 assignments carry no points.
 
+``make ci`` runs ``make vol-coverage`` in its coverage stage. Because it runs
+every scenario and unit run of ``make vol-test`` with assertions on,
+``make vol-test`` is not part of CI.
+
 Counted files
 -------------
 
@@ -66,8 +70,7 @@ The cover points are ``cover property`` statements in small modules that are
 bound into ``shm_vol_top``, ``shm_vol_cfg``, ``shm_vol_cms`` and
 ``shm_vol_pol`` and read their internal signals (the policer's decision
 signals through ``u_decide``). A hit is a cycle in which the condition holds,
-summed over every run. A distance of k means the item k places ahead of the
-item that takes the forwarded data.
+summed over every run.
 
 .. list-table::
    :header-rows: 1
