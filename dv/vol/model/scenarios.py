@@ -1302,6 +1302,15 @@ def policing_accuracy(b, factor=10):
 GENERATORS["policing_accuracy"] = policing_accuracy
 
 
+def plan_case(b, case, **params):
+    # imported on use because the test plan's generators import this module
+    from vol_plan_cases import PLAN_GENERATORS
+    PLAN_GENERATORS[case](b, **params)
+
+
+GENERATORS["plan_case"] = plan_case
+
+
 def build(case, hasher):
     name = case["name"]
     builder = Builder(name, case.get("profile", "full"), hasher, case.get("seed", 1))

@@ -1,0 +1,629 @@
+Volumetric meter verification
+=============================
+
+The meter is verified against one transaction-level reference model written
+in Python from the Volumetric meter specification, the Volumetric meter
+interface document and the Volumetric meter hashes document. The model
+writes the stimulus of a scenario and every handshake that the meter must
+make into files, and a directed SystemVerilog testbench (``tb_vol_top``)
+drives the files into ``shm_vol_top`` under Verilator and compares every
+handshake with its cycle. The two units with the most state, ``shm_vol_cms`` and
+``shm_vol_pol``, also have testbenches of their own.
+
+Reference model
+---------------
+
+The model lives in ``dv/vol/model`` and needs Python 3.11, NumPy and galois.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``vol_params.py``
+     - Size profiles (full, layout, formal), constants of ``shm_vol_pkg``,
+       codes of reasons, records and ops, and the register map
+   * - ``vol_hash.py``
+     - Keys by direction and prefix length, and the salted remainders of the
+       row indexes and the policer set. Generators and rotation tables are
+       read from the generated package ``rtl/shm_vol_hash_pkg.sv``.
+   * - ``vol_tables.py``
+     - Sketch and policer table, changed by one item at a time: headers,
+       software ops, scan ops and initialization writes
+   * - ``vol_model.py``
+     - Cycle scheduler around the tables, the register file and both FIFOs
+   * - ``vol_stim.py``
+     - Descriptor words and the writers of the test files
+   * - ``scenarios.py``
+     - Scenario generators and the checks that each scenario reaches its case
+   * - ``vol_plan_cases.py``
+     - Further generators of this test plan (quiet period, event room,
+       commits against headers in flight)
+   * - ``selfcheck.py``
+     - Hash self-check against galois
+   * - ``vol_accuracy.py``
+     - Detection and policing accuracy traces and their figures
+
+The table model is sequential. Each item sees the state left by every older
+item, which is what the specification defines as the result of forwarding
+and of the exact policer state at S8, so the model keeps no pipeline of its
+own. A header that is live in its policer set is checked against its
+entry's bucket, with the refresh of an exceeding non-static entry.
+Otherwise it is counted in all four rows and, when every row reaches the
+threshold, inserts with the way order of the specification. The early
+lookup at S4 changes no handshake, so the model does not represent it.
+Table contents before initialization are undefined, so the model starts
+its tables with values that differ from empty rows, and a read of them
+before initialization would show.
+
+The scheduler steps one cycle at a time. It takes the time bus, both ready
+inputs, descriptors and register requests from the stimulus and places
+every item at S0 by the slot rules: initialization writes, descriptor
+acceptance by the ready rule (hold flag, verdict FIFO count and headers in
+flight), a pending software op under the event room rule, and due scan ops
+with the 4-cycle gap and the sketch-only fallback. Each item takes its
+context at S0 (millisecond time, monotonic time, epoch, bank, window salt
+select, policer salt generation, sweep pointer and pass age flags), its key
+and increment at S1, and its row indexes and policer set at S2, with the
+window salt named by its select and the policer salt in force in that
+cycle. Its table decisions are made at S8 against the policer salt
+generation of that cycle, its records enter the event FIFO at the end of S9
+with free entries counted at the start of the cycle, its software result is
+visible from S10, and its verdict reaches the port or the verdict FIFO at
+S11. The scheduler also keeps the millisecond clock and its step rule, the
+monotonic clock, window ends, window salt staging, commit application, the
+scan timer and due counter, the pass ages and every register.
+
+Each counter and ``POL_OCCUPANCY`` change is scheduled for the cycle in
+which the interface document (Register timing) makes it visible, counted
+from the acceptance of the item behind it, and is applied before the reads
+of that cycle. A register read returns the model's value in the cycle of
+its AR handshake, so every read has an expected value.
+
+Where the documents leave a choice open, the model takes these readings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reading in the model
+   * - Due scan ops
+     - A scan op falls due in the cycle the timer reaches the interval and
+       can be injected from the next cycle. The due counter is
+       min(15, count + due - injected).
+   * - Hold flag
+     - The verdict FIFO count that clears the hold flag is the count at the
+       start of the cycle.
+   * - Pass ages
+     - A pass ends in the cycle the scan op for the last sketch index is
+       injected. Pass ages count window ends only from the cycle
+       initialization is done.
+   * - Window salt
+     - A salt staged in the cycle of a window end waits for the next window
+       end.
+   * - Mid-test reset
+     - Every descriptor and register request listed above the ``RST`` line
+       is dropped, whether it was being presented or still waiting. A
+       request listed below it is presented from the first cycle after the
+       reset. A response due during the reset is not sent.
+
+Hash self-check
+---------------
+
+``python3 dv/vol/model/selfcheck.py`` stops with an error when any of these
+fails:
+
+* galois confirms that each of the four row generators and the policer
+  generator is irreducible and of degree 32, and that no two are equal,
+* every rotation in the tables lies in 0 to 71,
+* the examples of the Volumetric meter hashes document give their row
+  indexes and policer sets,
+* at every size, the remainders, row indexes and policer sets of random
+  keys and salts agree with a galois division of the rotated and salted
+  key times x^32,
+* the keys of random descriptors, at random directions and prefix lengths,
+  agree with keys built field by field from the address bits.
+
+``dv/vol/run_tests.py`` runs the same check on 200 vectors before it
+generates anything and generates nothing if it fails.
+
+Testbench
+---------
+
+``tb_vol_top`` reads the five files of a scenario, whose format is that of
+the scan detector (see Shamisen-SCD verification, Test files), with the
+frame length carried in the descriptor word. It drives the parser, the time
+bus, the verdict sink, the collector and the CPU from them, and it holds
+every request until it is taken. It compares every descriptor handshake,
+verdict, record, write response and read response with the expected cycle
+and value.
+
+The testbench also checks, in every cycle:
+
+* that no ready or valid output is high while ``i_rst_n`` is low,
+* that the verdict, the record, the write response and the read response
+  hold their values while valid is high and ready is low,
+* that nothing is outstanding 20,000 cycles after the ``END`` line.
+
+Three concurrent assertions of the testbench run from the last reset on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``verdict_in_order``
+     - Every verdict taken carries the next sequence number modulo 1024
+   * - ``verdict_fixed_latency``
+     - Until the verdict stream first stalls, verdict valid is high exactly
+       11 cycles after each descriptor handshake
+   * - ``input_never_stalls``
+     - Once the input has opened and until the verdict stream first stalls,
+       ``o_s_axis_desc_tready`` stays high
+
+The testbench is built with ``--assert``, so the assertions of the RTL run
+in every scenario too. Registers and RAM models start from random values
+(``+verilator+rand+reset+2``) with a seed derived from the scenario name,
+so no scenario depends on initial values. The testbench prints one line per
+mismatch, then ``PASS <name>`` or ``FAIL <name> <count>``, and exits
+non-zero on a failure.
+
+Running
+-------
+
+``make -f dv/vol/vol.mk vol-test`` builds the testbench at the full and
+formal sizes and both unit testbenches, runs the units, and then runs
+``python3 dv/vol/run_tests.py``. The runner regenerates every scenario of
+``dv/tests/cases/vol`` into ``build/vol_tests``, runs the simulator of the
+scenario's size on each, and prints ``N passed, M failed`` as its last
+line, with the unit results added (``--unit-results``). A scenario passes
+only when the simulator exits with zero and prints ``PASS <name>``. A
+generation error, a missing simulator, a crash or a time-out counts as a
+failure. ``--only`` picks scenarios, ``--generate-only`` stops after the
+files, ``--stimulus`` runs the files of an earlier run, and
+``--first-failure`` stops starting scenarios after the first failure, the
+formal-size ones first. When time-outs are its only failures the runner
+exits with 3. ``BUILD``, ``VOL_JOBS`` and ``VOL_VLT_JOBS`` set the build
+folder and the parallel runs.
+
+Scenarios that fail on the current RTL are listed in
+``dv/vol/known_failures.txt`` with a reason. A listed scenario that fails
+in simulation is reported and left out of the count, one that passes counts
+as a failure, and a listed name without a case file is a failure.
+
+A case file is a small JSON object with the scenario name, the generator,
+the size, the seed, generator parameters and a one-line description. The
+bus of most scenarios runs faster than real time (1 to 40 microseconds a
+cycle), so that windows, expiry and policer passes fit into a few thousand
+cycles. Initialization takes 4,107 cycles at the full size and 15 at the
+formal size.
+
+Scenarios
+---------
+
+Every scenario checks every handshake of the meter with its cycle. The
+generator also checks on the model's output that the scenario reaches its
+case, and refuses to write a scenario that misses it. The Checks column
+lists those generator checks. Scenarios are at the full size unless marked
+formal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 32 32 20
+
+   * - Scenario
+     - Set-up
+     - Checks
+     - Covers
+   * - ``prefix_stream``
+     - One IPv4 /24 prefix sends every cycle, first 10,417 frames of 1,500
+       bytes and then 10,417 of 300 bytes, 9.6 us of bus time a cycle. The
+       detected-prefix profile is 125 Mb/s with a tolerance of 200 us and
+       the threshold is 50.
+     - No stall. Headers 1 to 49 are not listed and header 50 is detected.
+       At 10 and at 2 times the rate, no interval passes more than the rate
+       times the interval plus the tolerance, and each phase passes at
+       least 99% of its rate times 100 ms.
+     - Detection with no gap, Buckets
+   * - ``row_collision``
+     - Two IPv4 prefixes share the counter of row 2 and no other. The first
+       sends 35 headers, then both alternate, threshold 40. Sketch reads of
+       both keys follow.
+     - Each prefix is detected exactly at its own 40th header, although the
+       shared counter passes 40 earlier.
+     - Sketch (least of four counters), VR-04
+   * - ``full_set``
+     - Software fills a policer set with four live entries, one static, and
+       a fifth insert is refused. A prefix of that set sends 18 headers at
+       threshold 6, then 8 more two windows of 20 ms later, then a delete
+       frees a way.
+     - Headers 1 to 5 are not listed and all later ones are refused. Exactly
+       two overflow records, one per window. A header after the delete is
+       detected.
+     - Headers at S8 (refusal and overflow stamp)
+   * - ``expired_beside_free``
+     - A prefix is detected with a hold of 2 ms, and its entry expires
+       unreleased with three free ways beside it (scan interval 2,048). A
+       software key with a hold of 1 ms expires likewise and is inserted
+       again as static.
+     - The prefix's records are insert, release (cause 1) and insert, all
+       in way 0. The software key's records are insert, release (cause 1)
+       and insert.
+     - VR-01
+   * - ``burst_bound``
+     - A static IPv6 entry with a 1 Gb/s profile and a tolerance of 12 us
+       receives 400 frames of 1,500 bytes at 1.2 us intervals.
+     - The first frame conforms and the second exceeds. No interval passes
+       more than the bound, and at least 99% of the rate less one frame
+       passes.
+     - VR-02
+   * - ``ipv6_direction``
+     - A static entry for 2001:db8:0:1::/64 with a profile that every frame
+       exceeds. 3001:db8:0:1::/64 sends alternately with it. A commit then
+       keys by destination, and the first prefix sends as destination and
+       as source.
+     - Every header of the first prefix after its first exceeds, and the
+       second prefix is never listed. After the commit no header is listed.
+     - VR-03, Keys
+   * - ``hold_refresh``
+     - A prefix sends 1,500-byte frames at about 10 times its profile's rate
+       for 120 ms, with a hold time of 20 ms and scan interval 4. A policer
+       read follows when it stops.
+     - Once detected the prefix stays listed, with more than 100 exceeding
+       headers. Exactly one release record, by expiry, after it stops. The
+       expiry read back shows when the refreshes happened.
+     - Headers at S8 (hold refresh)
+   * - ``count_saturation`` (formal)
+     - Byte metric, threshold 65,535, the one policer set full of static
+       entries, 30,000-byte frames
+     - Two headers not listed, then six refused as the counters saturate.
+       A sketch read shows the saturated counters.
+     - Sketch (saturating add)
+   * - ``window_rollover``
+     - An IPv6 /48 prefix sends 1-byte frames every cycle for 12 windows of
+       1 ms (25 cycles) in byte mode, threshold 30
+     - No header is listed, and at least 11 windows end during the run.
+     - Time base and windows, Sketch stamps
+   * - ``crossing_rollover``
+     - Two prefixes alternate, threshold 12, 1 ms windows. The first's 12th
+       header is accepted in the window end cycle and the second's 12th one
+       cycle later.
+     - The first is detected in the window end cycle. The second is not
+       listed at its 12th header and is detected 12 headers into the new
+       window.
+     - Time base and windows
+   * - ``sw_delete_in_flight``
+     - A software delete of a key becomes pending behind the header that
+       inserts it. A second delete of another key comes ahead of that key's
+       insert.
+     - The first delete is injected in the cycle after the inserting header.
+       The key's records are insert, release (cause 3) and insert, and the
+       header right behind the delete is detected again.
+     - Software table access, VR-07
+   * - ``sw_shorten_hold``
+     - A listed prefix sends every cycle except one free cycle three cycles
+       before a tick, where a software insert rewrites its hold to 1 ms.
+     - The op takes the free cycle. The header of the tick cycle conforms
+       and the first header after the tick is counted and detected.
+     - VR-07
+   * - ``profile_commit``
+     - Four commits change the rate and action of the detected-prefix
+       profile while the prefix sends every cycle, 1 us a cycle.
+     - All four commits apply, and the exceeding headers after each carry
+       the new action.
+     - Configuration and commit
+   * - ``commit_in_flight``
+     - Six commits switch a static entry's profile between a rate that
+       every frame exceeds and one that every frame meets, and between
+       actions, while the prefix sends every cycle.
+     - Every commit applies with 11 headers in flight. Each header's reason
+       and action are those of the bank of its acceptance cycle.
+     - Configuration and commit
+   * - ``mode_change_mid_scan``
+     - 30 prefixes send 8,000 cycles, half of the headers from 8 of them,
+       with 4 ms windows, a hold of 6 ms and scan interval 4. A commit from
+       /32 and /64 keys to /24 and /40 keys and half the threshold lands
+       mid-run.
+     - The commit applies at a tick and ends a window. The sketch sweep is
+       mid-pass at the commit. Every insert record is followed by exactly
+       one release of the same entry.
+     - Configuration and commit, Events
+   * - ``mode_commit_listed``
+     - A listed IPv4 prefix and, in every eighth cycle, a sibling in its /24
+       send every cycle. A commit from /32 to /24 keys with the threshold
+       lowered from 10 to 8 lands mid sketch pass.
+     - The commit applies at a tick with 11 headers in flight and ends a
+       window. Up to it the prefix stays listed under its /32 entry and the
+       sibling is counted under its own key. After it the shared /24 key
+       is counted from 1, detected at its eighth header and listed. The /32
+       entry is released once its hold has run out.
+     - Configuration and commit (key mode), Keys
+   * - ``time_wrap``
+     - The bus wraps through zero while a listed prefix sends at about 1.3
+       times its rate, and 700 cycles later steps back by 10 s.
+     - One step, in the step cycle. A tick within 30 cycles of the wrap and
+       the first tick 25 cycles after the step.
+     - Time base and windows (step rule, monotonic clock)
+   * - ``time_step_forward``
+     - The bus jumps 20 ms forward, later moves by exactly 1 ms a cycle for
+       20 cycles and then by 1 ms and 1 ns in each of two cycles, while a
+       listed prefix sends.
+     - Steps are counted at the jump and at the moves past the limit, and
+       none at the moves of exactly 1 ms. Headers after the jump still
+       exceed.
+     - Time base and windows
+   * - ``release_interval_4``
+     - 24 software entries with holds of 1 to 4 ms, scan interval 4
+     - Every entry is released, each within 256 x 4 + 23 cycles of its
+       expiry.
+     - Release bound
+   * - ``release_interval_2048``
+     - 12 software entries, scan interval 2,048
+     - Every entry is released within 256 x 2,048 + 23 cycles of its
+       expiry.
+     - Release bound
+   * - ``starve_policing``
+     - A static entry's prefix sends every cycle at 10 times its rate for 80
+       windows of 1 ms, with another prefix in every 50th cycle
+     - No scan op finds a free cycle. The bound holds over every interval
+       and at least 99% of the rate passes. A sketch read follows.
+     - VR-05, Scanning
+   * - ``quiet_scan``
+     - 12 prefixes are detected with a hold of 3 ms and 12 more are counted.
+       Then no header and no software op arrives for four sketch passes at
+       scan interval 4, with 600 cycles to the millisecond.
+     - Only scan ops enter the pipeline, exactly 4 cycles apart. Every entry
+       is released once by a scan op within the quiet period. The number of
+       counter writes equals the number of counters left holding a count,
+       and the overdue flag stays clear.
+     - Low power (only the scanner touches the tables)
+   * - ``event_loss``
+     - The collector stalls from the start until 3,000 cycles after 120
+       prefixes have been detected with a hold of 1 ms at scan interval 4
+     - Records are lost. Loss count and sticky flag are read back.
+     - Events, Event flow control
+   * - ``event_room``
+     - The collector stalls while 80 prefixes are detected with a long hold.
+       A policer read waits, and ``STICKY`` is cleared in the cycle of the
+       last loss and again after the collector resumes.
+     - 16 records lost and counted. The clear in the loss cycle keeps the
+       flag, and the later one clears it. Scan ops visit the sketch alone
+       while the FIFO is full and regain their policer part. The op is
+       injected only once the FIFO has drained to the maintenance limit.
+     - Event flow control, Maintenance and slot arbitration
+   * - ``verdict_backpressure``
+     - Verdict ready drops for 200 cycles and for one cycle during
+       back-to-back traffic
+     - The input closes twice, and the last 50 verdicts come 11 cycles after
+       their headers.
+     - Descriptor flow control
+   * - ``reset_mid``
+     - Resets of 1, 3 and 12 cycles after 300 cycles of traffic, with both
+       streams stalled and a software insert pending. In the first cycle
+       after each, a register write, a read and a descriptor are presented.
+     - Each reset starts in its cycle, and the descriptor is accepted when
+       initialization is done.
+     - Reset
+   * - ``regmap``, ``regmap_formal``
+     - Every register read in the first cycle, unmapped and misaligned
+       addresses, both range ends of every checked field, ignored bits,
+       read-only writes, partial strobes, a commit while one is pending, bad
+       op codes and profiles during initialization, an op while busy, and
+       policer salt writes with and without an entry
+     - Every response and value is compared by the testbench.
+     - Register map, Error cases
+   * - ``register_edges``, ``register_edges_other_side``
+     - Bursty traffic with a collector stall, a time step and software
+       inserts. A probe run gives the cycle of every counter change.
+     - Every counter and ``POL_OCCUPANCY`` is read next to at least one of
+       its changes, in the cycle before it or in the first cycle that shows
+       it (the two cases take opposite sides).
+     - Register timing
+   * - ``same_set_storm``
+     - Eight prefixes of one policer set and two of another send at every
+       distance, with software ops on the same keys, a hold of 3 ms and scan
+       interval 4
+     - All five reasons occur, and every insert record is followed by
+       exactly one release of the same entry.
+     - Policer (exact state at S8), no key held twice
+   * - ``psalt_stale``
+     - Policer salt writes four cycles after a crossing header, three
+       cycles after the command of a software insert, and in the S8 cycle of
+       a software insert that stores
+     - The crossing header is refused with one overflow record (cause 1),
+       the next header of the prefix is detected, and two writes get SLVERR.
+     - Configuration and commit (policer salt), Error cases
+   * - ``wsalt_boundary``
+     - A staged window salt applies at a window end while two prefixes send
+       every cycle across it. A sketch read follows.
+     - The salt flips exactly at the chosen window end.
+     - Time base and windows (window salt)
+   * - ``bucket_extremes``
+     - Profiles at the ends of their ranges (slowest and fastest rate,
+       tolerance 1 ns and 2^32 - 1 ns) and frame lengths from 0 to 65,535.
+       A 1 Gb/s profile with a 12 us tolerance gets 1,500-byte frames, whose
+       cost equals the tolerance, and 1,501-byte ones.
+     - Only conforming and exceeding verdicts occur, and both do.
+     - Buckets
+   * - ``policing_accuracy_2x``, ``policing_accuracy_10x``
+     - The policing accuracy trace of the specification at 2 and 10 times
+       the rate
+     - No stall. The first frame conforms, no interval passes more than the
+       bound and at least 99% of the rate passes.
+     - Policing accuracy
+   * - ``latency_200k``
+     - 200,000 headers at one per clock from 3,000 prefixes with skewed
+       rates and verdict ready high
+     - Every descriptor is accepted in consecutive cycles and every verdict
+       comes 11 cycles later.
+     - Line rate, verdict latency
+   * - ``random_1``
+     - Random bursts and gaps from 60 prefixes (70% IPv4), frame lengths 0
+       to 9,000, commits of key mode, metric, threshold and profiles,
+       window salt stages, register reads, verdict stalls of 1 to 30 cycles
+       and collector stalls of 1 to 80, on a fixed seed
+     - Detected, conforming and exceeding verdicts all occur.
+     - Every rule that traffic reaches
+   * - ``random_reset``
+     - As ``random_1``, with a reset of 1, 2, 5 or 9 cycles while headers
+       are in flight
+     - Headers are in flight at the reset and accepted after it.
+     - Reset
+   * - ``random_ops``, ``random_ops_formal``
+     - As ``random_1``, with software inserts (random hold, profile and
+       static flag), deletes, reads and sketch reads of traffic keys, and
+       result reads
+     - As ``random_1``
+     - Software table access
+   * - ``random_churn``, ``random_churn_formal``
+     - As ``random_ops`` with holds of 1 to 3 ms, sparser traffic, policer
+       salt writes and commits of the hold and the scan interval
+     - As ``random_1``
+     - Policer, Scanning, policer salt
+   * - ``random_churn_reset_formal``
+     - As ``random_churn_formal``, with a reset while headers are in flight
+     - As ``random_reset``
+     - Reset
+
+The corner cases of the meter's requirements map onto these scenarios:
+a prefix sending every cycle across a window rollover
+(``window_rollover``), a threshold crossing in the rollover cycle
+(``crossing_rollover``), an insert into a full set (``full_set``,
+``count_saturation``), a software delete while that key's insert is in
+flight (``sw_delete_in_flight``), a profile change by commit while a listed
+prefix sends every cycle (``profile_commit``, ``commit_in_flight``), a mode
+change while a scan is mid-window (``mode_change_mid_scan``,
+``mode_commit_listed``), the time bus
+wrapping and stepping back (``time_wrap``, ``time_step_forward``), a prefix
+at 10 times its rate past the sketch's overdue limit (``starve_policing``)
+and an expired entry of the inserting key beside a free way
+(``expired_beside_free``).
+
+Unit testbenches
+----------------
+
+Each unit testbench drives its unit through the ports that the pipeline
+uses and compares it, cycle by cycle, with a sequential reference class of
+its own, written from the specification. Both run at the full and the
+formal size with random initial state (``dv/unit/vol_cms/unit.mk`` and
+``dv/unit/vol_pol/unit.mk``), write ``PASS`` or ``FAIL`` into a result file
+and fail their make target on a mismatch. ``make -f dv/vol/vol.mk
+vol-unit-cms`` and ``vol-unit-pol`` run them alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Cases
+   * - ``tb_vol_cms``
+     - One key at each distance from 1 to 7 from an older write to the same
+       index, with bubbles or listed lookups between them, so that every
+       forwarding path and both RAM copies are used. One key every cycle
+       across a window end in byte mode. Counts that saturate, with a
+       threshold at the largest count. Retirement at age 64, and a counter
+       left unvisited for 128 windows, which must read as zero once its pass
+       ages make it overdue. Random items in phases (200,000 cycles at the
+       formal size, 100,000 at the full size) with resets of 1 to 3 cycles
+       in mid-traffic. The run fails when a case of the reference is never
+       taken, when no header or maintenance write is seen at some distance,
+       or when a table read misses a write six or more items ahead.
+   * - ``tb_vol_pol``
+     - The bucket limit, the refresh threshold, a full set with one overflow
+       record per window, an expired way replaced, the own expired key reused
+       beside a free way, headers right behind a detecting header, a software
+       delete right behind the insert of its key, a stale salt generation,
+       static entries that outlive a scan, and random items. Coverage goals
+       for every distance within a set and for every outcome fail the run
+       when missed.
+
+Accuracy
+--------
+
+The detection and policing accuracy traces are defined in the Volumetric
+meter specification (Accuracy traces). ``vol_accuracy.py`` builds the
+detection trace of each seed, runs it through the cycle model at the full
+size, and scores every window against the exact counts of the trace. A
+probe on the tables counts the nonzero counters of each row of the
+window's stamp when the last header of the window reaches S8. The policing
+figures come from the two scenarios ``policing_accuracy_2x`` and
+``policing_accuracy_10x``, scored in exact integer units of the profile's
+time per byte. ``make -f dv/vol/vol.mk vol-accuracy`` runs the script for
+seeds 1 to 5 and both policing cases. It is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trace
+     - Result
+     - Target
+   * - Detection, seeds 1 to 5
+     - 0 misses on every seed
+     - Every prefix listed no later than its threshold header, in every
+       window in which it reaches the threshold
+   * - Detection, seeds 1 to 5
+     - 0 light prefixes listed on every seed
+     - At most 0.1% of the prefixes below half the threshold
+   * - Detection, seeds 1 to 5
+     - 0.64 to 0.72 of the counters of each row nonzero, over every window
+       and row
+     - At least half
+   * - Policing, 2 and 10 times the rate
+     - 12,501,000 bytes passed against 12,500,000 for the rate times 100
+       ms, with a worst excess over any interval of 0 bytes beyond the
+       bound
+     - At most the rate times the interval plus the tolerance, and at least
+       99% over the run
+
+Every target is met on every seed. The passed total exceeds the rate times
+100 ms by 1,000 bytes, which is within the tolerance of 1,500 bytes. The
+two policing scenarios run on the RTL in ``vol-test``, and every verdict
+matches the model, so the RTL's policing figures are the model's bit for
+bit. The detection traces were run on the model only.
+
+Low power
+---------
+
+The low-power rules are checked by four assertions of ``shm_vol_top``,
+which run in every scenario.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``listed_skips_sketch``
+     - A header found listed at S4 while no software policer op is in
+       flight issues no sketch read.
+   * - ``listed_writes_no_counter``
+     - A header listed at S8 writes no counter.
+   * - ``exceed_writes_no_bucket``
+     - A header that exceeds at S8 writes no bucket state.
+   * - ``idle_tables_quiet``
+     - In a cycle after one with no item at S8, neither table is written.
+
+With no traffic the only items are scan ops, so ``idle_tables_quiet``
+together with ``quiet_scan`` shows that only scan ops write the tables
+then. The scenario also checks, on the model, that the scan ops write each
+counter that holds a count exactly once and each policer set only when it
+releases an entry. Two parts of the rule have no check on the RTL. No
+assertion covers table reads outside an item, and none checks that a scan
+op leaves an unchanged row unwritten.
+
+Coverage
+--------
+
+Line, branch and cover point results, and the exclusions with their
+reasons, are given in the Volumetric meter coverage document.
+
+Formal
+------
+
+The SymbiYosys proofs of the meter, their depths and their assumptions are
+given in the Volumetric meter formal verification document.
+
+Mutants
+-------
+
+The meter's faults are drawn by ``dv/mutants/draw.py --block meter`` into
+``dv/vol/mutants.tsv`` under the rules of the scan detector's table (see
+Shamisen-SCD verification, Mutants).
