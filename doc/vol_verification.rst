@@ -325,8 +325,8 @@ formal.
        /32 and /64 keys to /24 and /40 keys and half the threshold lands
        mid-run.
      - The commit applies at a tick and ends a window. The sketch sweep is
-       mid-pass at the commit. Every insert record is followed by exactly
-       one release of the same entry.
+       mid-pass at the commit. Records pair up: no entry is inserted again
+       before its release, and no release comes without its insert.
      - Configuration and commit, Events
    * - ``mode_commit_listed``
      - A listed IPv4 prefix and, in every eighth cycle, a sibling in its /24
@@ -423,8 +423,8 @@ formal.
      - Eight prefixes of one policer set and two of another send at every
        distance, with software ops on the same keys, a hold of 3 ms and scan
        interval 4
-     - All five reasons occur, and every insert record is followed by
-       exactly one release of the same entry.
+     - All five reasons occur, and inserts and releases pair up as in
+       ``mode_change_mid_scan``.
      - Policer (exact state at S8), no key held twice
    * - ``psalt_stale``
      - Policer salt writes four cycles after a crossing header, three
@@ -471,10 +471,21 @@ formal.
      - Reset
    * - ``random_ops``, ``random_ops_formal``
      - As ``random_1``, with software inserts (random hold, profile and
-       static flag), deletes, reads and sketch reads of traffic keys, and
-       result reads
+       static flag), deletes, reads and sketch reads, and result reads. The
+       op keys take a random key mode, so most differ from the traffic's.
      - As ``random_1``
      - Software table access
+   * - ``random_ops_dense_1``, ``random_ops_dense_2``
+     - Random bursts from nine prefixes, five of them in one policer set,
+       with holds of 4 ms, and a software insert, delete, read or sketch
+       read of a traffic key every few dozen cycles. Short stalls on both
+       streams, on two fixed seeds.
+     - At least 150 ops, at least half of them within 11 cycles of a header
+       of their own key. Inserts that are done and updated, deletes that are
+       done and not found, and reads occur, and so do all five reasons. No
+       record is lost, and inserts and releases pair up as in
+       ``mode_change_mid_scan``.
+     - Software table access, Policer (exact state at S8)
    * - ``random_churn``, ``random_churn_formal``
      - As ``random_ops`` with holds of 1 to 3 ms, sparser traffic, policer
        salt writes and commits of the hold and the scan interval
@@ -550,35 +561,87 @@ figures come from the two scenarios ``policing_accuracy_2x`` and
 time per byte. ``make -f dv/vol/vol.mk vol-accuracy`` runs the script for
 seeds 1 to 5 and both policing cases. It is not part of CI.
 
+The detection columns below are the distinct prefixes of the trace, the
+prefix windows in which a true count reaches the threshold, those of them
+in which the prefix was not listed by its threshold header, the prefixes
+below half the threshold in every window and how many of them were ever
+listed, and the lowest fraction of nonzero counters over every row and
+window.
+
 .. list-table::
    :header-rows: 1
 
-   * - Trace
-     - Result
-     - Target
-   * - Detection, seeds 1 to 5
-     - 0 misses on every seed
-     - Every prefix listed no later than its threshold header, in every
-       window in which it reaches the threshold
-   * - Detection, seeds 1 to 5
-     - 0 light prefixes listed on every seed
-     - At most 0.1% of the prefixes below half the threshold
-   * - Detection, seeds 1 to 5
-     - 0.64 to 0.72 of the counters of each row nonzero, over every window
-       and row
-     - At least half
-   * - Policing, 2 and 10 times the rate
-     - 12,501,000 bytes passed against 12,500,000 for the rate times 100
-       ms, with a worst excess over any interval of 0 bytes beyond the
-       bound
-     - At most the rate times the interval plus the tolerance, and at least
-       99% over the run
+   * - Seed
+     - Prefixes
+     - At threshold
+     - Misses
+     - Light prefixes
+     - Light listed
+     - Nonzero counters
+   * - 1
+     - 21,749
+     - 200
+     - 0
+     - 21,729
+     - 0
+     - 0.641
+   * - 2
+     - 21,997
+     - 200
+     - 0
+     - 21,977
+     - 0
+     - 0.647
+   * - 3
+     - 21,818
+     - 200
+     - 0
+     - 21,798
+     - 0
+     - 0.650
+   * - 4
+     - 21,941
+     - 200
+     - 0
+     - 21,921
+     - 0
+     - 0.668
+   * - 5
+     - 22,149
+     - 200
+     - 0
+     - 22,129
+     - 0
+     - 0.669
 
-Every target is met on every seed. The passed total exceeds the rate times
-100 ms by 1,000 bytes, which is within the tolerance of 1,500 bytes. The
-two policing scenarios run on the RTL in ``vol-test``, and every verdict
-matches the model, so the RTL's policing figures are the model's bit for
-bit. The detection traces were run on the model only.
+The nonzero fraction of every row and window lies between 0.64 and 0.72.
+Every detection target is met on every seed: no miss, no light prefix
+listed (the limit is 0.1%) and at least half of the counters nonzero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Policing trace
+     - Bytes passed
+     - Rate x 100 ms
+     - Passed fraction
+     - Worst excess over any interval
+   * - 2 times the rate
+     - 12,501,000
+     - 12,500,000
+     - 1.0001
+     - 0 bytes
+   * - 10 times the rate
+     - 12,501,000
+     - 12,500,000
+     - 1.0001
+     - 0 bytes
+
+Both policing targets are met. The total exceeds the rate times 100 ms by
+1,000 bytes, which the 1,500-byte tolerance allows. The two policing
+scenarios run on the RTL in ``vol-test`` with every verdict equal to the
+model's, so the RTL's policing figures are the model's bit for bit. The
+detection traces were run on the model only.
 
 Low power
 ---------

@@ -1,9 +1,11 @@
 from vol_params import (
-    ACT_PASS, ACT_MARK, ACT_DROP, ACT_MIRROR, RSN_NOT_LISTED, RSN_CONFORM, RSN_EXCEED, RSN_DETECTED, REC_INSERT,
-    REC_RELEASE, CAUSE_REL_EXPIRY, OP_POL_INSERT, OP_POL_READ, OP_CMS_READ,
+    ACT_PASS, ACT_MARK, ACT_DROP, ACT_MIRROR, RSN_NOT_LISTED, RSN_CONFORM, RSN_EXCEED, RSN_DETECTED, RSN_REFUSED,
+    REC_INSERT, REC_RELEASE, CAUSE_REL_EXPIRY, OP_POL_INSERT, OP_POL_DELETE, OP_POL_READ, OP_CMS_READ, RES_OK,
+    RES_NOT_FOUND, RES_UPDATED,
 )
 from scenarios import (
-    Prefix, mode_word, setup, reason_of, action_of, verdict_at, records, record_fields, read_value,
+    Prefix, mode_word, setup, same_set, insert_release_pairs, reason_of, action_of, verdict_at, records,
+    record_fields, read_value,
 )
 
 
@@ -234,9 +236,67 @@ def mode_commit_listed(b, old_threshold=10, new_threshold=8):
     b.checks.append(check)
 
 
+def random_ops_dense(b, cycles=12_000, prefixes=9, crowded=5, threshold=6):
+    b.note("random traffic from nine prefixes, five of them in one policer set, with a software op on a traffic "
+           "key every few dozen cycles, short holds and stalls on both streams")
+    prof = b.prof
+    setup(b, inc=40_000, threshold=threshold, window_ms=2, hold_ms=4, scan_interval=8, detect_profile=1,
+          profiles={0: {"rate": (2048, 13), "tolerance": 60_000, "action": ACT_MARK},
+                    1: {"rate": (3000, 12), "tolerance": 200_000, "action": ACT_MIRROR}})
+    first = b.prefix()
+    pool = [first] + same_set(b, first, crowded - 1) + [b.prefix(ipv4=index % 2 == 0)
+                                                        for index in range(prefixes - crowded)]
+    start = b.done + 10
+    cycle = start
+    end = start + cycles
+    while cycle < end:
+        for _ in range(b.rng.randint(1, 40)):
+            b.header(cycle, b.rng.choice(pool).desc(frame_len=b.rng.choice([64, 512, 1500])))
+            cycle += 1
+        cycle += b.rng.choice([1, 1, 2, 4])
+    for cycle in range(start + 300, end, 450):
+        b.ready(cycle, verdict=0)
+        b.ready(cycle + b.rng.randint(1, 12), verdict=1)
+        b.ready(cycle + 200, event=0)
+        b.ready(cycle + 200 + b.rng.randint(1, 20), event=1)
+    ops = (OP_POL_INSERT, OP_POL_INSERT, OP_POL_DELETE, OP_POL_READ, OP_CMS_READ)
+    cycle = start
+    while cycle < end:
+        op = b.rng.choice(ops)
+        b.sw(op, b.rng.choice(pool).key(), cycle, arg=b.rng.choice([0, 1, 3]), profile=b.rng.randrange(2),
+             static=b.rng.random() < 0.1)
+        b.sw_results(b.wnext + 14, counts=op == OP_CMS_READ)
+        cycle = max(b.wnext, b.rnext) + b.rng.randint(2, 20)
+    b.counters(end + 300)
+
+    def check(result):
+        headers = {}
+        for item in b.dense_items:
+            if item.kind == "hdr":
+                headers.setdefault(item.key, []).append(item.cycle)
+        ops = [item for item in b.dense_items if item.kind == "sw"]
+        b.check(len(ops) >= 150, f"{len(ops)} software ops")
+        near = [item for item in ops if any(abs(c - item.cycle) <= prof.pipe_last for c in headers.get(item.key, ()))]
+        b.check(len(near) >= len(ops) // 2, f"only {len(near)} of {len(ops)} ops meet a header of their key in flight")
+        outcomes = {(item.op, item.result["result"]) for item in ops}
+        b.check({(OP_POL_INSERT, RES_OK), (OP_POL_INSERT, RES_UPDATED), (OP_POL_DELETE, RES_OK),
+                 (OP_POL_DELETE, RES_NOT_FOUND), (OP_POL_READ, RES_OK)} <= outcomes, f"op outcomes {outcomes}")
+        seen = {reason_of(value) for _, value in result.verdicts}
+        b.check({RSN_NOT_LISTED, RSN_CONFORM, RSN_EXCEED, RSN_DETECTED, RSN_REFUSED} <= seen,
+                f"reasons {sorted(seen)}")
+        b.check(not result.trace["lost"], "records lost, so inserts and releases cannot be paired")
+        b.check(insert_release_pairs(result), "insert and release records do not pair")
+    b.checks.append(check)
+
+    model = b.model()
+    model.keep_items = True
+    b.dense_items = model.run(b.stim.sorted_lines()).items
+
+
 PLAN_GENERATORS = {
     "quiet_scan": quiet_scan,
     "event_room": event_room,
     "commit_in_flight": commit_in_flight,
     "mode_commit_listed": mode_commit_listed,
+    "random_ops_dense": random_ops_dense,
 }
