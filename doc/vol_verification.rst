@@ -362,6 +362,12 @@ formal.
      - Every entry is released within 256 x 2,048 + 23 cycles of its
        expiry.
      - Release bound
+   * - ``release_busy``
+     - 32 software entries with holds of 40 to 43 ms expire under runs of
+       15 headers with one free cycle between them, scan interval 20
+     - The longest header run is 15 cycles and scan ops wait. Every entry
+       is released within 256 x 20 + 23 cycles of its expiry.
+     - Release bound (at the limit of its premise)
    * - ``starve_policing``
      - A static entry's prefix sends every cycle at 10 times its rate for 80
        windows of 1 ms, with another prefix in every 50th cycle

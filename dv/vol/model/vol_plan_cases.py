@@ -293,10 +293,58 @@ def random_ops_dense(b, cycles=12_000, prefixes=9, crowded=5, threshold=6):
     b.dense_items = model.run(b.stim.sorted_lines()).items
 
 
+def release_busy(b, interval=20, entries=32, run=15):
+    b.note("software entries expire under runs of 15 headers with one free cycle between them at scan interval 20, "
+           "the longest runs that the release premise allows")
+    prof = b.prof
+    inc = 40_000
+    # holds of 40 to 43 ms outlast the inserts, so that every entry expires under traffic
+    setup(b, inc=inc, scan_interval=interval, threshold=prof.count_max)
+    keys = [b.prefix(ipv4=index % 2 == 0) for index in range(entries)]
+    traffic = [b.prefix() for _ in range(16)]
+    at = b.done
+    for index, src in enumerate(keys):
+        at = b.sw(OP_POL_INSERT, src.key(), at + 14, arg=40 + index % 4) + 1
+    start = at + 20
+    end = start + 45 * 25 + prof.pol_sets * interval + 400
+    cycle = start
+    while cycle < end:
+        for offset in range(run):
+            b.header(cycle + offset, b.rng.choice(traffic).desc())
+        cycle += run + 1
+    b.counters(end + 100)
+
+    def check(result):
+        accepted = set(result.accepts)
+        longest = 0
+        length = 0
+        for cycle in range(start, end):
+            length = length + 1 if cycle in accepted else 0
+            longest = max(longest, length)
+        b.check(longest == min(run, interval - 4), f"longest header run {longest} cycles")
+        ticks = result.trace["tick"]
+        visits = [(cycle, pol_set) for cycle, _, pol_set, _ in result.trace["scan"] if pol_set is not None]
+        released = records(result, REC_RELEASE)
+        b.check(len(released) == entries, f"{len(released)} of {entries} entries released")
+        worst = 0
+        for value in released:
+            fields = record_fields(value)
+            expired = ticks[fields["value"] - 1] + 1
+            b.check(start <= expired, "an entry expired before the traffic")
+            visit = next(cycle for cycle, visited in visits if visited == fields["set"] and cycle >= expired)
+            worst = max(worst, visit + prof.record_stage - expired)
+        bound = prof.pol_sets * interval + 23
+        b.check(worst <= bound, f"worst release delay {worst} cycles, bound {bound}")
+        b.check(result.trace["visible"].get("CNT_SCAN_WAIT"), "no scan op waited for a free cycle")
+        b.note(f"worst release delay {worst} cycles, bound {bound}")
+    b.checks.append(check)
+
+
 PLAN_GENERATORS = {
     "quiet_scan": quiet_scan,
     "event_room": event_room,
     "commit_in_flight": commit_in_flight,
     "mode_commit_listed": mode_commit_listed,
     "random_ops_dense": random_ops_dense,
+    "release_busy": release_busy,
 }
