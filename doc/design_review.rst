@@ -279,7 +279,14 @@ The meter's plan was reviewed before design work by a reviewer who had no
 part in it and read the requirements, the scan detector's architecture and
 the plan. The reviewer worked cases through the plan and recomputed its
 budgets. The meter's specification carries every fix. Scenario names refer
-to the meter's test plan in the verification document.
+to the meter's test plan in the meter's verification document.
+
+For VR-01, VR-02, VR-03 and VR-07 the covering scenario was run once more on
+a copy of the RTL with the fix taken out, and it failed each time, as the
+last column says. The fixes of VR-04, VR-05 and VR-06 change a structure
+(index hash, TAT width, record layout) that cannot be taken out by one edit,
+so their rows name the check that holds with the fix and were not run
+without it.
 
 .. list-table::
    :header-rows: 1
@@ -299,7 +306,8 @@ to the meter's test plan in the verification document.
      - serious
      - An insert first looks for its own key. An expired, unreleased copy is
        reused in place with a release record, then an insert record.
-     - ``expired_beside_free``, the duplicate-key assertion of the policer
+     - ``expired_beside_free``. Without the reuse step the run stops at the
+       policer's duplicate-key assertion (``a_row_keys_unique``).
    * - VR-02
      - A 1 Gb/s profile with a tolerance of one 1,500-byte frame passes the
        frames at 0 and 1.2 us under the test "TAT at most now plus
@@ -308,7 +316,8 @@ to the meter's test plan in the verification document.
      - A header conforms when max(TAT, now) plus its cost is at most now plus
        the tolerance. The cost unit precomputes now plus tolerance minus cost
        for every profile, so S8 still compares and adds once.
-     - ``burst_bound``
+     - ``burst_bound``. Under the plainer test the second frame's verdict
+       is conforming instead of exceeding.
    * - VR-03
      - A 64-bit key cannot hold an IPv6 /64 prefix and a tag, so two /64
        prefixes share an entry, or a static source entry polices
@@ -316,7 +325,9 @@ to the meter's test plan in the verification document.
      - serious
      - The key is 72 bits, 64 prefix bits and a tag of family, direction and
        length, through the key unit, hashes, entries, registers and records.
-     - ``ipv6_direction``
+     - ``ipv6_direction``. With the tag cleared the run stops in its first
+       cycle at the key unit's tag assertion, before the scenario's own
+       checks.
    * - VR-04
      - Indexes taken from the low bits of the plain remainder ignore key bits
        12 to 31, so with IPv4 addresses there the four rows act as one and
@@ -351,4 +362,6 @@ to the meter's test plan in the verification document.
      - minor
      - No header skips the sketch while a software policer insert or delete
        is anywhere between S0 and S9.
-     - ``sw_shorten_hold``
+     - ``sw_shorten_hold``. Without the rule the run stops at the sketch's
+       assertion that an unlisted header at S8 has read its counters
+       (``a_unlisted_read``).
