@@ -568,6 +568,11 @@ its own parameters, and neither block copies the other's logic.
    * - ``shm_axil_slave``
      - ``ADDR_W`` (12), ``DATA_W`` (32)
      - AXI4-Lite handshakes and responses
+   * - ``shm_evt``
+     - ``WIDTH`` (128), ``DEPTH`` (64), ``LANES`` (4)
+     - Event FIFO that takes up to ``LANES`` records a cycle in four
+       interleaved banks, with the loss count and flow rules of the interface
+       document (Event flow control)
 
 ``shm_axil_slave`` takes writes and reads with the timing of the interface
 document (Register timing) and knows no register. In the cycle of a taken
