@@ -1,7 +1,7 @@
-# bounded: 18 cycles from a warm start
+# bounded: 36 cycles from a warm start
 [options]
 mode bmc
-depth 18
+depth 36
 timeout 900
 
 [engines]
