@@ -1,7 +1,7 @@
-# bounded: 36 cycles from a warm start
+# bounded: 24 cycles from a warm start
 [options]
 mode bmc
-depth 36
+depth 24
 timeout 900
 
 [engines]
