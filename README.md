@@ -57,12 +57,24 @@ The specification is in `doc/specification.rst`, the ports and registers in
 ## Build and test
 
 The test command is `make ci`. CI runs `.ci/run`, which checks every tool it
-calls, installs what the image lacks and the Python packages, and calls it.
-In a fresh clone with an empty HOME, on an 8-core machine shared with two
-layouts, `.ci/run` passed lint, elab, test, coverage and formal in 55
-minutes. Its mutant stage was stopped, because each top-level mutant ran
-every scenario. The mutant runner now stops a mutant at its first failing
-scenario, and only a survivor runs them all.
+calls, installs what the image lacks and the Python packages, calls `make
+ci` and repeats its closing line. `make ci` runs lint, elab, coverage, formal
+and mutants side by side under one `make -j$(nproc)`, and the scenario, unit,
+formal and mutant runners take their job slots from that make, so the run
+never has more jobs than cores. The coverage stage runs every scenario and
+unit testbench of `make test` on its coverage builds with assertions on, so
+no test runs twice. Each stage logs to `build/ci`, and the run ends with the
+wall and processor time of every stage and a line `N passed, M failed` over
+all of them.
+
+The last run of `.ci/run`, in a fresh clone with an empty HOME, was made on
+an 8-core machine shared with two layouts and the builds of the meter, at a
+load average of 25 to 35. Lint passed in 68 s and elab in 33 s. The commit
+proof passed in 229 s, but the other five formal groups reached their
+wall-clock limits (1,200 s, and 1,500 s for release) with about a tenth of a
+core each. The run was stopped after 36 minutes to leave the machine to the
+mutant run, before coverage and mutants had finished, so the CI time on 8
+cores was not measured (see Known issues).
 
 | Target | What it runs |
 | --- | --- |
@@ -76,7 +88,7 @@ scenario, and only a survivor runs them all.
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, full size (not in CI) |
 | `make pnr` | OpenROAD flow on ASAP7 at both corners, unit by unit at the layout size, and the report check (not in CI) |
 | `make gls` | Layout-size netlist: one top-level scenario in Verilator and the reset check from X in Icarus Verilog 13 (not in CI, about 25 minutes) |
-| `make ci` | lint, elab, test, coverage, formal and mutants |
+| `make ci` | lint, elab, coverage (with every test), formal and mutants, side by side |
 
 ## Measured results
 
