@@ -166,6 +166,16 @@ figures per unit and corner are in `doc/synthesis.rst`.
   describes, because admission leaves most benign sources untracked. The
   stress variant of `make accuracy` reaches 86% and meets every target.
 - The gate-level runs are zero-delay and check no timing.
+- The time of `make ci` on 8 cores was not measured, and the 60-minute CI
+  budget is not shown. On the shared machine of this release five formal
+  groups reached their wall-clock limits, and the run was stopped after 36
+  minutes. Two things set the CI time. A full-size simulation runs at about
+  300 cycles per second, because the release-bound check in
+  `formal/shm_shadow.sv` evaluates all 4,096 blacklist entries in
+  combinational logic, which took about 90% of the simulation time in a
+  profile. The sketch unit testbench compiles into one coroutine of 76,000
+  lines of C++, which makes its build the longest of the coverage stage and
+  of every sketch mutant.
 - `make mutants` was not run to completion on the released tree. A run cut
   short at release had killed 13 rows and left 17 unfinished, among them the
   two waived rows M04 and M14. The last complete run, before the sketch and
