@@ -395,7 +395,9 @@ formal.
      - 16 records lost and counted. The clear in the loss cycle keeps the
        flag, and the later one clears it. Scan ops visit the sketch alone
        while the FIFO is full and regain their policer part. The op is
-       injected only once the FIFO has drained to the maintenance limit.
+       injected only once the FIFO has drained to the maintenance limit, and
+       reads of ``OP_STATUS`` in every other cycle show that cycle at the
+       port.
      - Event flow control, Maintenance and slot arbitration
    * - ``verdict_backpressure``
      - Verdict ready drops for 200 cycles and for one cycle during

@@ -118,6 +118,9 @@ def event_room(b, threshold=3, prefixes=80):
     kept_read = b.read("STICKY", last_loss + 3)
     loss_read = b.read("CNT_EVT_LOSS", last_loss + 3)
     command = b.sw(OP_POL_READ, pool[0].key(), traffic_end + 40)
+
+    # busy is read every other cycle around the op's injection, so its cycle shows at the port
+    polls = [b.read("OP_STATUS", cycle) for cycle in range(resume + 20, resume + 60, 2)]
     b.sw_results(resume + 200)
     b.write("STICKY", 1, resume + 300)
     cleared_read = b.read("STICKY", resume + 303)
@@ -129,6 +132,8 @@ def event_room(b, threshold=3, prefixes=80):
                 "a clear in the cycle of the last loss cleared the flag")
         b.check(read_value(result, loss_read, b.regs["CNT_EVT_LOSS"]) == prefixes - prof.efifo_depth, "loss count")
         b.check(read_value(result, cleared_read, b.regs["STICKY"]) & 1 == 0, "the later clear did not clear the flag")
+        busy = [read_value(result, cycle, b.regs["OP_STATUS"]) & 1 for cycle in polls]
+        b.check(busy[0] == 1 and busy[-1] == 0, f"busy reads {busy} do not bracket the op's completion")
         ops = [c for c in result.trace["sw"] if c > command]
         drained = resume + prof.efifo_depth - prof.efifo_maint_limit + 2
         b.check(ops and ops[0] >= drained,
