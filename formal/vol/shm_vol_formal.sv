@@ -166,6 +166,7 @@ module shm_vol_formal
   logic s8_skips;
   logic s10_hdr;
   logic s10_policed;
+  logic scan_short;
 
   assign s7_item = u_dut.stage[7];
   assign s8_item = u_dut.stage[8];
@@ -179,6 +180,7 @@ module shm_vol_formal
       u_dut.u_pol.u_decide.is_sw_read;
   assign s8_skips = s8_hdr && !s8_item.cms_read;
   assign s10_hdr = s10_item.valid && (s10_item.ctx.kind == ITEM_HDR);
+  assign scan_short = u_dut.inject && (u_dut.age_ctx.kind == ITEM_SCAN) && !u_dut.age_ctx.scan_pol;
   assign s10_policed = s10_hdr &&
       ((verdict_s10.reason == RSN_CONFORM) || (verdict_s10.reason == RSN_EXCEED));
 
@@ -188,12 +190,12 @@ module shm_vol_formal
     cms_cell_t            data;
   } cms_write_t;
 
-  logic      [CMS_ROWS-1:0]                cms_wr_en;
-  logic      [CMS_ROWS-1:0][CMS_IDX_W-1:0] cms_wr_index;
-  cms_cell_t [CMS_ROWS-1:0]                cms_wr_cell;
-  cms_write_t [CMS_ROWS-1:0]               cms_s8_wr;
-  cms_cell_t [CMS_ROWS-1:0]                cms_s8_cell;
-  cms_cell_t [CMS_ROWS-1:0]                cms_s8_value;
+  logic       [CMS_ROWS-1:0]                cms_wr_en;
+  logic       [CMS_ROWS-1:0][CMS_IDX_W-1:0] cms_wr_index;
+  cms_cell_t  [CMS_ROWS-1:0]                cms_wr_cell;
+  cms_write_t [CMS_ROWS-1:0]                cms_s8_wr;
+  cms_cell_t  [CMS_ROWS-1:0]                cms_s8_cell;
+  cms_cell_t  [CMS_ROWS-1:0]                cms_s8_value;
 
   assign cms_s8_wr = u_dut.u_cms.wr_nxt;
   assign cms_s8_value = u_dut.u_cms.value;
@@ -245,7 +247,7 @@ module shm_vol_formal
       .i_ms            (u_dut.ms_now),
       .i_scan_interval (u_dut.bank_cfg[u_dut.active_bank].scan_interval),
       .i_sw_take       (u_dut.sw_take),
-      .i_scan_short    (u_dut.inject && (u_dut.age_ctx.kind == ITEM_SCAN) && !u_dut.age_ctx.scan_pol),
+      .i_scan_short    (scan_short),
       .i_warm          (warm_cycle),
       .i_bank          (u_dut.active_bank),
       .i_bank_inflight (u_dut.bank_inflight),
@@ -445,9 +447,9 @@ module shm_vol_formal
   assert property (@(posedge i_clk) !i_rst_n || table_unique);
 
   f_keys_unique :
-  assert property (@(posedge i_clk)
-    !(i_rst_n && u_dut.u_pol.u_ram.i_wr_en) ||
-    keys_unique(pol_row_t'(u_dut.u_pol.u_ram.i_wr_data)));
+  assert property (@(posedge i_clk) !(i_rst_n && u_dut.u_pol.u_ram.i_wr_en) || keys_unique(
+      pol_row_t'(u_dut.u_pol.u_ram.i_wr_data)
+  ));
 `endif
 
 `ifdef CHECK_EXPIRY

@@ -8,35 +8,35 @@ module shm_vol_shadow
     input  logic                                                i_verdict_valid,
     input  logic                                                i_verdict_ready,
     // table writes at s9
-    input  logic      [          CMS_ROWS-1:0]                  i_cms_wr_en,
-    input  logic      [          CMS_ROWS-1:0][CMS_IDX_W-1:0]   i_cms_wr_index,
-    input  cms_cell_t [          CMS_ROWS-1:0]                  i_cms_wr_cell,
+    input  logic        [          CMS_ROWS-1:0]                i_cms_wr_en,
+    input  logic        [          CMS_ROWS-1:0][CMS_IDX_W-1:0] i_cms_wr_index,
+    input  cms_cell_t   [          CMS_ROWS-1:0]                i_cms_wr_cell,
     input  logic                                                i_pol_wr_en,
-    input  logic      [         POL_SET_W-1:0]                  i_pol_wr_set,
+    input  logic        [         POL_SET_W-1:0]                i_pol_wr_set,
     input  pol_row_t                                            i_pol_wr_row,
     // items at s7 and s8
     /* verilator lint_off UNUSEDSIGNAL */  // the rules read some item fields only
     input  item_t                                               i_s7,
     input  item_t                                               i_s8,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [    THRESHOLD_BITS-1:0]                  i_s7_threshold,
+    input  logic        [    THRESHOLD_BITS-1:0]                i_s7_threshold,
     input  logic                                                i_s8_listed,
-    input  cms_cell_t [          CMS_ROWS-1:0]                  i_s8_cms_value,
+    input  cms_cell_t   [          CMS_ROWS-1:0]                i_s8_cms_value,
     input  cms_counts_t                                         i_s8_cms_count,
-    input  logic      [          CMS_ROWS-1:0]                  i_s8_cms_wr_en,
-    input  cms_cell_t [          CMS_ROWS-1:0]                  i_s8_cms_wr_cell,
+    input  logic        [          CMS_ROWS-1:0]                i_s8_cms_wr_en,
+    input  cms_cell_t   [          CMS_ROWS-1:0]                i_s8_cms_wr_cell,
     // scanner premise
-    input  logic      [           MS_BITS-1:0]                  i_ms,
-    input  logic      [SCAN_INTERVAL_BITS-1:0]                  i_scan_interval,
+    input  logic        [           MS_BITS-1:0]                i_ms,
+    input  logic        [SCAN_INTERVAL_BITS-1:0]                i_scan_interval,
     input  logic                                                i_sw_take,
     input  logic                                                i_scan_short,
     input  logic                                                i_warm,
     // configuration
     input  logic                                                i_bank,
-    input  logic      [         CFG_BANKS-1:0]                  i_bank_inflight,
-    input  cfg_bank_t [         CFG_BANKS-1:0]                  i_bank_cfg,
+    input  logic        [         CFG_BANKS-1:0]                i_bank_inflight,
+    input  cfg_bank_t   [         CFG_BANKS-1:0]                i_bank_cfg,
     // sequential state at s8
-    output cms_cell_t [          CMS_ROWS-1:0]                  o_cms_cell,
+    output cms_cell_t   [          CMS_ROWS-1:0]                o_cms_cell,
     output pol_row_t                                            o_pol_row,
     output logic                                                o_cms_count_ok,
     output logic                                                o_cms_write_ok,
@@ -44,16 +44,16 @@ module shm_vol_shadow
     output logic                                                o_s8_live,
     output logic                                                o_s10_live,
     // verdict order
-    output logic      [             SEQ_W-1:0]                  o_sent_seq,
-    output logic      [                   7:0]                  o_owed,
+    output logic        [             SEQ_W-1:0]                o_sent_seq,
+    output logic        [                   7:0]                o_owed,
     // release bound
     output logic                                                o_release_late,
     output logic                                                o_release_lag,
     // commit
     output logic                                                o_bank_flip_busy,
     output logic                                                o_bank_changed,
-    output logic      [         PIPE_LAST:1]                    o_stage_bank,
-    output action_e   [          PROFILES-1:0]                  o_s10_actions
+    output logic        [           PIPE_LAST:1]                o_stage_bank,
+    output action_e     [          PROFILES-1:0]                o_s10_actions
 );
 
   localparam int RUN_W = 12;
@@ -65,7 +65,7 @@ module shm_vol_shadow
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   // tables as a sequential machine holds them
-  cms_cell_t cms_table_r[CMS_ROWS][CMS_DEPTH];
+  cms_cell_t cms_table_r[CMS_ROWS] [CMS_DEPTH];
   pol_row_t  pol_table_r[POL_SETS];
 
   always_ff @(posedge i_clk) begin
@@ -103,19 +103,19 @@ module shm_vol_shadow
   // sequential ones. the rule checks the count read from each counter on its own and adds the
   // increment to the rtl's count, so that the solver never has to match two adders whose inputs
   // differ in form.
-  logic                                 hdr_read;
-  logic                                 scan_item;
-  logic                                 init_item;
-  logic [CMS_ROWS-1:0]                  overdue;
-  logic [CMS_ROWS-1:0]                  fresh;
-  logic [CMS_ROWS-1:0]                  retire;
-  logic [CMS_ROWS-1:0]                  reach;
-  cms_counts_t                          count_read;
-  logic [CMS_ROWS-1:0][COUNT_W-1:0]     count_new;
-  logic [CMS_ROWS-1:0]                  rule_wr_en;
-  cms_cell_t [CMS_ROWS-1:0]             rule_cell;
+  logic                                    hdr_read;
+  logic                                    scan_item;
+  logic                                    init_item;
+  logic        [CMS_ROWS-1:0]              overdue;
+  logic        [CMS_ROWS-1:0]              fresh;
+  logic        [CMS_ROWS-1:0]              retire;
+  logic        [CMS_ROWS-1:0]              reach;
+  cms_counts_t                             count_read;
+  logic        [CMS_ROWS-1:0][COUNT_W-1:0] count_new;
+  logic        [CMS_ROWS-1:0]              rule_wr_en;
+  cms_cell_t   [CMS_ROWS-1:0]              rule_cell;
 
-  assign hdr_read = i_s8.valid && (i_s8.ctx.kind == ITEM_HDR) && i_s8.cms_read;
+  assign hdr_read  = i_s8.valid && (i_s8.ctx.kind == ITEM_HDR) && i_s8.cms_read;
   assign scan_item = i_s8.valid && (i_s8.ctx.kind == ITEM_SCAN);
   assign init_item = i_s8.valid && (i_s8.ctx.kind == ITEM_INIT);
 
@@ -227,11 +227,11 @@ module shm_vol_shadow
   // on arrival
   logic [POL_SETS-1:0][POL_WAYS-1:0]                         expired;
   logic [POL_SETS-1:0][POL_WAYS-1:0]                         replaced;
-  logic [POL_SETS-1:0][POL_WAYS-1:0][WAIT_W-1:0]             wait_r;
+  logic [POL_SETS-1:0][POL_WAYS-1:0][            WAIT_W-1:0] wait_r;
   logic [POL_SETS-1:0][POL_WAYS-1:0]                         premise_r;
   logic [POL_SETS-1:0][POL_WAYS-1:0][SCAN_INTERVAL_BITS-1:0] interval_r;
-  logic [POL_SETS-1:0][POL_WAYS-1:0][WAIT_W-1:0]             bound;
-  logic [POL_SETS-1:0][POL_WAYS-1:0][WAIT_W-1:0]             lag_bound;
+  logic [POL_SETS-1:0][POL_WAYS-1:0][            WAIT_W-1:0] bound;
+  logic [POL_SETS-1:0][POL_WAYS-1:0][            WAIT_W-1:0] lag_bound;
   logic [POL_SETS-1:0][POL_WAYS-1:0]                         checked;
 
   // the lag form replaces the 15 cycles of the margin by min(16, interval - 3) - 1, the longest
@@ -320,7 +320,7 @@ module shm_vol_shadow
     end
   end
 
-  assign o_stage_bank = stage_bank_r;
+  assign o_stage_bank  = stage_bank_r;
   assign o_s10_actions = actions_r[ACTION_STAGE];
 
 endmodule
