@@ -279,7 +279,7 @@ The meter's plan was reviewed before design work by a reviewer who had no
 part in it and read the requirements, the scan detector's architecture and
 the plan. The reviewer worked cases through the plan and recomputed its
 budgets. The meter's specification carries every fix. Scenario names refer
-to the meter's test plan in the meter's verification document.
+to the test plan in the Volumetric meter verification document.
 
 For VR-01, VR-02, VR-03 and VR-07 the covering scenario was run once more on
 a copy of the RTL with the fix taken out, and it failed each time, as the
