@@ -81,80 +81,80 @@ summed over every run.
    * - ``c_cms_row0_ahead1`` to ``c_cms_row3_ahead1``
      - Sketch counter of row 0 to 3 taken at S8 from the write of the item
        one ahead
-     - 4,978, 5,009, 5,045, 4,950
+     - 7,020, 7,051, 7,087, 6,994
    * - ``c_cms_row0_ahead2`` to ``c_cms_row3_ahead2``
      - Counter taken at S7 from the item two ahead
-     - 4,842, 4,761, 4,863, 4,726
+     - 6,885, 6,805, 6,906, 6,769
    * - ``c_cms_row0_ahead3`` to ``c_cms_row3_ahead3``
      - Counter taken at S7 from the item three ahead, no younger write to the
        same index
-     - 3,271, 3,211, 3,226, 3,173
+     - 5,085, 5,026, 5,040, 4,987
    * - ``c_cms_row0_ahead4`` to ``c_cms_row3_ahead4``
      - Counter taken at S7 from the item four ahead, no younger write to the
        same index
-     - 2,450, 2,484, 2,466, 2,442
+     - 4,088, 4,122, 4,104, 4,080
    * - ``c_cms_row0_ahead5`` to ``c_cms_row3_ahead5``
      - Counter taken at S7 from the item five ahead, no younger write to the
        same index
-     - 1,902, 1,922, 1,982, 1,990
+     - 3,326, 3,347, 3,406, 3,414
    * - ``c_pol_ahead6``, ``c_pol_ahead5``
      - Policer row at S4 merged with the write at S10 or S9
-     - 28,518, 27,771
+     - 30,112, 29,350
    * - ``c_pol_ahead4``, ``c_pol_ahead3``, ``c_pol_ahead2``
      - Carried policer row updated by the write at S9 while at S5, S6 or S7
-     - 28,504, 27,775, 28,586
+     - 30,142, 29,396, 30,184
    * - ``c_pol_ahead1``
      - Policer row at S8 taken from the decision of the item one ahead
-     - 27,965
+     - 29,552
    * - ``c_pol_insert_reuse``
      - Insert reuses the expired, unreleased way of its own key
-     - 1,583
+     - 1,748
    * - ``c_pol_insert_free``
      - Insert takes a free way
-     - 3,940
+     - 4,041
    * - ``c_pol_insert_replace``
      - Insert replaces an expired auto entry of another key
-     - 501
+     - 537
    * - ``c_pol_refused_record``
      - Header insert refused on a full set, with an overflow record
-     - 436
+     - 459
    * - ``c_pol_refused_quiet``
      - Header insert refused on a full set whose overflow stamp is already
        the item's epoch, so no record
-     - 9,910
+     - 9,938
    * - ``c_pol_refused_stale``
      - Insert by an item of an older policer salt generation
      - 2
    * - ``c_pol_conform_behind``
      - Conforming header with TAT behind now
-     - 52,029
+     - 55,616
    * - ``c_pol_conform_ahead``
      - Conforming header with TAT at or ahead of now
-     - 28,203
+     - 28,423
    * - ``c_pol_exceed_refresh``
      - Exceeding header that refreshes the hold of its entry
-     - 417
+     - 867
    * - ``c_pol_exceed_held``
      - Exceeding header without a refresh
-     - 107,689
+     - 110,005
    * - ``c_pol_sw_update``
      - Software insert of a live key, updated in place
-     - 13
+     - 50
    * - ``c_pol_sw_delete``, ``c_pol_sw_read``
      - Software delete or read that finds its key
-     - 12, 18
+     - 61, 45
    * - ``c_cms_sw_read``
      - Sketch read by software
-     - 39
+     - 111
    * - ``c_pol_scan_release1`` to ``c_pol_scan_release4``
      - Scan op that releases one, two, three or four entries
-     - 452, 174, 120, 163
+     - 489, 177, 121, 164
    * - ``c_cms_overdue_read``
      - Counted header that reads an overdue index in some row
-     - 5,227
+     - 18,569
    * - ``c_cms_overdue_retire``
      - Scan op that retires a counter at an overdue index
-     - 2,031
+     - 2,044
    * - ``c_cms_saturate``
      - Counted header whose add saturates in some row
      - 2,646
@@ -163,7 +163,7 @@ summed over every run.
      - 300
    * - ``c_commit_mode_flip``
      - Commit that changes the key mode or metric, applied at a tick
-     - 44
+     - 45
    * - ``c_wsalt_staged``
      - Staged window salt waiting for the window end
      - 11,201
@@ -172,18 +172,18 @@ summed over every run.
      - 17
    * - ``c_verdict_stall``
      - Verdict offered while ``m_axis_verdict`` ready is low
-     - 2,027
+     - 2,355
    * - ``c_input_held``
      - Descriptor offered while the input is held closed after a stall
-     - 3,201
+     - 4,056
 
 Every cover point was hit.
 
 Results
 -------
 
-The figures below were measured by ``make vol-coverage`` over the 43
-scenarios of ``dv/tests/cases/vol`` (38 at the full size and 5 at the formal
+The figures below were measured by ``make vol-coverage`` over the 47
+scenarios of ``dv/tests/cases/vol`` (42 at the full size and 5 at the formal
 size) and the four unit runs, all of which passed.
 
 .. list-table::
