@@ -161,6 +161,7 @@ module shm_vol_pol
   end
 
   // s8 decision
+  logic s8_same_set_r;
   logic s8_forward;
   pol_row_t row_nxt;
   record_t [RECS_PER_ITEM-1:0] rec_nxt;
@@ -173,7 +174,14 @@ module shm_vol_pol
   logic refuse_nxt;
   logic bucket_write_nxt;
 
-  assign s8_forward = s9_wr_r && (s9_set_r == i_s8.hash.pol_set);
+  // the set of the item one ahead is compared at s7, which keeps the compare out of the s8 loop
+  always_ff @(posedge i_clk) begin
+    if (s7_reads) begin
+      s8_same_set_r <= i_s8.hash.pol_set == i_s7.hash.pol_set;
+    end
+  end
+
+  assign s8_forward = s9_wr_r && s8_same_set_r;
 
   shm_vol_pol_decide u_decide (
       .i_item          (i_s8),
