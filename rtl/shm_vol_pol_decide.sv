@@ -478,4 +478,21 @@ module shm_vol_pol_decide
       (is_sw_insert && !key_live && gen_current && !space);
   assign o_bucket_write = insert_ok || (is_hdr && key_live && conform);
 
+`ifndef SYNTHESIS
+  always_comb begin
+    assert (!o_write || i_item.valid)
+    else $error("row write without an item");
+    assert (!o_bucket_write || o_write)
+    else $error("bucket write without the row write");
+    assert (!o_store || $onehot(target_way))
+    else $error("insert without exactly one target way");
+    assert (!(o_store && o_refuse))
+    else $error("insert both stored and refused");
+    assert ((o_outcome != POL_NONE) == is_hdr)
+    else $error("outcome and item kind disagree");
+    assert (!o_sw_done || (i_item.valid && (i_item.ctx.kind == ITEM_SW)))
+    else $error("software result from another item");
+  end
+`endif
+
 endmodule
