@@ -57,7 +57,7 @@ module shm_vol_cost
     assign s7_cost_nxt[p] = wide[WIDE_W-1:DROP_W];
 
     // s7 limit in carry-save form
-    // The +1 of the negated cost goes into the free low carry bit, so the stage keeps one carry chain.
+    // the +1 of the negated cost takes the free low carry bit, so the stage keeps one carry chain
     assign span = {s7_tol_r[p], TAT_FRAC'(0)};
     assign span_ext = TAT_W'(span);
     assign cost_neg = ~TAT_W'(s7_cost_r[p]);
