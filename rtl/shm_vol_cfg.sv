@@ -130,6 +130,7 @@ module shm_vol_cfg
   logic      [OP_KEY_WORDS-1:0]             write_op_key;
   logic                                     write_op_arg;
   logic                                     write_op_cmd;
+  logic                                     shadow_write;
 
   // configuration
   cfg_bank_t                                shadow_r;
@@ -320,10 +321,14 @@ module shm_vol_cfg
     end
   end
 
+  assign shadow_write = write_mode || write_window_ms || write_threshold || write_hold_ms ||
+      write_scan_interval || write_detect_profile || (|write_rate) || (|write_tolerance) ||
+      (|write_action);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_r <= BANK_RESET;
-    end else begin
+    end else if (shadow_write) begin
       shadow_r <= shadow_nxt;
     end
   end
