@@ -1,0 +1,451 @@
+Volumetric meter formal verification
+====================================
+
+The meter's formal checks run SymbiYosys on the whole of ``shm_vol_top`` at
+the formal size (``SHM_VOL_SIZE_FORMAL``): four sketch rows of 4 counters
+with 16-bit counts, one policer set of four ways and two profiles. At this
+size the RAM wrapper holds both tables in flops, so the formal model has no
+live-copy tables. The harness ``shm_vol_formal`` instantiates
+``shm_vol_top`` with every input free: descriptors, the time bus, both ready
+inputs and all AXI4-Lite channels. It reaches internal signals by
+hierarchical reference and changes no port or behaviour of the RTL.
+
+A reference module, ``shm_vol_shadow``, holds what a sequential machine
+would hold: a copy of every sketch row and of the policer table written with
+every table write at S9, the number of verdicts sent and of headers still
+owed one, the bank that each item took at S0 and the contents of both banks
+one cycle back, and the wait of every expired policer entry. It applies the
+sketch rules of the specification to the counters of the item at S8. The
+same module feeds both the one-expression assertions of the harness and the
+concurrent assertions of ``shm_vol_props``, which is bound into
+``shm_vol_top`` in the Verilator testbench.
+
+Starting state
+--------------
+
+Every group except vol_commit starts warm. Reset is asserted in the first
+cycle, so every control register, every valid bit of the pipeline and every
+forwarding enable starts in its reset state. The scripts cut the
+initialization counter and its done flag, and the harness holds them at the
+values they reach when initialization ends. No initialization item is
+injected and headers can be accepted from the first cycle after reset. The
+table memories, the pipeline data registers and the reference tables are
+never reset, so they start with arbitrary contents.
+
+In the first cycle after reset the tables are constrained only by the
+invariants that the design keeps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Invariant
+     - Statement
+   * - Reference tables
+     - Every reference counter and the reference policer row equal the
+       table memories.
+   * - Policer keys
+     - No policer row holds one key in two valid ways.
+   * - Policer expiry
+     - For every valid entry that is not static, the difference of its
+       expiry and the millisecond time is not between -2^31 and -2^30 ms.
+       The scanner releases an entry long before that, and such an entry
+       would read as live again a few milliseconds later because the signed
+       compare wraps.
+
+Counters need no invariant of their own. A counter of any stamp and count is
+a state that the stamp and overdue rules must handle, and the reference
+applies the same rules to it.
+
+The table groups (every warm group but vol_verdict) also restrict data
+(``NARROW_DATA``), because the solvers cannot carry the wide keys, times and
+bucket values through these depths:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Value
+     - Restriction
+   * - Keys
+     - Every key from the key cut, every software op key and every key in
+       the table has its upper 69 bits zero. Keys are only compared for
+       equality, and 8 values make every way of the row match or differ.
+   * - Bucket state
+     - Every TAT in the table and every bucket figure from the cost cut is
+       below 2^16 in units of 1/256 ns, and the monotonic time is below
+       64 ns.
+   * - Millisecond time
+     - The millisecond clock is below 64, every hold time (bank and
+       software op) is below 64 ms and every expiry in the table is below
+       128.
+   * - Threshold
+     - The threshold of both banks is below 256.
+   * - Policer rows (vol_pol only)
+     - Every row written by the cut decision and the starting row have
+       their bits above bit 7 zero.
+
+Values this small still reach every outcome that the properties depend on:
+live, expired and refreshed entries, conforming and exceeding headers, and
+counters below, at and above the threshold, with saturated sums, because the
+starting counters are arbitrary 16-bit values. The forwarding network of the
+policer moves rows by set and write enable and never looks into them, so
+rows that differ in their low 8 bits show every wrong choice of row among
+the few writes of a trace. A restriction removes behaviour, so a pass holds
+for the restricted values only.
+
+The vol_commit group starts from reset with the normal initialization sweep
+(4 items, done at cycle 15).
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Group
+     - Assertion
+     - Statement
+   * - vol_cms
+     - ``f_cms_cells``
+     - An item that reads the sketch sees at S8, in every row, the counter
+       that the reference holds at its index, or the counter being written
+       at S9 when that write is to the same index.
+   * - vol_cms_rule
+     - ``f_cms_count``
+     - The count that the item at S8 takes from each counter is the count
+       when the counter's stamp equals the item's epoch stamp and its index
+       is not overdue, and zero otherwise.
+   * - vol_cms_rule
+     - ``f_cms_write``
+     - The item at S8 writes exactly the counters that the sketch rules
+       give: a header that reads the sketch and is not listed writes its
+       saturated sum with its own stamp in all four rows, a scan op retires
+       a nonzero counter that is overdue or at least 64 windows old by
+       writing zero with its own stamp, and nothing else writes.
+   * - vol_cms_rule
+     - ``f_cms_cross``
+     - The threshold test at S8 is true exactly when the item is a header
+       that reads the sketch and every updated counter is at least the
+       threshold of its bank.
+   * - vol_pol
+     - ``f_pol_row``
+     - An item that reads the policer (header, scan op with its policer
+       part, policer software op) sees at S8 the reference row of its set,
+       or the row being written at S9 to that set.
+   * - vol_pol
+     - ``f_pol_mem``
+     - The policer table memory holds the reference rows.
+   * - vol_skip
+     - ``f_skip_listed``
+     - A header that skipped the sketch read after the early lookup at S4 is
+       listed at S8.
+   * - vol_keys
+     - ``f_keys_unique``
+     - No policer row written at S9 holds one key in two valid ways.
+   * - vol_keys
+     - ``f_table_unique``
+     - No reference row holds one key in two valid ways.
+   * - vol_expiry
+     - ``f_listed_live``
+     - A header is listed at S8 only when the reference row of its set
+       holds an entry of its key that is live at the header's own
+       millisecond time.
+   * - vol_expiry
+     - ``f_live_listed``
+     - Such a header is always listed, so the pending-insert bypass leaves
+       no gap.
+   * - vol_expiry
+     - ``f_verdict_policed``
+     - A verdict with reason conforming or exceeding is formed at S10 only
+       for a header that met the condition of ``f_listed_live`` at S8.
+   * - vol_release
+     - ``f_release_bound``
+     - An auto entry that the reference table first holds as expired in
+       cycle e is removed by a write at S9 no later than cycle
+       e + ``POL_SETS * SCAN_INTERVAL`` + 23, as long as the release premise
+       has held since e. ``SCAN_INTERVAL`` is the largest interval in force
+       from cycle e - 1 on. At the formal size this is
+       e + ``SCAN_INTERVAL`` + 23.
+   * - vol_release
+     - ``f_release_lag``
+     - The same with e + ``POL_SETS * SCAN_INTERVAL`` + W + 7, where
+       W = min(16, ``SCAN_INTERVAL`` - 3). This equals the bound from an
+       interval of 19 on and is smaller below it, so it implies
+       ``f_release_bound`` and can fail at a smaller depth. At the formal
+       size with an interval of 4 it is e + 12.
+   * - vol_verdict
+     - ``f_verdict_seq``
+     - Every valid verdict carries a sequence number equal to the number of
+       verdicts already taken, modulo 1,024.
+   * - vol_verdict
+     - ``f_verdict_header``
+     - No verdict is valid unless more headers were accepted than verdicts
+       taken.
+   * - vol_commit
+     - ``f_init_order``
+     - Initialization writes end before the input opens.
+   * - vol_commit
+     - ``f_flip_idle``
+     - The active bank never flips while an item of the inactive bank is in
+       flight.
+   * - vol_commit
+     - ``f_bank_held``
+     - No bank changes while it is the active bank or an item of it is in
+       S1 to S11.
+   * - vol_commit
+     - ``f_item_bank``
+     - Every item in S1 to S11 carries the bank that was active in its S0
+       cycle.
+   * - vol_commit
+     - ``f_action_bank``
+     - The action of every header verdict at S10 that is not a pass equals
+       the action of its profile in the bank that was active when the
+       header was accepted.
+
+Every unit reads its settings for an item from the bank that the item
+carries (``bank_cfg[stage[k].ctx.bank]`` in ``shm_vol_top``). Together,
+``f_item_bank`` and ``f_bank_held`` therefore give every header either all
+old or all new settings, whichever stage reads them.
+
+``f_cms_cells`` and the three rules of vol_cms_rule together state that the
+sketch behaves as a sequential machine. The rules are checked against the
+counters that the item sees at S8, which ``f_cms_cells`` checks against the
+reference, so the solver never has to carry that equality through the
+adders. The listed outcome at S8 is taken from the RTL, because vol_expiry
+checks it.
+
+The release bound follows from the scanner rules, as for the scan
+detector's blacklist. Let the last scan op before the expiry be injected in
+cycle x, at most e - 1. Scan ops fall due every ``SCAN_INTERVAL`` cycles, so
+the j-th scan op after it has fallen due by x + j * ``SCAN_INTERVAL``. Under
+the premise a free cycle comes within every W cycles, and a waiting op can
+use a free cycle once the 4-cycle gap after the previous op has passed. The
+j-th op is then injected by x + j * ``SCAN_INTERVAL`` + W - 1 for every j.
+One of the next ``POL_SETS`` ops visits the entry's set, and its write at S9
+follows 9 cycles after injection. With W at most 16 this gives the bound,
+and with W itself the lag form.
+
+The reference keeps a wait counter, a premise flag and the largest scan
+interval seen for every policer way. The wait restarts when a write at S9
+puts another entry into the way, because a reused or replaced entry can be
+expired on arrival (its item sampled the millisecond clock at S0, up to 9
+ticks earlier). The premise flag is cleared in the first cycle of a warm
+start. The scanner restarts there, as if a scan op had been injected in that
+cycle, so an entry that is already expired then has no scan op before its
+expiry, and its wait is not checked.
+
+Assumptions and abstractions
+----------------------------
+
+Every group assumes that reset is asserted in the first cycle only. No
+AXI4-Lite or AXI4-Stream protocol is assumed. The RTL is read with
+``SYNTHESIS`` defined, which leaves out its own concurrent assertions
+because Yosys reads only one-expression assertions. They run in simulation.
+
+The scripts cut the outputs of ``shm_vol_key``, ``shm_vol_hash`` and
+``shm_vol_cost`` (key, increment, frame length, row indexes, policer set
+and the bucket figures of every profile), so every header gets free values
+for all of them, with the policer set kept below ``POL_SETS``. The
+properties do not depend on the hash functions or on the arithmetic of the
+cost, and the cut removes the XOR networks and multipliers. A cut only adds
+behaviour, so a pass also holds for the real units, while a failure must be
+checked against them.
+
+Further cuts per group remove logic that the properties do not depend on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Group
+     - Signals cut to free values
+   * - every warm group
+     - The configuration outputs of ``shm_vol_cfg`` (both banks, software
+       command and pending flag, policer salt generation, window salt
+       select, mode flip), the event FIFO count seen by the room rule, the
+       policer occupancy, the millisecond clock, epoch, tick, window end and
+       step of the time base, the monotonic nanosecond clock, and the
+       initialization counter and done flag.
+   * - vol_cms, vol_cms_rule
+     - The same, plus the early lookup at S4 and the listed outcome at S8,
+       so every header can read the sketch or skip it and can be listed or
+       not.
+   * - vol_pol
+     - The same, plus the threshold test and estimate from the sketch and
+       the policer decision at S8 (the row to write and its write enable).
+       Any row can then be written, by an item at S8, and the forwarding
+       must deliver it.
+   * - vol_skip, vol_keys, vol_expiry, vol_release
+     - The same, plus the threshold test and estimate from the sketch and
+       the row carried to S8, which is replaced by the reference row (see
+       below). vol_skip and vol_release also cut the conform test of a
+       listed header, so a listed header can conform or exceed whatever its
+       bucket holds.
+   * - vol_verdict
+     - The same, plus the policer outcomes at S4 and S8 and the software op
+       completions. None of them reaches a sequence number.
+   * - vol_commit
+     - Key, hash and cost outputs, event FIFO count, policer occupancy, the
+       policer outcomes at S4 and S8 and the software op completions and
+       results. The configuration unit and the time base are kept.
+
+The cut configuration and time base are constrained by assumptions that
+state what the real units guarantee:
+
+* the scan interval of both banks is 4 to 2,048 and their hold time is 1 to
+  2^31 - 1 ms,
+* the software command does not change while an op is pending or in S1 to
+  S9, no op is pending while another is in S1 to S9, the command's op is a
+  valid code and its hold time is below 2^31 ms,
+* the millisecond clock stays or advances by one in every cycle.
+
+The epoch, window end and pass flags are free, so any window sequence and
+any overdue state is covered.
+
+vol_skip, vol_keys, vol_expiry and vol_release assume ``f_pol_row``. The
+script cuts the row that the policer carries to S8, and the harness assumes
+that the row the decision reads is the reference row, which is what vol_pol
+proves. The decision itself is not cut in these groups, and vol_skip keeps
+the table read at S3 and the forwarding to the early lookup at S4. vol_pol
+proves the row for any decision to 24 cycles, more than the depth of every
+group that assumes it. The unbounded proof of vol_keys therefore holds under
+an assumption that is proved to 24 cycles.
+
+The release group also assumes that no software op is pending, as the scan
+detector's release group does, so software ops in the premise are covered by
+simulation only (``p_release_bound`` and ``p_release_lag``). The rest of the
+premise under which the specification states the release bound is tracked
+for every entry by the reference: no run of cycles with an accepted header
+or an injected software op longer than 15 cycles or longer than
+``SCAN_INTERVAL`` - 4 cycles, and no scan op without its policer part. An
+entry whose wait saw the premise broken is not checked.
+
+The verdict group carries helper assertions that are checked with it: the
+number of headers owed a verdict equals the headers in the pipeline plus the
+verdict FIFO count, their sequence numbers are consecutive in both, and the
+FIFO pointers agree with the count.
+
+Results
+-------
+
+``make vol-formal`` runs every group and fails when any of them fails, errs
+or times out, unless the group is listed in ``formal/known_failures.txt``.
+Each ``.sby`` file sets a timeout, so an undecided proof is a failure. A
+bounded check covers every input sequence of its depth, counted in cycles
+from the reset cycle.
+
+A clocked assertion is evaluated on the values of the cycle before, so a
+depth of N cycles checks the values of cycles 0 to N - 2. From a warm start
+a header accepted in cycle 1 reaches S8 in cycle 9, so an item checked in
+cycle n at S8 can follow n - 9 items accepted back to back. The sketch
+forwards from up to five items ahead and the policer from up to six. Items
+further ahead reach the item through the table memory, which a read sees one
+cycle (policer) or three cycles (sketch) after the write. The depths are
+chosen so that every group sees every distance behind a full run:
+
+* vol_cms, 17 cycles: S8 checks up to cycle 15, six items ahead, the first
+  of them written to memory before the read,
+* vol_cms_rule, 12 cycles: the rules depend only on the item at S8 and the
+  write of the item one ahead, which the check of cycle 10 already has,
+* vol_pol, 24 cycles: every distance up to 13 items,
+* vol_skip, 15 cycles: the S8 check of cycle 13 has a header behind four
+  items, which covers every item that decides between the header's early
+  lookup and its S8, but not the items five to seven ahead whose decisions
+  reach the early lookup through the S9 and S10 registers and the memory,
+* vol_expiry, 20 cycles: the S10 check up to cycle 18,
+* vol_release, 21 cycles: an entry that expires in cycle 2 at an interval of
+  4 can be late under ``f_release_lag`` from cycle 15, and entries that
+  expire up to cycle 6 are checked to the end of their lag bound,
+* vol_verdict, 28 cycles: 16 headers are owed a verdict from cycle 17, so the
+  room rule closes the input and the verdict FIFO fills behind it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 18 28 28
+
+   * - Group
+     - Start
+     - Engine
+     - Depth
+     - Result
+   * - vol_cms
+     - warm
+     - abc bmc3
+     - 17 cycles
+     - Pass, 156 s
+   * - vol_cms_rule
+     - warm
+     - abc bmc3
+     - 12 cycles
+     - Pass, 301 s
+   * - vol_pol
+     - warm
+     - abc bmc3
+     - 24 cycles
+     - Pass, 88 s
+   * - vol_skip
+     - warm
+     - smtbmc bitwuzla
+     - 15 cycles
+     - Pass, 469 s
+   * - vol_keys
+     - warm
+     - smtbmc yices
+     - unbounded (k-induction of length 3)
+     - Proved, 103 s
+   * - vol_expiry
+     - warm
+     - abc bmc3
+     - 20 cycles
+     - Pass, 105 s
+   * - vol_release
+     - warm
+     - smtbmc bitwuzla
+     - 21 cycles
+     - Pass, 318 s
+   * - vol_verdict
+     - warm
+     - abc bmc3
+     - 28 cycles
+     - Pass, 320 s
+   * - vol_commit
+     - reset
+     - abc pdr
+     - unbounded
+     - Proved, 65 s
+
+Each run time is the wall time of one group in one ``make -j2 vol-formal``
+run on a shared host with a load average of 25 to 30 on 8 cores. The whole
+run took 17 minutes.
+
+A bounded pass says nothing about behaviour that the assumptions rule out.
+To show that vol_pol is not vacuous, the forward from S9 at S6 was removed
+from a copy of ``shm_vol_pol``. The group then failed at a depth of 14
+cycles, where an item three ahead writes the row.
+
+What was not proved
+-------------------
+
+The checks leave out the following:
+
+* the live-copy tables and bank selects of the product size, which the RAM
+  wrapper uses only above its flop limit,
+* the key, hash and cost units, which are cut,
+* values beyond those of ``NARROW_DATA`` in the table groups,
+* the policer decision itself (bucket update, insert order, records,
+  software results), which the policer unit testbench checks against its
+  own reference and the top-level scenarios check against the model,
+* ``f_skip_listed`` beyond 15 cycles, where the early lookup of a header
+  meets the decisions of items five to seven ahead. The statement is checked
+  in every simulation as ``p_skip_listed``, and the policer unit checks it as
+  ``a_listed_kept``,
+* software ops in the release premise,
+* ``f_release_bound`` on its own, which needs at least 27 cycles after the
+  expiry and cannot fail within 21 cycles. ``f_release_lag`` implies it and
+  can fail within the depth at intervals of 4 to 6 only. The bound at every
+  interval and at the full size is checked in simulation by
+  ``p_release_bound`` and ``p_release_lag``,
+* traces longer than the stated depths, so a state that takes longer to
+  build is covered only as far as the arbitrary starting tables hold it.
