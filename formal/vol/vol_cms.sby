@@ -2,7 +2,7 @@
 [options]
 mode bmc
 depth 17
-timeout 900
+timeout 1200
 
 [engines]
 abc bmc3

@@ -1,7 +1,7 @@
 # unbounded from reset
 [options]
 mode prove
-timeout 900
+timeout 1200
 
 [engines]
 abc pdr

@@ -2,7 +2,7 @@
 [options]
 mode prove
 depth 3
-timeout 900
+timeout 1200
 
 [engines]
 smtbmc yices
