@@ -358,8 +358,9 @@ chosen so that every group sees every distance behind a full run:
 * vol_release, 21 cycles: an entry that expires in cycle 2 at an interval of
   4 can be late under ``f_release_lag`` from cycle 15, and entries that
   expire up to cycle 6 are checked to the end of their lag bound,
-* vol_verdict, 28 cycles: 16 headers are owed a verdict from cycle 17, so the
-  room rule closes the input and the verdict FIFO fills behind it.
+* vol_verdict, 28 cycles: verdicts leave from cycle 12 on, so the checks
+  cover 15 cycles of verdicts under any pattern of ready, including a stall
+  that closes the input and the drain of the verdict FIFO behind it.
 
 .. list-table::
    :header-rows: 1
