@@ -424,7 +424,13 @@ run took 17 minutes.
 A bounded pass says nothing about behaviour that the assumptions rule out.
 To show that vol_pol is not vacuous, the forward from S9 at S6 was removed
 from a copy of ``shm_vol_pol``. The group then failed at a depth of 14
-cycles, where an item three ahead writes the row.
+cycles, where an item three ahead writes the row. With the same fault,
+``p_pol_row`` fails in four of the five formal-size scenarios of the meter's
+testbench.
+
+With ``shm_vol_props`` bound into ``shm_vol_top``, all 47 scenarios of the
+meter's testbench pass at the full and the formal size, so no concurrent
+assertion of the checker fires on them.
 
 What was not proved
 -------------------
