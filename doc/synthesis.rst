@@ -108,16 +108,16 @@ run takes about 7 minutes, most of it in ``abc``.
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 146,370
+     - 135,254
    * - macros
      - 105 (72 ``fakeram7_2048x39``, 32 ``fakeram7_256x256``, 1
        ``fakeregfile_128x64``)
    * - area
-     - 349,024 µm²
+     - 348,334 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +1,030.0 ps
+     - +1,032.7 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -129,14 +129,14 @@ Worst paths
 
    * - Slack
      - Path
-   * - +1,030.0 ps
+   * - +1,032.7 ps
      - ``i_time_ns`` through the millisecond compare of ``shm_age`` into
        ``ms_r``, the boundary, the epoch, and the bank and salt registers of
        ``shm_cfg`` that change at a millisecond tick
-   * - +1,348 ps
+   * - +1,338.3 ps
      - the S9 sketch write register through the S8 decision into the
        blacklist record register
-   * - +1,392 ps
+   * - +1,391.4 ps
      - the S8 loop, from the S9 sketch write register back to itself through
        the last-hop forwarding, the way choice and the count compare
 
@@ -565,13 +565,72 @@ iteration, with 12.2 GB in use, so the unit has no final figures. End caps
 and hold buffers take the unit from 30,758 cells after synthesis to 61,532
 instances after clock tree synthesis.
 
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+Several paths leave one unit and end in another within the same cycle. The
+S8 loop is the main case. ``shm_bl`` gives the exact blacklist state to the
+sketch decision, and ``shm_sketch`` returns its insert request, which
+decides the blacklist write and the records. A unit layout sees only its own
+half of such a path, against the boundary delays. The whole path is timed
+only before placement, by ``make synth`` on the full-size netlist. The
+worst path between the registers of each pair of units is given below,
+queried with OpenSTA on that netlist. Pairs that are not listed have more
+slack than 1,500 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack
+     - Path
+   * - ``shm_sketch``
+     - ``shm_bl``
+     - +1,338.3 ps
+     - S9 sketch write register (``wr_r``) through the last-hop forwarding
+       and the S8 decision into the blacklist record register (``rec_r``)
+   * - ``shm_sketch``
+     - ``shm_cfg``
+     - +1,333.0 ps
+     - S9 sketch write register into the result register of a software
+       sketch read (``op_bitmap_r``)
+   * - ``shm_top``
+     - ``shm_cfg``
+     - +1,376.0 ps
+     - S8 pipeline register into ``op_bitmap_r``
+   * - ``shm_top``
+     - ``shm_bl``
+     - +1,381.3 ps
+     - S8 pipeline register through the S8 decision into ``rec_r``
+   * - ``shm_bl``
+     - ``shm_cfg``
+     - +1,371.5 ps
+     - S9 blacklist row register into the salt staging register
+   * - ``shm_bl``
+     - ``shm_top``
+     - +1,419.5 ps
+     - S9 set register into the carried blacklist row of a younger item
+   * - ``shm_top``
+     - ``shm_sketch``
+     - +1,434.4 ps
+     - S8 pipeline register through the S8 decision into ``wr_r``
+   * - ``shm_bl``
+     - ``shm_sketch``
+     - +1,451.2 ps
+     - S9 blacklist row register through the exact S8 blacklist state and
+       the sketch decision into ``wr_r``
+
+No path between units has negative slack before placement. Wire delay,
+clock skew between the unit trees and hold on these paths are not checked
+anywhere, because no layout holds both ends.
+
 Limits
 ~~~~~~
 
-The units are timed against fixed boundary delays of 20% of the period and
-not against their neighbours. A loop that crosses from ``shm_sketch`` to
-``shm_bl`` at S8 is therefore timed in two halves, each within the budget at
-its own ports.
+The units are timed against fixed boundary delays and not against their
+neighbours, so a path between units is timed in two halves, each against the
+budget at its own ports.
 
 The macro libraries have a single corner, which is used at both WC and BC.
 At BC, OpenSTA warns (STA-1111) that the arcs of the XOR, XNOR and
