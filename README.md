@@ -103,7 +103,7 @@ cores was not measured (see Known issues).
 | Line and branch coverage | 90% | 100% of 299 line points and 306 branch points, all 43 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | not measured whole for this release: in a run cut short at release 13 rows were killed and 17 had not finished; M31 and M32 killed on their own | `make mutants` |
-| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,030.0 ps, 146,370 cells, 105 macros, 349,024 µm² | `make synth` |
+| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
 | Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_age`, `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net. `shm_sketch` misses setup by 2.6 ps at WC after global route, `shm_bl` by 19.4 ps after global route; `shm_cfg` was still in detailed route at the time of release, and `shm_evt` is not laid out (see Known issues) | `make pnr` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
 
