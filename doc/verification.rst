@@ -824,17 +824,25 @@ the unit rows, whose builds take longest. The mutant builds use ``-O1``
 instead of ``-O2``. Rows run in parallel, each in its own copy, within the
 job slots of make.
 
-The last complete run of ``make mutants``, on the table before M09 and M13
-left it and before the sketch and blacklist changes of this release, killed
-28 of the 30 rows. Two rows survived and are waived as equivalent, each with
-an assertion that states the invariant it relies on: M04 (the credit term of
-the descriptor ready counts other items, and the hold flag already closes
-the input whenever the verdict FIFO holds a verdict,
-``backlog_holds_input``) and M14 (the current-pass term of the overdue flag,
-which never decides because the previous pass is always at least as old,
-``a_prev_pass_older``). M31 and M32 were run on their own against the
-released RTL and are killed. A run of ``make mutants`` on the released tree was cut short at release.
-By then 13 of the 30 rows had been run, all killed (M01 to M03, M05 to M08, M10 to M12 and M15 to M17), and the other 17 had not finished, including the waived M04 and M14.
+The last run of ``make mutants``, on the RTL with the shared modules, killed
+all 28 rows that are not waived. It ran in two parts on the same tree, one
+over the whole table and one over the top-level rows in reverse order, which
+were stopped once they had covered every row between them. Each of the nine
+unit rows failed its unit testbench at the full size. Each of the 19
+top-level rows failed a formal-size scenario (``bsalt_store_formal``,
+``counter_reads_formal``, ``collector_stall_sweep`` or
+``random_formal_2``), most of them on an assertion, so none needed the
+full-size build.
+
+Two rows are waived as equivalent, each with an assertion that states the
+invariant it relies on: M04 (the credit term of the descriptor ready counts
+other items, and the hold flag already closes the input whenever the
+verdict FIFO holds a verdict, ``backlog_holds_input``) and M14 (the
+current-pass term of the overdue flag, which never decides because the
+previous pass is always at least as old, ``a_prev_pass_older``). In the last
+run they were applied to copies of the same tree and run on the 11
+formal-size scenarios only, which both pass. Their runs on every scenario
+did not fit in the time of the release.
 
 Continuous integration
 ----------------------
