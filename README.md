@@ -76,6 +76,17 @@ core each. The run was stopped after 36 minutes to leave the machine to the
 mutant run, before coverage and mutants had finished, so the CI time on 8
 cores was not measured (see Known issues).
 
+`make mutants` ran on the same machine at that load in two parts at `-j4`
+each, 8 job slots in all. It killed the 28 rows that are not waived in 48
+minutes of wall time and 60 minutes of processor time. A top-level row took
+about 70 s of processor time, because a formal-size scenario killed every
+one of them, and a unit row about 3.5 minutes, nearly all of it for the
+unit testbench build. From the processor times measured for the scenarios
+(31 minutes over all of them), the mutants and the builds, and the formal
+run times in the formal document, the whole of `make ci` comes to about four
+processor-hours, or about 30 minutes on 8 idle cores if its stages pack
+well. This is an estimate, not a measurement.
+
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full, layout and formal builds |
@@ -102,7 +113,7 @@ cores was not measured (see Known issues).
 | Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7% (stress variant 85.5% to 86.1%) | `make accuracy` |
 | Line and branch coverage | 90% | 100% of 299 line points and 306 branch points, all 43 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
-| Mutants | all killed, at most two waived | not measured whole for this release: in a run cut short at release 13 rows were killed and 17 had not finished; M31 and M32 killed on their own | `make mutants` |
+| Mutants | all killed, at most two waived | 28 of 30 killed, none survived; M04 and M14 waived as equivalent, run on the 11 formal-size scenarios only, which they pass | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
 | Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_age`, `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net. `shm_sketch` misses setup by 2.6 ps at WC after global route, `shm_bl` by 19.4 ps after global route; `shm_cfg` was still in detailed route at the time of release, and `shm_evt` is not laid out (see Known issues) | `make pnr` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
@@ -176,7 +187,6 @@ figures per unit and corner are in `doc/synthesis.rst`.
   profile. The sketch unit testbench compiles into one coroutine of 76,000
   lines of C++, which makes its build the longest of the coverage stage and
   of every sketch mutant.
-- `make mutants` was not run to completion on the released tree. A run cut
-  short at release had killed 13 rows and left 17 unfinished, among them the
-  two waived rows M04 and M14. The last complete run, before the sketch and
-  blacklist changes of this release, killed 28 rows and waived 2.
+- The waived mutants M04 and M14 were run on the 11 formal-size scenarios
+  only, not on every scenario, because the full-size runs would not have
+  finished on the shared machine in the time of the release.
