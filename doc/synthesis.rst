@@ -441,15 +441,11 @@ Pass criteria
 Results
 ~~~~~~~
 
-``shm_age``, ``shm_key`` and ``shm_hash`` have completed the flow and pass.
-``shm_sketch`` and ``shm_bl`` stopped after global route with a setup miss.
-``shm_cfg`` had not finished detailed route at the time of release and has no
-figures. The figures were measured by ``make pnr UNIT=<unit>``. Those of the
-completed units are read by ``syn/pnr_check.py`` from the final reports, per
-corner. ``shm_age`` and ``shm_sketch`` were laid out from the RTL before the
-admission change of the sketch (``shm_age`` has changed since only in the
-named widths of its port declarations), and the other units from the released
-RTL.
+The figures were measured by ``make pnr UNIT=<unit>``. ``shm_key`` and
+``shm_hash`` have no clock port, so the boundary constraint is the same for
+them as before, and they have completed the flow and pass on the released
+RTL. Their figures are read by ``syn/pnr_check.py`` from the final reports,
+per corner.
 
 .. list-table::
    :header-rows: 1
@@ -463,15 +459,6 @@ RTL.
      - Hold WNS / TNS, BC (ps)
      - Router DRC
      - Unrouted nets
-   * - ``shm_age``
-     - 3,865
-     - 449
-     - +854.9 / 0
-     - +6.2 / 0
-     - +1,366.6 / 0
-     - +21.7 / 0
-     - 0
-     - 0
    * - ``shm_key``
      - 3,583
      - 406
@@ -490,80 +477,69 @@ RTL.
      - +138.6 / 0
      - 0
      - 0
-The figures of ``shm_sketch`` are read from the flow's report of the stage
-named. Slack there is the worst over both corners, with the corner of the
-worst path in parentheses.
+
+No unit with a clock port has completed the flow with the present
+constraints. The figures below are read from the flow's report or log of
+the stage named, on the current RTL. Slack is the worst over both corners.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Stage
-     - Standard cells
      - Setup WNS / TNS (ps)
      - Hold WNS / TNS (ps)
-     - Router DRC
-     - Unrouted nets
+     - Worst endpoint
    * - ``shm_sketch``
-     - clock tree synthesis (``4_cts_final.rpt``)
-     - 61,532, of which 23,040 are end caps
-     - +1.0 / 0
-     - −285.6 / −5,957 (WC), 53 endpoints
-     - not reached
-     - not reached
+     - global placement (``3_global_place.rpt``)
+     - −72.5 / −108.8
+     - not checked before the tree
+     - ``i_s8[60]`` to ``o_s8_outcome[1]``
    * - ``shm_sketch``
-     - global route (``5_global_route.rpt``)
-     - not reported
-     - −2.6 / −5.2 (WC), 3 endpoints
-     - +4.8 / 0
-     - not reached
-     - not reached
-   * - ``shm_sketch``
-     - detailed route, stopped at 20% of the first iteration
-     -
-     -
-     -
-     - 1,751 (first iteration)
-     - not reached
+     - clock tree synthesis, repair (``4_1_cts.log``), stopped in hold
+       repair
+     - +6.1 / 0
+     - −340.8 / −49,101.6 (−395.8 / −126,084.0 at 1,161 endpoints before
+       repair)
+     - ``o_s8_outcome[1]``
    * - ``shm_bl``
-     - global route (``5_global_route.rpt``), stopped before detailed
-       route for lack of time
-     - not reported
-     - −19.4 / −27.8 (worst corner)
-     - not reported
-     - not reached
-     - not reached
+     - global placement (``3_global_place.rpt``), stopped there
+     - −267.8 / −305.6
+     - not checked before the tree
+     - ``i_s4[5]`` to ``o_s4_listed``
+   * - ``shm_cfg``
+     - clock tree synthesis (``4_cts_final.rpt``)
+     - +291.0 / 0
+     - −353.8 (−430.9 at 693 endpoints before repair)
+     - outputs, for example ``o_s_axi_cfg_awready``
+
+``shm_age`` was run to clock tree synthesis with the earlier constraints
+only, to measure its clock latency. Its complete layout with the earlier
+constraints passed at both corners, and it has not been laid out with the
+present ones.
 
 Known misses
 ~~~~~~~~~~~~
 
-``shm_sketch`` misses setup by 2.6 ps at WC after global route, after two
-layout attempts. The first attempt stopped in the macro placer (no legal
-tiling), which led to ``syn/pnr_macros.tcl``. The failing path runs from
-``i_s8[59]`` through the S8 decision to ``o_s8_insert_req``, port to port,
-within the 1,800 ps that the boundary delays leave.
+No unit with a clock port can close hold against the present boundary
+constraint, because the spread of 525.2 ps applies to every boundary check:
 
-The miss follows from hold repair at the inputs. After clock tree synthesis,
-53 paths from input ports to flops missed hold by up to 285.6 ps at WC (for
-example ``i_s8[61]`` to ``wr_r[360]``). An input changes 50 ps after the
-ideal clock edge, while the capturing flop sees 587 ps of clock latency
-through the unit's own tree, so every such path must be padded by more than
-500 ps. The repair after global route closed hold, but the padding sits on
-the input ``i_s8[59]``, which also starts the failing setup path (about
-500 ps of hold buffers on it). In the full design these inputs come from
-flops on the same clock tree, so the miss comes from the unit boundary
-rather than from a path in the RTL. The minimum input delays are kept as
-they are.
+- An input must hold for 50 ps after the early latency of 61.8 ps, while the
+  flops of ``shm_sketch`` see the clock about 500 ps later. Every path from
+  an input to a flop still needs about 450 ps of hold buffers.
+- An output must not change before the late latency of 587 ps. The flops of
+  ``shm_cfg`` see the clock 106.8 to 215.6 ps after the edge, so every output
+  needs 350 to 430 ps of buffers, and hold repair stops near −350 ps.
+- A path from an input straight to an output must take at least 475.2 ps for
+  hold and at most 1,274.8 ps for setup. The longest S8 paths of
+  ``shm_sketch`` to ``o_s8_outcome`` and ``o_s8_insert_req`` take about
+  1,270 ps, so hold buffers cannot be added to them without breaking setup.
+  The S4 lookup of ``shm_bl`` from ``i_s4`` to ``o_s4_listed`` takes about
+  1,540 ps and misses setup at global placement, before any hold buffer.
 
-``shm_bl`` reached global route in its first attempt with a setup slack of
-−19.4 ps (TNS −27.8 ps), with hold buffers on its inputs as in
-``shm_sketch``. The run was stopped before detailed route because the
-release could not wait for it, so no second attempt was made.
-
-The detailed route of ``shm_sketch`` was stopped during its first
-iteration, with 12.2 GB in use, so the unit has no final figures. End caps
-and hold buffers take the unit from 30,758 cells after synthesis to 61,532
-instances after clock tree synthesis.
+Each of these is a first attempt with the present constraints. The
+``shm_bl`` and ``shm_sketch`` runs were stopped once the miss was clear, so
+that ``shm_cfg`` and ``shm_evt`` could be laid out in the same session.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
