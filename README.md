@@ -115,7 +115,7 @@ well. This is an estimate, not a measurement.
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | 28 of 30 killed, none survived; M04 and M14 waived as equivalent, run on the 11 formal-size scenarios only, which they pass | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_age`, `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net. `shm_sketch` misses setup by 2.6 ps at WC after global route, `shm_bl` by 19.4 ps after global route; `shm_cfg` was still in detailed route at the time of release, and `shm_evt` is not laid out (see Known issues) | `make pnr` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net. No unit with a clock port closes hold against the boundary constraint (about −340 ps on `shm_sketch` and `shm_cfg` after clock tree synthesis), and `shm_bl` misses setup by 267.8 ps at global placement (see Known issues) | `make pnr` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
@@ -125,30 +125,28 @@ the trace's own sources.
 ## Layout
 
 At the layout size (2,048 sketch sets, 256 blacklist sets) the units alone
-come to 137,653 cells (`make pnr-cells`), far more than one layout can hold
+come to 126,433 cells (`make pnr-cells`), far more than one layout can hold
 on a 24 GB machine, so `make pnr` lays the design out unit by unit from one
 config and SDC. `shm_sketch` and `shm_bl`, which hold the S8 loops, are each
-laid out on their own. `shm_evt` (48,103 cells, because its event FIFO is not
-reduced at the layout size) and the top-level glue are not laid out. The
-figures per unit and corner are in `doc/synthesis.rst`.
+laid out on their own. The top-level glue is not laid out. The paths between
+units are timed by `make synth` only. The figures per unit and corner are in
+`doc/synthesis.rst`.
 
 ## Known issues
 
-- Layout of `shm_sketch` misses setup by 2.6 ps at WC after global route, on
-  the path from `i_s8[59]` to `o_s8_insert_req`, after two attempts (`make
-  pnr UNIT=shm_sketch`). Hold repair pads the unit's inputs by about 500 ps,
-  because an input is constrained to change 50 ps after the ideal clock edge
-  while the unit's own clock tree reaches its flops 587 ps late. Its detailed
-  route was stopped at 12.2 GB and has no final figures. This layout was made
-  from the RTL before the admission change of the sketch. The minimum input
-  delays are kept as they are.
-- `shm_evt` (48,103 cells at every size) and the top-level glue of `shm_top`
-  are not laid out.
-- Layout of `shm_bl` reached global route with a setup slack of −19.4 ps
-  (TNS −27.8 ps), with the same hold padding on its inputs as `shm_sketch`.
-  Its run was stopped before detailed route for lack of time, after one
-  attempt (`make pnr UNIT=shm_bl`). The layout of `shm_cfg` had not finished
-  detailed route at the time of release, so it has no figures.
+- Layout: no unit with a clock port closes hold. The boundary clock of
+  `syn/pnr.sdc` carries the spread of the unit clock trees (61.8 ps to
+  587 ps), so inputs need about 450 ps of hold buffers in `shm_sketch`, every
+  output of `shm_cfg` needs 350 to 430 ps, and a path from an input straight
+  to an output must take between 475.2 ps and 1,274.8 ps. Hold stops at
+  −340.8 ps in `shm_sketch` (on `o_s8_outcome`) and near −350 ps in
+  `shm_cfg` after clock tree synthesis, and the S4 lookup of `shm_bl`
+  (`i_s4` to `o_s4_listed`) misses setup by 267.8 ps at global placement
+  (`make pnr UNIT=<unit>`, first attempts, `shm_sketch` and `shm_bl` stopped
+  once the miss was clear).
+- The top-level glue of `shm_top` has no layout of its own. The paths between
+  units, among them the S8 loop through `shm_sketch` and `shm_bl`, are timed
+  only before placement (`make synth`, worst +1,333.0 ps).
 - The formal groups other than commit are bounded, and none was proved
   unbounded (k-induction and abc pdr stayed undecided). The forward, blkey
   and expiry groups start from an arbitrary table state but keep only 3 free
