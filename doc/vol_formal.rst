@@ -375,51 +375,51 @@ chosen so that every group sees every distance behind a full run:
      - warm
      - abc bmc3
      - 17 cycles
-     - Pass, 156 s
+     - Pass, 149 s
    * - vol_cms_rule
      - warm
      - abc bmc3
      - 12 cycles
-     - Pass, 301 s
+     - Pass, 322 s
    * - vol_pol
      - warm
      - abc bmc3
      - 24 cycles
-     - Pass, 88 s
+     - Pass, 115 s
    * - vol_skip
      - warm
      - smtbmc bitwuzla
      - 15 cycles
-     - Pass, 469 s
+     - Pass, 448 s
    * - vol_keys
      - warm
      - smtbmc yices
      - unbounded (k-induction of length 3)
-     - Proved, 103 s
+     - Proved, 182 s
    * - vol_expiry
      - warm
      - abc bmc3
      - 20 cycles
-     - Pass, 105 s
+     - Pass, 78 s
    * - vol_release
      - warm
      - smtbmc bitwuzla
      - 21 cycles
-     - Pass, 318 s
+     - Pass, 319 s
    * - vol_verdict
      - warm
      - abc bmc3
      - 28 cycles
-     - Pass, 320 s
+     - Pass, 332 s
    * - vol_commit
      - reset
      - abc pdr
      - unbounded
-     - Proved, 65 s
+     - Proved, 70 s
 
-Each run time is the wall time of one group in one ``make -j2 vol-formal``
-run on a shared host with a load average of 25 to 30 on 8 cores. The whole
-run took 17 minutes.
+Each run time is the wall time of one group in one ``make -j3 vol-formal``
+run on a shared host with a load average of 14 to 25 on 8 cores. The whole
+run took 12 minutes.
 
 A bounded pass says nothing about behaviour that the assumptions rule out.
 To show that vol_pol is not vacuous, the forward from S9 at S6 was removed
@@ -440,6 +440,9 @@ The checks leave out the following:
 * the live-copy tables and bank selects of the product size, which the RAM
   wrapper uses only above its flop limit,
 * the key, hash and cost units, which are cut,
+* the set compares of the policer forwarding, because with one policer set
+  every item reads and writes the same set. The policer unit testbench runs
+  them at the full size,
 * values beyond those of ``NARROW_DATA`` in the table groups,
 * the policer decision itself (bucket update, insert order, records,
   software results), which the policer unit testbench checks against its
