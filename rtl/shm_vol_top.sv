@@ -198,11 +198,12 @@ module shm_vol_top
   );
 
   // s2 to s8 bucket figures of every profile
+  // the figures serve headers only, and the stages hold for every other item
   logic [7:2] cost_stage_valid;
 
   always_comb begin
     for (int k = 2; k <= 7; k++) begin
-      cost_stage_valid[k] = stage[k].valid;
+      cost_stage_valid[k] = stage[k].valid && (stage[k].ctx.kind == ITEM_HDR);
     end
   end
 
