@@ -26,6 +26,7 @@ CI_TEST     :=
 CI_LINT     += vol-lint
 CI_ELAB     += vol-elab
 CI_COVERAGE += vol-coverage
+CI_FORMAL   += vol-formal
 CI_MUTANTS  += vol-mutants
 
 .PHONY: all lint test elab accuracy mutants ci ci-stages clean
@@ -88,6 +89,7 @@ include syn/synth.mk
 include syn/gls.mk
 include syn/pnr.mk
 include formal/formal.mk
+include formal/vol/vol_formal.mk
 include dv/vol/vol.mk
 
 test: unit-results tb
