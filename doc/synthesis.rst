@@ -512,6 +512,16 @@ the stage named, on the current RTL. Slack is the worst over both corners.
      - +291.0 / 0
      - −353.8 (−430.9 at 693 endpoints before repair)
      - outputs, for example ``o_s_axi_cfg_awready``
+   * - ``shm_cfg``
+     - global route, repair (``5_1_grt.log``), stopped by the flow
+     - no violation
+     - −340.6 / −176,763.7 after 2,758 hold buffers (−358.4 / −208,735.7 at
+       614 endpoints before repair)
+     - outputs, for example ``o_bsalt[22]``
+
+The global route of ``shm_cfg`` stopped with an error when hold repair
+reached the flow's limit on inserted buffers (RSZ-0060), so the unit has no
+detailed route.
 
 ``shm_age`` was run to clock tree synthesis with the earlier constraints
 only, to measure its clock latency. Its complete layout with the earlier
@@ -529,7 +539,8 @@ constraint, because the spread of 525.2 ps applies to every boundary check:
   an input to a flop still needs about 450 ps of hold buffers.
 - An output must not change before the late latency of 587 ps. The flops of
   ``shm_cfg`` see the clock 106.8 to 215.6 ps after the edge, so every output
-  needs 350 to 430 ps of buffers, and hold repair stops near −350 ps.
+  needs 350 to 430 ps of buffers. Hold repair reaches the buffer limit of the
+  flow at −340.6 ps.
 - A path from an input straight to an output must take at least 475.2 ps for
   hold and at most 1,274.8 ps for setup. The longest S8 paths of
   ``shm_sketch`` to ``o_s8_outcome`` and ``o_s8_insert_req`` take about
