@@ -661,8 +661,8 @@ detection traces were run on the model only.
 Low power
 ---------
 
-The low-power rules are checked by four assertions of ``shm_vol_top``,
-which run in every scenario.
+The low-power rules are checked by four assertions of ``shm_vol_top`` and
+one of the testbench (``tb_vol_power``), which run in every scenario.
 
 .. list-table::
    :header-rows: 1
@@ -678,6 +678,9 @@ which run in every scenario.
      - A header that exceeds at S8 writes no bucket state.
    * - ``idle_tables_quiet``
      - In a cycle after one with no item at S8, neither table is written.
+   * - ``listed_header_reads_no_sketch``
+     - A header found listed at S4 after 12 cycles in which no software op
+       was busy issues no sketch read.
 
 With no traffic the only items are scan ops, so ``idle_tables_quiet``
 together with ``quiet_scan`` shows that only scan ops write the tables
@@ -702,6 +705,80 @@ given in the Volumetric meter formal verification document.
 Mutants
 -------
 
-The meter's faults are drawn by ``dv/mutants/draw.py --block meter`` into
-``dv/vol/mutants.tsv`` under the rules of the scan detector's table (see
-Shamisen-SCD verification, Mutants).
+The meter's mutant table ``dv/vol/mutants.tsv`` holds 30 one-line faults.
+They are deliberate test bugs and never part of the product. They were
+drawn by ``dv/mutants/draw.py --block meter`` under the rules of the scan
+detector's table (see Shamisen-SCD verification, Mutants), with the
+meter's own units and seed. The first draw took 15 lines that the keyword
+rule calls control and 15 others, and the table was committed before any
+run. The class column is the keyword rule's and was not revised by
+reading.
+
+Each row names its test. Faults in ``shm_vol_cms`` run the sketch unit
+testbench and faults in ``shm_vol_pol`` and ``shm_vol_pol_decide`` the
+policer unit testbench, each at the full size and then at the formal size
+(``unit:vol_cms`` and ``unit:vol_pol``). Faults in the key, hash, cost,
+age, register and top units run the top-level scenarios (``top:vol``).
+``make vol-mutants`` (``dv/mutants/run.py --block meter``) copies the
+committed tree once per row into ``build/vol_mutants``, applies the fault
+and runs the test. A top-level row builds the formal-size testbench with
+``-O1`` and runs the formal-size scenarios from stimulus generated once for
+all rows, smallest first, up to the first failure. Only a row that
+survives them gets the full-size build and scenarios. The unit builds keep
+the ``-O2`` of their own make files. A row is killed by any failure of its
+test, including an assertion or the cycle watchdog. A build error or a
+wall-clock time-out is no kill. ``dv/vol/mutant_waivers.txt`` holds at most
+two rows shown to be equivalent, and ``VOL_MUTANT_ARGS="--only V01 V02"``
+runs part of the table. ``make ci`` runs the target in its mutants stage.
+
+V16 left the table because its fault inverts an elaboration check of
+``shm_vol_cost``, so the mutant does not build. V31 was added by a later
+draw (``--add --count 1 --seed shamisen-meter-2``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - Killed by the sketch unit testbench
+     - V01, V20, V27
+   * - Killed by the policer unit testbench
+     - V02, V06, V07, V08, V09, V30
+   * - Killed by a top-level scenario
+     - V03, V04, V05, V10, V13, V14, V15, V18, V19, V21, V22, V23, V24,
+       V25, V26, V28, V29, V31
+   * - Survived, then killed by a new check
+     - V12
+   * - Survived, waived as equivalent
+     - V11, V17
+   * - Does not build, left the table
+     - V16
+
+The complete run of the drawn table took 3,657 s with three rows at a time
+on a shared 8-core machine. The unit rows take most of it, 15 to 20
+minutes each, because the unit testbenches compile at ``-O2``. It killed 26
+rows, V16 did not build, and V11, V12 and V17 survived every scenario. V12
+and V31 were then run on their own and were both killed in 146 s.
+
+V12 makes every header in flight count as a software policer op, so a
+listed header reads the sketch whenever the last software op was an insert
+or a delete. The verdicts and records do not change, and
+``listed_skips_sketch`` takes its in-flight term from the same line, so it
+missed the fault. The testbench now binds ``tb_vol_power`` into
+``shm_vol_top``. Its assertion ``listed_header_reads_no_sketch`` takes the
+software op state from the busy flag of the registers instead. A header
+found listed at S4 after 12 cycles without a busy op must not read the
+sketch macros two cycles later. It fails on V12 in ``random_churn_formal``
+and passes every scenario on the design.
+
+The two waivers rest on an argument, given in the waiver file. V11 changes
+the credit term of the descriptor ready to count items other than
+headers. The input is open only while the hold flag is clear, the verdict
+FIFO is then empty (``backlog_holds_input``), and at most 11 items are in
+flight against 16 entries, so the term is true whatever it counts. V17
+lets the initialization item at index ``POL_SETS`` carry the policer flag.
+No unit reads that flag for an initialization item, because the policer
+takes its initialization sweep from the item's index. Neither waiver has
+been proved with eqy or mcy. Both differences lie in pipeline state that is
+compared only through an invariant, which a structural equivalence check
+does not carry, and this proof is still open.
