@@ -188,3 +188,6 @@ units are timed by `make synth` only. The figures per unit and corner are in
 - The waived mutants M04 and M14 were run on the 11 formal-size scenarios
   only, not on every scenario, because the full-size runs would not have
   finished on the shared machine in the time of the release.
+- The meter's mutants V11 and V17 are waived as equivalent on an argument
+  (`dv/vol/mutant_waivers.txt`). Neither has an eqy or mcy proof, because
+  both depend on pipeline state that is related only through an invariant.
