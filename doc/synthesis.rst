@@ -296,10 +296,10 @@ are laid out on their own: ``shm_sketch`` with its table wrapper and its 18
 macros, and ``shm_bl`` with both blacklist copies.
 
 The cell counts below come from the synthesis step of the flow
-(``make pnr-cells``) and include the macros. The flow's synthesis of the
-whole block stops at its memory check before a count is reached, because
-Yosys infers the pipeline register array ``pipe_r`` of ``shm_top`` as one
-memory of 4,640 bits.
+(``make pnr-cells``) and include the macros. The whole block comes to
+130,403 cells with 26 macros and 100,544 µm². The pipeline registers of
+``shm_top`` are a packed array, because Yosys inferred the unpacked array as
+one memory of 4,640 bits, which stopped the flow at its memory check.
 
 .. list-table::
    :header-rows: 1
