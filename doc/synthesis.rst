@@ -310,19 +310,19 @@ one memory of 4,640 bits, which stopped the flow at its memory check.
      - Area (µm²)
      - Laid out by ``make pnr``
    * - ``shm_sketch``
-     - 30,758
+     - 30,413
      - 18 ``fakeram7_2048x39``
-     - 64,409
+     - 64,358
      - yes, on its own
    * - ``shm_bl``
-     - 35,680
+     - 36,298
      - 8 ``fakeram7_256x256``
-     - 26,936
+     - 26,915
      - yes, on its own
    * - ``shm_evt``
      - 36,883
      - none
-     - 5,760
+     - 5,762
      - yes
    * - ``shm_cfg``
      - 8,724
@@ -518,6 +518,18 @@ the stage named, on the current RTL. Slack is the worst over both corners.
      - −340.6 / −176,763.7 after 2,758 hold buffers (−358.4 / −208,735.7 at
        614 endpoints before repair)
      - outputs, for example ``o_bsalt[22]``
+   * - ``shm_evt``
+     - detailed placement (``3_detailed_place.rpt``)
+     - 0 / 0 (worst slack +520.2)
+     - not checked before the tree
+     -
+   * - ``shm_evt``
+     - clock tree synthesis, repair (``4_1_cts.log``), still in hold repair
+       when the figures were taken
+     - no violation
+     - −284.1 / −29,080.4 after 2,347 hold buffers (−397.2 / −207,865.3 at
+       6,731 endpoints before repair)
+     - ``o_lost[2]``, from ``i_rec_valid`` port to port
 
 The global route of ``shm_cfg`` stopped with an error when hold repair
 reached the flow's limit on inserted buffers (RSZ-0060), so the unit has no
