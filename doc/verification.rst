@@ -840,9 +840,7 @@ other items, and the hold flag already closes the input whenever the
 verdict FIFO holds a verdict, ``backlog_holds_input``) and M14 (the
 current-pass term of the overdue flag, which never decides because the
 previous pass is always at least as old, ``a_prev_pass_older``). In the last
-run they were applied to copies of the same tree and run on the 11
-formal-size scenarios only, which both pass. Their runs on every scenario
-did not fit in the time of the release.
+run both survived every scenario, in a third part on the same tree.
 
 Continuous integration
 ----------------------

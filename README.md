@@ -81,7 +81,9 @@ each, 8 job slots in all. It killed the 28 rows that are not waived in 48
 minutes of wall time and 60 minutes of processor time. A top-level row took
 about 70 s of processor time, because a formal-size scenario killed every
 one of them, and a unit row about 3.5 minutes, nearly all of it for the
-unit testbench build. From the processor times measured for the scenarios
+unit testbench build. The two waived rows then ran every scenario in a third
+part at `-j4`, in 36 minutes of wall time and 82 minutes of processor time,
+at a load average of about 15. From the processor times measured for the scenarios
 (31 minutes over all of them), the mutants and the builds, and the formal
 run times in the formal document, the whole of `make ci` comes to about four
 processor-hours, or about 30 minutes on 8 idle cores if its stages pack
@@ -113,7 +115,7 @@ well. This is an estimate, not a measurement.
 | Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7% (stress variant 85.5% to 86.1%) | `make accuracy` |
 | Line and branch coverage | 90% | 100% of 299 line points and 306 branch points, all 43 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
-| Mutants | all killed, at most two waived | 28 of 30 killed, none survived; M04 and M14 waived as equivalent, run on the 11 formal-size scenarios only, which they pass | `make mutants` |
+| Mutants | all killed, at most two waived | 28 of 30 killed; M04 and M14 survive every scenario and are waived as equivalent | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
 | Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net. No unit with a clock port closes hold against the boundary constraint (about −340 ps on `shm_sketch` and `shm_cfg` after clock tree synthesis), and `shm_bl` misses setup by 267.8 ps at global placement (see Known issues) | `make pnr` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
@@ -185,9 +187,6 @@ units are timed by `make synth` only. The figures per unit and corner are in
   profile. The sketch unit testbench compiles into one coroutine of 76,000
   lines of C++, which makes its build the longest of the coverage stage and
   of every sketch mutant.
-- The waived mutants M04 and M14 were run on the 11 formal-size scenarios
-  only, not on every scenario, because the full-size runs would not have
-  finished on the shared machine in the time of the release.
 - The meter's mutants V11 and V17 are waived as equivalent on an argument
   (`dv/vol/mutant_waivers.txt`). Neither has an eqy or mcy proof, because
   both depend on pipeline state that is related only through an invariant.
