@@ -83,11 +83,11 @@ about 70 s of processor time, because a formal-size scenario killed every
 one of them, and a unit row about 3.5 minutes, nearly all of it for the
 unit testbench build. The two waived rows then ran every scenario in a third
 part at `-j4`, in 36 minutes of wall time and 82 minutes of processor time,
-at a load average of about 15. From the processor times measured for the scenarios
-(31 minutes over all of them), the mutants and the builds, and the formal
-run times in the formal document, the whole of `make ci` comes to about four
-processor-hours, or about 30 minutes on 8 idle cores if its stages pack
-well. This is an estimate, not a measurement.
+at a load average of about 15. From the processor times measured for the
+scenarios (31 minutes over all of them), the mutants and the builds, and the
+formal run times in the formal document, the whole of `make ci` comes to
+about four processor-hours, or about 30 minutes on 8 idle cores if its
+stages pack well. This is an estimate, not a measurement.
 
 | Target | What it runs |
 | --- | --- |
