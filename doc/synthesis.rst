@@ -289,7 +289,7 @@ metrics, and prints one line per unit.
 Units
 ~~~~~
 
-At the layout size the units alone add up to 137,653 cells, far more than
+At the layout size the units alone add up to 125,996 cells, far more than
 the 60,000 cells that one layout can hold in 24 GB. The design is therefore
 laid out unit by unit from the same config and SDC. The units that hold the S8 loops
 are laid out on their own: ``shm_sketch`` with its table wrapper and its 18
@@ -325,28 +325,31 @@ one memory of 4,640 bits, which stopped the flow at its memory check.
      - 5,762
      - yes
    * - ``shm_cfg``
-     - 8,724
+     - 8,736
      - none
-     - 1,283
+     - 1,285
      - yes
    * - ``shm_hash``
-     - 8,384
+     - 7,917
      - none
-     - 897
+     - 846
      - yes
    * - ``shm_key``
-     - 2,609
+     - 2,629
      - none
-     - 367
+     - 368
      - yes
    * - ``shm_age``
-     - 3,395
+     - 3,120
      - none
-     - 424
+     - 398
      - yes
 
 The logic of ``shm_top`` itself (pipeline registers, verdict FIFO and the
-glue between units) is not laid out as a unit. The event FIFO of
+glue between units) is not laid out as a unit. It comes to about 4,400
+cells, the difference between the whole block and the sum of the units,
+which is approximate because synthesis optimizes across the unit
+boundaries. The event FIFO of
 ``shm_evt`` is not scaled by the size profiles, so the unit keeps its full
 size in the layout build.
 
@@ -524,12 +527,10 @@ the stage named, on the current RTL. Slack is the worst over both corners.
      - not checked before the tree
      -
    * - ``shm_evt``
-     - clock tree synthesis, repair (``4_1_cts.log``), still in hold repair
-       when the figures were taken
-     - no violation
-     - −284.1 / −29,080.4 after 2,347 hold buffers (−397.2 / −207,865.3 at
-       6,731 endpoints before repair)
-     - ``o_lost[2]``, from ``i_rec_valid`` port to port
+     - clock tree synthesis (``4_cts_final.rpt``)
+     - 0 / 0 (worst slack +111.1)
+     - −227.2 (−397.2 / −207,865.3 at 6,731 endpoints before repair)
+     - ``o_count[3]``
 
 The global route of ``shm_cfg`` stopped with an error when hold repair
 reached the flow's limit on inserted buffers (RSZ-0060), so the unit has no
