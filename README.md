@@ -144,10 +144,9 @@ units are timed by `make synth` only. The figures per unit and corner are in
   −340.8 ps in `shm_sketch` (on `o_s8_outcome`) and at −227.2 ps in
   `shm_evt` after clock tree synthesis, and at −340.6 ps in `shm_cfg`, whose
   global route stopped at the flow's limit on hold buffers. The S4 lookup of
-  `shm_bl`
-  (`i_s4` to `o_s4_listed`) misses setup by 267.8 ps at global placement
-  (`make pnr UNIT=<unit>`, first attempts, `shm_sketch` and `shm_bl` stopped
-  once the miss was clear).
+  `shm_bl` (`i_s4` to `o_s4_listed`) misses setup by 267.8 ps at global
+  placement (`make pnr UNIT=<unit>`, first attempts, `shm_sketch` and
+  `shm_bl` stopped once the miss was clear).
 - The top-level glue of `shm_top` (about 4,400 cells at the layout size, the
   whole block's 130,403 less the units' 125,996 in `make pnr-cells`) has no
   layout of its own. The paths between units, among them the S8 loop through
