@@ -781,4 +781,6 @@ No unit reads that flag for an initialization item, because the policer
 takes its initialization sweep from the item's index. Neither waiver has
 been proved with eqy or mcy. Both differences lie in pipeline state that is
 compared only through an invariant, which a structural equivalence check
-does not carry, and this proof is still open.
+does not carry, and this proof is still open. An eqy run on the
+formal-size top for V17, with the sby strategy at depth 16, was stopped
+after 15 minutes in its partitioning step.
