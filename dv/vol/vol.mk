@@ -1,5 +1,6 @@
 VOL_BUILD := $(or $(BUILD),build)
-VOL_TB_SOURCES := $(wildcard rtl/*.sv rtl/models/*.sv dv/vol/tb/*.sv) rtl/shm_vol.f rtl/shm_models.f dv/vol/tb/tb.f
+VOL_TB_SOURCES := $(wildcard rtl/*.sv rtl/models/*.sv dv/vol/tb/*.sv) formal/vol/shm_vol_shadow.sv formal/vol/shm_vol_props.sv \
+	rtl/shm_vol.f rtl/shm_models.f dv/vol/tb/tb.f
 VOL_TB_CFLAGS ?= -O2
 VOL_VLT_JOBS ?= 0
 VOL_VERILATE := verilator --binary --timing --assert -Wall --x-initial unique -O3 -CFLAGS $(VOL_TB_CFLAGS) \
