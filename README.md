@@ -11,6 +11,14 @@ go to a collector, and software configures the block over AXI4-Lite.
 This is release 1.0. The ID register reads 0x53434410 (block "SCD", version
 1.0).
 
+The repository also holds the first companion block, the volumetric meter
+(`shm_vol_top`, see Volumetric meter below). Each block has its own package,
+file list, top, documents, model and tests, and builds and tests without the
+other's units. Both use one copy of the shared modules: the RAM wrappers and
+macro models, the FIFO, the event FIFO, the AXI4-Lite slave, the millisecond
+time base and the remainder network with its generator
+(`scripts/gen_hash_pkg.py`).
+
 ```
                  S0        S1       S2        S3-S4            S5-S7            S8          S9       S10-S11
  s_axis_desc --> accept -> key --> hash --> blacklist read -> sketch read --> decide --> write --> verdict --> m_axis_verdict
@@ -53,6 +61,78 @@ The specification is in `doc/specification.rst`, the ports and registers in
   slots.
 - 64-entry event FIFO taking four records per cycle, loss counter and sticky
   flag. Every counter and status field changes in a stated cycle.
+
+## Volumetric meter
+
+The volumetric meter (`shm_vol_top`) is the first companion block. It takes
+the same descriptor, with the frame length in bits 335:320, counts the
+traffic of every prefix in a four-row count-min sketch for each window, lists
+a prefix whose estimate reaches a threshold in a 1,024-entry policer table,
+and polices every listed prefix with a token bucket of its own. Software can
+list, delist and read prefixes and read the sketch estimate of any key. The
+meter is usable alone: it has its own package (`shm_vol_pkg`), file list
+(`rtl/shm_vol.f`), documents and tests, and shares the RAM wrappers, FIFOs,
+AXI4-Lite slave, time base and remainder network with the scan detector. Its
+ID register reads 0x564F4C10 (block "VOL", version 1.0).
+
+```
+                 S0        S1        S2             S3-S4             S5-S7              S8           S9        S10-S11
+ s_axis_desc --> accept -> key ---> hash -------> policer read --> sketch read ----> decide ----> write ---> verdict --> m_axis_verdict
+ (352 bit)       shm_vol_  shm_vol_ shm_vol_hash  shm_vol_pol      shm_vol_cms        exact        tables     encode,     (16 bit)
+ i_time_ns  ---> age:      key      4 row indexes 1 row from 2     4 rows, each       policer      records    FIFO of 16
+                 ms clock, 72-bit   + policer set copies, early    2 copies + live    state, GCRA     |
+                 ns clock, key,     shm_vol_cost: lookup           table, forwarding  test, inserts   v
+                 epoch,    incr     cost, limit of                                    (forwarding)  shm_evt --> m_axis_event
+                 slots              8 profiles, S2 to S7                                            64 deep     (128 bit)
+ s_axi_cfg <---> shm_vol_cfg: registers, two configuration banks, commit, eight profiles, salts, policer and sketch ops
+```
+
+The specification is in `doc/vol_specification.rst`, the ports and registers
+in `doc/vol_interface.rst`, the hashes in `doc/vol_hashes.rst`, the test plan
+in `doc/vol_verification.rst`, coverage in `doc/vol_coverage.rst` and the
+proofs in `doc/vol_formal.rst`. Software uses `sw/shm_vol_regs.h`.
+
+Features of the meter:
+
+- One header per clock with no stall while the verdict stream is ready, and
+  a fixed verdict latency of 11 cycles, as in the scan detector.
+- 72-bit prefix keys: up to 64 prefix bits by direction and programmed prefix
+  length for each family, and a tag of family, direction and length, so no
+  key made under one mode matches another.
+- Count-min sketch of four rows of 4,096 counters (7-bit stamp, 32-bit
+  saturating count) in packets or bytes, with lazy window reset, forwarding at
+  every distance in each row, and the threshold test as four compares at S8.
+- Four-way policer of 256 sets with a GCRA token bucket per entry, its TAT on
+  a 64-bit monotonic nanosecond clock with 8 fractional bits, so policing
+  needs no free cycle. The cost, limit and fit of all eight profiles are
+  computed from S2 to S7, so S8 has no multiply.
+- Detection with no gap: the header whose estimate reaches the threshold is
+  policed by its new entry, and every later header of the prefix sees it.
+  Inserts reuse the key's own expired entry, then a free way, then an expired
+  auto way, and a refusal writes at most one overflow record per set and
+  window. An exceeding header refreshes the hold once less than half remains.
+- Scanner that releases expired entries and retires old counters, with the
+  overdue rule for sketch indexes, atomic commit over two banks, window salt
+  staging, policer salt generations, and software insert, delete and read of
+  policer entries and read of the sketch estimate through free pipeline
+  slots.
+
+| Target | Requirement | Result | Measured by |
+| --- | --- | --- | --- |
+| Verdict latency | fixed, at most 14 cycles | 11 cycles for every header | `make vol-coverage` (scenario checks and the `fixed_latency` assertion) |
+| Upstream stall | none over 200,000 headers with verdict ready high | none | `make vol-coverage` (`latency_200k`) |
+| Detection | every prefix whose true count reaches the threshold listed in that window, by the header that reaches it | 0 misses of 200 crossings on each of seeds 1 to 5 | `make vol-accuracy` |
+| Light prefixes listed | at most 0.1% | 0 of 21,729 to 22,129 on every seed | `make vol-accuracy` |
+| Nonzero counters per window | at least half | 64% to 72% in every row and window | `make vol-accuracy` |
+| Policing bound at 2 and 10 times the rate | at most rate x t plus the tolerance over every interval | met, worst excess 0 bytes | `make vol-accuracy` |
+| Policing share over 100 ms | at least 99% of rate x 100 ms | 100.01% at both rates, RTL bit-exact to the model | `make vol-accuracy`, `policing_accuracy_2x` and `_10x` |
+| Low power | listed prefixes make no sketch access, exceeding headers write no bucket, only scan ops touch the RAMs when idle | held in every scenario | assertions of `shm_vol_top` and `tb_vol_power` in `make vol-coverage`, `quiet_scan` |
+| Line and branch coverage | 90% | 100% of 301 line points and 346 branch points, all 53 cover points hit | `make vol-coverage` |
+| Proofs | all properties | nine groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles), sketch rules (12), skipped reads listed (15), expiry (20), release bound (21), verdicts in order (28), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
+| Mutants | all killed, at most two waived | 28 of 30 killed, V11 and V17 waived as equivalent without an eqy proof (see Known issues) | `make vol-mutants` |
+| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +393.2 ps, 285,110 cells, 22 macros, 107,393.5 µm² | `make vol-synth` |
+| Layout | every net routed, no DRC violation, no negative slack | not run for the meter (see Known issues) | |
+
 
 ## Build and test
 
@@ -101,9 +181,19 @@ stages pack well. This is an estimate, not a measurement.
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, full size (not in CI) |
 | `make pnr` | OpenROAD flow on ASAP7 at both corners, unit by unit at the layout size, and the report check (not in CI) |
 | `make gls` | Layout-size netlist: one top-level scenario in Verilator and the reset check from X in Icarus Verilog 13 (not in CI, about 25 minutes) |
-| `make ci` | lint, elab, coverage (with every test), formal and mutants, side by side |
+| `make vol-lint`, `make vol-elab` | The same checks on the meter's file list |
+| `make vol-test` | The meter's two unit testbenches and every meter scenario against its model |
+| `make vol-coverage` | The meter's line, branch and cover-point coverage over every meter scenario and unit run |
+| `make vol-formal` | The meter's proofs at its formal size, every group |
+| `make vol-mutants` | The 30 one-line faults of the meter's mutant table |
+| `make vol-accuracy` | The meter's detection and policing accuracy traces, every seed (model) |
+| `make vol-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the meter at full size (not in CI) |
+| `make ci` | lint, elab, coverage (with every test), formal and mutants of both blocks, side by side |
 
 ## Measured results
+
+These are the scan detector's figures. The meter's are in its own section
+above.
 
 | Target | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
@@ -193,3 +283,38 @@ units are timed by `make synth` only. The figures per unit and corner are in
 - The meter's mutants V11 and V17 are waived as equivalent on an argument
   (`dv/vol/mutant_waivers.txt`). Neither has an eqy or mcy proof, because
   both depend on pipeline state that is related only through an invariant.
+- The meter has not been laid out. `make pnr` covers the scan detector's
+  units only, and the meter is synthesized and timed before placement by
+  `make vol-synth`. The timing figure of the meter was measured on its RTL
+  before the last review changes of the policer and the top (S7 set compare,
+  header-only loads of the bucket figures).
+- The meter's formal groups keep narrow data (3-bit keys, TAT and bucket
+  figures below 2^16, millisecond time below 64), and at the formal size
+  every item uses the one policer set, so the policer's set compares are not
+  exercised by a proof. The skipped-read group reaches 15 cycles, the release
+  bound cannot fail within its 21 cycles (only the lag form can, at scan
+  intervals 4 to 6), and the policer's bucket update, insert order, records
+  and software results are not proved. The unit testbench, the model and the
+  scenarios check them (Volumetric meter formal verification).
+- The meter's release bound holds under the scan detector's free-cycle
+  premise, as design review DR-05 accepts. Policing itself needs no free
+  cycle.
+- On the meter's detection trace the heavy prefixes are listed in the first
+  window and stay listed for the 1,000 ms hold, so windows 1 to 9 test their
+  listing only trivially, and light prefixes never exceed 24 packets against a
+  threshold of 50. Both follow from the trace as the specification defines
+  it.
+- Each row of the meter's sketch keeps its 4,096-bit live table in flops,
+  which the RAM wrapper chooses at that size, so the sketch unit comes to
+  about 132,000 cells at full size. The sketch also looks up its live table
+  for every software op, not only for sketch reads.
+- No assertion checks that the meter's RAMs are read only by items, and the
+  rule that a scan op leaves an unchanged row unwritten is checked on the
+  model only (`quiet_scan`).
+- The meter's scenario runner runs its own process pool of `nproc` jobs and
+  takes no slots from the make jobserver, so under `make ci` it can run more
+  jobs than cores. The meter's unit testbenches are built with `-O2` also in
+  mutant runs.
+- The meter's mutant table marks its rows control or data by the draw
+  script's keyword rule. Read by hand, V20, V25 and V28 (reset branches) and
+  V21 and V22 (error defaults) are control lines marked as data.
