@@ -130,7 +130,7 @@ Features of the meter:
 | Line and branch coverage | 90% | 100% of 301 line points and 346 branch points, all 53 cover points hit | `make vol-coverage` |
 | Proofs | all properties | nine groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles), sketch rules (12), skipped reads listed (15), expiry (20), release bound (21), verdicts in order (28), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | 28 of 30 killed, V11 and V17 waived as equivalent without an eqy proof (see Known issues) | `make vol-mutants` |
-| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +393.2 ps, 285,110 cells, 22 macros, 107,393.5 µm² | `make vol-synth` |
+| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +407.1 ps, 277,627 cells, 22 macros, 107,008.7 µm² | `make vol-synth` |
 | Layout | every net routed, no DRC violation, no negative slack | not run for the meter (see Known issues) | |
 
 
@@ -285,9 +285,7 @@ units are timed by `make synth` only. The figures per unit and corner are in
   both depend on pipeline state that is related only through an invariant.
 - The meter has not been laid out. `make pnr` covers the scan detector's
   units only, and the meter is synthesized and timed before placement by
-  `make vol-synth`. The timing figure of the meter was measured on its RTL
-  before the last review changes of the policer and the top (S7 set compare,
-  header-only loads of the bucket figures).
+  `make vol-synth`.
 - The meter's formal groups keep narrow data (3-bit keys, TAT and bucket
   figures below 2^16, millisecond time below 64), and at the formal size
   every item uses the one policer set, so the policer's set compares are not
