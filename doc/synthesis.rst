@@ -531,6 +531,16 @@ the stage named, on the current RTL. Slack is the worst over both corners.
      - 0 / 0 (worst slack +111.1)
      - −227.2 (−397.2 / −207,865.3 at 6,731 endpoints before repair)
      - ``o_count[3]``
+   * - ``shm_evt``
+     - global route, repair (``5_1_grt.log``), still in hold repair when the
+       figures were taken
+     - no violation
+     - −231.1 / −23,938.5 (−258.8 / −24,966.3 at 139 endpoints before
+       repair)
+     - ``o_m_axis_event_tdata[31]``
+
+Global route of ``shm_evt`` routed all 38,678 nets with no overflow, at 15.6%
+of the routing capacity.
 
 The global route of ``shm_cfg`` stopped with an error when hold repair
 reached the flow's limit on inserted buffers (RSZ-0060), so the unit has no
