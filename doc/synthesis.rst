@@ -163,6 +163,56 @@ Only the slow corner is run. Hold is reported but not judged, because it
 depends on the clock tree. The layout flow times the design again with all
 of these.
 
+Volumetric meter
+----------------
+
+``make vol-synth`` runs the same flow and constraints on ``shm_vol_top`` at
+full size from ``rtl/shm_vol.f``, with results in ``build/vol_synth``. The
+figures below were measured on the final RTL of the meter. The run took
+about 25 minutes on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - clock
+     - 3,000 ps
+   * - cells (including macros)
+     - 277,627
+   * - macros
+     - 22 (16 ``fakeram7_2048x39`` for the four sketch rows, 6
+       ``fakeram7_256x256`` for the policer)
+   * - area
+     - 107,008.7 µm²
+   * - worst negative slack (setup)
+     - 0.0 ps (no failing endpoint)
+   * - worst slack
+     - +407.1 ps
+   * - total negative slack (setup)
+     - 0.0 ps
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack
+     - Path
+   * - +407.1 ps
+     - ``i_time_ns`` through the step check and the add of the monotonic
+       nanosecond clock into ``now_r`` of ``shm_vol_age``, within the 2,400 ps
+       that the input delay leaves
+   * - +703.7 ps
+     - the policer loop at S8, from the S9 row register through the
+       last-hop select, the liveness and key flags, the profile select, the
+       bucket compares and add into the S9 row register (2,289 ps of logic),
+       the worst path between registers
+
+The second row was queried with OpenSTA on the same netlist from every
+register clock pin to every register data pin. Most of the cells are flops
+and their enables: the live tables of the four sketch rows are 16,384 flops,
+because the RAM wrapper keeps tables of up to 4,096 bits in flops, and the
+bucket cost unit carries the figures of eight profiles from S2 to S8.
+
 Gate-level run
 --------------
 
