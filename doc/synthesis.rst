@@ -582,12 +582,10 @@ the stage named, on the current RTL. Slack is the worst over both corners.
      - −227.2 (−397.2 / −207,865.3 at 6,731 endpoints before repair)
      - ``o_count[3]``
    * - ``shm_evt``
-     - global route, repair (``5_1_grt.log``), still in hold repair when the
-       figures were taken
+     - global route, repair (``5_1_grt.log``), stopped after the repair
      - no violation
-     - −231.1 / −23,938.5 (−258.8 / −24,966.3 at 139 endpoints before
-       repair)
-     - ``o_m_axis_event_tdata[31]``
+     - −20.0 / −20.0 (−258.8 / −24,966.3 at 139 endpoints before repair)
+     - ``o_lost[2]``, from ``i_rec_valid`` port to port
 
 Global route of ``shm_evt`` routed all 38,678 nets with no overflow, at 15.6%
 of the routing capacity.
