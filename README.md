@@ -207,7 +207,7 @@ above.
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | 28 of 30 killed; M04 and M14 survive every scenario and are waived as equivalent | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net. No unit with a clock port closes hold against the boundary constraint (−340.8 ps on `shm_sketch`, −340.6 ps on `shm_cfg`, −227.2 ps on `shm_evt`), and `shm_bl` misses setup by 267.8 ps at global placement (see Known issues) | `make pnr` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net. No unit with a clock port closes hold against the boundary constraint (−340.8 ps on `shm_sketch`, −340.6 ps on `shm_cfg`, −20.0 ps on `shm_evt` after global route), and `shm_bl` misses setup by 267.8 ps at global placement (see Known issues) | `make pnr` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
@@ -231,8 +231,9 @@ units are timed by `make synth` only. The figures per unit and corner are in
   587 ps), so inputs need about 450 ps of hold buffers in `shm_sketch`, every
   output of `shm_cfg` needs 350 to 430 ps, and a path from an input straight
   to an output must take between 475.2 ps and 1,274.8 ps. Hold stops at
-  −340.8 ps in `shm_sketch` (on `o_s8_outcome`) and at −227.2 ps in
-  `shm_evt` after clock tree synthesis, and at −340.6 ps in `shm_cfg`, whose
+  −340.8 ps in `shm_sketch` (on `o_s8_outcome`) after clock tree synthesis,
+  at −20.0 ps in `shm_evt` (on `o_lost`) after global route, and at
+  −340.6 ps in `shm_cfg`, whose
   global route stopped at the flow's limit on hold buffers. The S4 lookup of
   `shm_bl` (`i_s4` to `o_s4_listed`) misses setup by 267.8 ps at global
   placement (`make pnr UNIT=<unit>`, first attempts, `shm_sketch` and
