@@ -317,3 +317,10 @@ units are timed by `make synth` only. The figures per unit and corner are in
 - The meter's mutant table marks its rows control or data by the draw
   script's keyword rule. Read by hand, V20, V25 and V28 (reset branches) and
   V21 and V22 (error defaults) are control lines marked as data.
+- Some logic of the meter repeats the scan detector's instead of sharing one
+  module: the scan timer, due counter, scan spacing and event room rule of
+  `shm_vol_age` follow `shm_age` line for line, the verdict FIFO, hold flag
+  and input credit of `shm_vol_top` follow `shm_top`, and the meter's
+  file-driven testbench (`dv/vol/tb`) is the scan detector's with its own
+  package and top. Each should become one shared module or testbench taking
+  the block as a parameter.
