@@ -621,7 +621,8 @@ constraint, because the spread of 525.2 ps applies to every boundary check:
 
 Each of these is a first attempt with the present constraints. The
 ``shm_bl`` and ``shm_sketch`` runs were stopped once the miss was clear, so
-that ``shm_cfg`` and ``shm_evt`` could be laid out in the same session.
+that ``shm_cfg`` and ``shm_evt`` could be laid out within the limit of two
+layouts at a time.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
