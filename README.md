@@ -147,27 +147,22 @@ no test runs twice. Each stage logs to `build/ci`, and the run ends with the
 wall and processor time of every stage and a line `N passed, M failed` over
 all of them.
 
-The last run of `.ci/run`, in a fresh clone with an empty HOME, was made on
-an 8-core machine shared with two layouts and the builds of the meter, at a
-load average of 25 to 35. Lint passed in 68 s and elab in 33 s. The commit
-proof passed in 229 s, but the other five formal groups reached their
-wall-clock limits (1,200 s, and 1,500 s for release) with about a tenth of a
-core each. The run was stopped after 36 minutes to leave the machine to the
-mutant run, before coverage and mutants had finished, so the CI time on 8
-cores was not measured (see Known issues).
+The last run of `.ci/run`, in a fresh clone of the final tree with an empty
+HOME, on an 8-core machine with nothing else running, passed every stage of
+both blocks in 73 minutes (`make ci` 4,385 s of wall time, 26,116 s of
+processor time, 187 checks passed, 0 failed). The table gives each stage as
+it ran side by side with the others.
 
-`make mutants` ran on the same machine at that load in two parts at `-j4`
-each, 8 job slots in all. It killed the 28 rows that are not waived in 48
-minutes of wall time and 60 minutes of processor time. A top-level row took
-about 70 s of processor time, because a formal-size scenario killed every
-one of them, and a unit row about 3.5 minutes, nearly all of it for the
-unit testbench build. The two waived rows then ran every scenario in a third
-part at `-j4`, in 36 minutes of wall time and 82 minutes of processor time,
-at a load average of about 15. From the processor times measured for the
-scenarios (31 minutes over all of them), the mutants and the builds, and the
-formal run times in the formal document, the whole of `make ci` comes to
-about four processor-hours, or about 30 minutes on 8 idle cores if its
-stages pack well. This is an estimate, not a measurement.
+| Stage | Wall time | Processor time | Checks |
+| --- | --- | --- | --- |
+| `lint`, `vol-lint` | 16 s, 17 s | 9 s, 9 s | 1, 1 |
+| `elab`, `vol-elab` | 10 s, 9 s | 4 s, 4 s | 1, 1 |
+| `coverage` | 3,623 s | 4,362 s | 61 runs |
+| `vol-coverage` | 2,158 s | 2,693 s | 51 runs |
+| `formal` | 1,607 s | 1,508 s | 6 groups |
+| `vol-formal` | 1,440 s | 1,179 s | 9 groups |
+| `mutants` | 3,778 s | 8,244 s | 28 killed, 2 waived |
+| `vol-mutants` | 3,572 s | 8,104 s | 28 killed, 2 waived |
 
 | Target | What it runs |
 | --- | --- |
@@ -271,16 +266,16 @@ units are timed by `make synth` only. The figures per unit and corner are in
   describes, because admission leaves most benign sources untracked. The
   stress variant of `make accuracy` reaches 86% and meets every target.
 - The gate-level runs are zero-delay and check no timing.
-- The time of `make ci` on 8 cores was not measured, and the 60-minute CI
-  budget is not shown. On the shared machine of this release five formal
-  groups reached their wall-clock limits, and the run was stopped after 36
-  minutes. Two things set the CI time. A full-size simulation runs at about
-  300 cycles per second, because the release-bound check in
-  `formal/shm_shadow.sv` evaluates all 4,096 blacklist entries in
-  combinational logic, which took about 90% of the simulation time in a
-  profile. The sketch unit testbench compiles into one coroutine of 76,000
-  lines of C++, which makes its build the longest of the coverage stage and
-  of every sketch mutant.
+- `.ci/run` takes 73 minutes on 8 cores, above the 60-minute budget for CI
+  and the half hour the requirements aim at. The mutant stages set the time:
+  each waived row runs every scenario, and the scan detector's scenarios run
+  at about 300 cycles per second at full size, because the release-bound
+  check in `formal/shm_shadow.sv` evaluates all 4,096 blacklist entries in
+  combinational logic (about 90% of the simulation time in a profile). The
+  meter's bound proof checker slows its full-size scenarios in the same way,
+  and the sketch unit testbench compiles into one coroutine of 76,000 lines
+  of C++, the longest build of the coverage stage and of every sketch
+  mutant.
 - The meter's mutants V11 and V17 are waived as equivalent on an argument
   (`dv/vol/mutant_waivers.txt`). Neither has an eqy or mcy proof, because
   both depend on pipeline state that is related only through an invariant.
