@@ -13,6 +13,7 @@ export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(addprefix $(SHM_ROOT)/,$(shell cat $(SHM_ROOT)/rtl/shm.f))
 export VERILOG_DEFINES = -D SHM_SIZE_LAYOUT
 export SDC_FILE = $(SHM_ROOT)/syn/pnr.sdc
+export SHM_PNR_BUDGETS = $(SHM_ROOT)/syn/pnr_budgets.tcl
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 

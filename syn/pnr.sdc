@@ -1,39 +1,54 @@
 # liberty time unit is 1 ps
 set clk_period 3000
-set input_max [expr {0.2 * $clk_period}]
+set io_max [expr {0.2 * $clk_period}]
 set input_min 50
-set output_max [expr {0.2 * $clk_period}]
 set output_min 0
 
-# clock latency of the neighbouring units
-# Every unit has its own clock tree, so a neighbouring flop sees its clock anywhere between
-# the earliest flop of shm_age (61.8 ps) and the sketch flop of the shm_sketch hold path
-# (587 ps) after clock tree synthesis. Source latency is used because the flow propagates
-# every clock after the tree is built and would drop a network latency.
-set latency_early 61.8
-set latency_late 587
+# skew between this unit's tree and a neighbour's
+set unit_skew 50
+
+source $::env(SHM_PNR_BUDGETS)
 
 # clocks
-# The key and hash units have no clock port. They are timed port to port against a
-# virtual clock of the same period.
+# A unit with a clock port refers every port delay to one of its own register clock pins, so
+# the boundary follows the unit's tree at every stage. OpenSTA applies clock uncertainty only
+# between clocks, and a reference pin needs the unit's own clock, so the skew is added to each
+# maximum delay and taken from each minimum delay instead.
+# The key and hash units have no clock port. They are timed port to port against a virtual
+# clock of the same period.
 if {[llength [get_ports -quiet i_clk]] > 0} {
   create_clock -name core_clk -period $clk_period [get_ports i_clk]
-  create_clock -name io_clk -period $clk_period
-  set_clock_latency -source -early $latency_early [get_clocks io_clk]
-  set_clock_latency -source -late $latency_late [get_clocks io_clk]
-  set boundary_clk io_clk
+  set clock_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    lappend clock_pins [get_full_name $pin]
+  }
+  set reference [list -reference_pin [get_pins [lindex [lsort $clock_pins] 0]]]
+  set skew $unit_skew
   set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 } else {
   create_clock -name core_clk -period $clk_period
-  set boundary_clk core_clk
+  set reference {}
+  set skew 0
   set inputs [all_inputs]
 }
 
 # inputs, reset included
-set_input_delay -max $input_max -clock $boundary_clk $inputs
-set_input_delay -min $input_min -clock $boundary_clk $inputs
+set_input_delay -max [expr {$io_max + $skew}] -clock core_clk {*}$reference $inputs
+set_input_delay -min [expr {$input_min - $skew}] -clock core_clk {*}$reference $inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 
 # outputs
-set_output_delay -max $output_max -clock $boundary_clk [all_outputs]
-set_output_delay -min $output_min -clock $boundary_clk [all_outputs]
+set_output_delay -max [expr {$io_max + $skew}] -clock core_clk {*}$reference [all_outputs]
+set_output_delay -min [expr {$output_min - $skew}] -clock core_clk {*}$reference [all_outputs]
+
+# budgets of the paths that cross units within one cycle
+foreach {direction port budget} [shm_port_budgets $::env(DESIGN_NAME)] {
+  if {[llength [get_ports -quiet $port]] == 0} {
+    error "budget port $port not found in $::env(DESIGN_NAME)"
+  }
+  if {$direction eq "in"} {
+    set_input_delay -max [expr {$budget + $skew}] -clock core_clk {*}$reference [get_ports $port]
+  } else {
+    set_output_delay -max [expr {$budget + $skew}] -clock core_clk {*}$reference [get_ports $port]
+  }
+}
