@@ -448,32 +448,52 @@ scored on its own.
    * - Item
      - Value
    * - Headers
-     - 200,000, one per 50 ns of bus time, IPv4, key by source /32, metric
-       packets
+     - 200,000 in 250,000 cycles, IPv4, key by source /32, metric packets.
+       Every fifth cycle carries no header and the bus advances 40 ns per
+       cycle, so four headers take 200 ns of bus time.
    * - Windows
-     - 1 ms each, so the trace spans 10 windows of 20,000 headers
+     - 1 ms each, so the trace spans 10 windows of 20,000 headers and 5,000
+       free cycles
    * - Threshold
-     - 50 packets per window, hold time 1,000 ms
+     - 50 packets per window
+   * - Hold time
+     - 2 ms
+   * - Scan interval
+     - 8 cycles, so a policer pass takes 2,048 cycles
    * - Heavy prefixes
-     - 20, each sending in every window a count drawn uniformly from 2 to
-       10 times the threshold
+     - 20, two of which start in each window. From its first window on, a
+       heavy prefix sends in every window a count drawn uniformly from 2 to
+       10 times the threshold.
+   * - Light prefixes near half the threshold
+     - 100, each sending in every window a count drawn uniformly from 20 to
+       24
    * - Light prefixes
-     - drawn in each window from a pool of 25,000 distinct prefixes, each
-       with a count from a Pareto distribution (shape 1.2, minimum 1,
-       rounded down, at most 24), until light headers fill the rest of the
-       window
+     - drawn in each window from a pool of 25,000 other prefixes, each with
+       a count from a Pareto distribution (shape 1.2, minimum 1, rounded
+       down, at most 24), until light headers fill the rest of the window
    * - Order
      - every header of a window is placed at a uniformly random position of
-       that window
+       that window, and the free cycles stay in place
    * - Sketch
      - full size, salts 0, no software op, no backpressure
 
+An entry is live from its insert to the end of the next window. Its
+remaining time is then at least 1 ms, which is half the hold time, so it is
+never refreshed. It expires at the start of the second window after its
+insert. The scanner then releases it within one policer pass, unless the
+prefix reaches the threshold first and reuses the entry in place. A heavy
+prefix is therefore inserted in its first window and again in every second
+window after it, so some heavy prefix must be detected afresh in each
+window.
+
 A prefix must be listed in every window in which its true count reaches the
-threshold, no later than the header at which its true count reaches it.
+threshold, no later than the header at which its true count reaches it. A
+prefix whose entry from an earlier window is still live counts as listed.
 At most 0.1% of the prefixes whose true count stays below half the
 threshold in every window may ever be listed. Both are scored against exact
-counts of the trace, on every seed, and the fraction of nonzero counters of
-each row is reported for every window (at least half is required).
+counts of the trace, on every seed and in every window, and the fraction of
+nonzero counters of each row is reported for every window (at least half is
+required).
 
 Policing accuracy is measured on a trace in which one prefix, already
 listed with a profile of 1 Gb/s and a tolerance of one 1,500-byte frame

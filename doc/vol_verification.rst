@@ -568,70 +568,30 @@ Accuracy
 The detection and policing accuracy traces are defined in the Volumetric
 meter specification (Accuracy traces). ``vol_accuracy.py`` builds the
 detection trace of each seed, runs it through the cycle model at the full
-size, and scores every window against the exact counts of the trace. A
-probe on the tables counts the nonzero counters of each row of the
-window's stamp when the last header of the window reaches S8. The policing
-figures come from the two scenarios ``policing_accuracy_2x`` and
+size, and scores every window against the exact counts of the trace. The
+policing figures come from the two scenarios ``policing_accuracy_2x`` and
 ``policing_accuracy_10x``, scored in exact integer units of the profile's
 time per byte. ``make -f dv/vol/vol.mk vol-accuracy`` runs the script for
 seeds 1 to 5 and both policing cases. It is not part of CI.
 
-The detection columns below are the distinct prefixes of the trace, the
-prefix windows in which a true count reaches the threshold, those of them
-in which the prefix was not listed by its threshold header, the prefixes
-below half the threshold in every window and how many of them were ever
-listed, and the lowest fraction of nonzero counters over every row and
-window.
+A prefix counts as listed at a header when the header's verdict is
+conforming, exceeding or detected. In every window the script finds the
+header at which each prefix's true count reaches the threshold and counts a
+miss when that header is not listed. A detection is a detected verdict,
+which only a header that inserts its prefix's entry receives. A detection
+is fresh in a window when its prefix reaches the threshold in that window,
+and it is a re-detection when the prefix was detected in an earlier window.
+The script also counts, for the heavy prefixes, the release records of the
+scanner (cause 0) and the reuses in place (cause 1). A light prefix is one
+whose true count stays below half the threshold in every window, and it is
+counted as listed when any of its headers is listed. A probe on the tables
+counts the nonzero counters of each row of the window's stamp when the last
+header of the window reaches S8.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Seed
-     - Prefixes
-     - At threshold
-     - Misses
-     - Light prefixes
-     - Light listed
-     - Nonzero counters
-   * - 1
-     - 21,749
-     - 200
-     - 0
-     - 21,729
-     - 0
-     - 0.641
-   * - 2
-     - 21,997
-     - 200
-     - 0
-     - 21,977
-     - 0
-     - 0.647
-   * - 3
-     - 21,818
-     - 200
-     - 0
-     - 21,798
-     - 0
-     - 0.650
-   * - 4
-     - 21,941
-     - 200
-     - 0
-     - 21,921
-     - 0
-     - 0.668
-   * - 5
-     - 22,149
-     - 200
-     - 0
-     - 22,129
-     - 0
-     - 0.669
-
-The nonzero fraction of every row and window lies between 0.64 and 0.72.
-Every detection target is met on every seed: no miss, no light prefix
-listed (the limit is 0.1%) and at least half of the counters nonzero.
+The run fails when any target of the specification is missed, when fewer
+than 20,000 distinct prefixes occur, when a window has no fresh detection,
+when no heavy prefix is detected again after the scanner has released its
+entry, or when the trace stalls or its windows do not hold 20,000 headers each.
 
 .. list-table::
    :header-rows: 1
