@@ -9,12 +9,13 @@ from concurrent.futures import ProcessPoolExecutor
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from scenarios import (  # noqa: E402
-    Builder, GENERATORS, ScenarioError, TIME_BASE_NS, mode_word, reason_of, action_of, verdict_at,
+    Builder, GENERATORS, ScenarioError, TIME_BASE_NS, mode_word, reason_of, action_of, verdict_at, record_fields,
 )
 from vol_hash import Hasher  # noqa: E402
 from vol_model import CycleModel  # noqa: E402
 from vol_params import (  # noqa: E402
     PROFILES, ACT_PASS, ACT_DROP, RSN_CONFORM, RSN_EXCEED, RSN_DETECTED, OP_POL_INSERT, OP_POL_READ,
+    REC_INSERT, REC_RELEASE, CAUSE_REL_EXPIRY, CAUSE_REL_REUSE,
 )
 from vol_stim import make_desc  # noqa: E402
 
@@ -25,12 +26,17 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases", "vol")
 SEEDS = (1, 2, 3, 4, 5)
 WINDOWS = 10
 WINDOW_HEADERS = 20_000
-HEADER_NS = 50
+GROUP_HEADERS = 4
+CYCLE_NS = 40
+WINDOW_CYCLES = WINDOW_HEADERS // GROUP_HEADERS * (GROUP_HEADERS + 1)
 NS_PER_MS = 1_000_000
 THRESHOLD = 50
-HOLD_MS = 1000
+HOLD_MS = 2
+SCAN_INTERVAL = 8
 HEAVY_PREFIXES = 20
 HEAVY_FACTORS = (2, 10)
+NEAR_PREFIXES = 100
+NEAR_COUNTS = (20, 24)
 LIGHT_POOL = 25_000
 LIGHT_SHAPE = 1.2
 LIGHT_MAX = 24
@@ -57,6 +63,8 @@ class Trace:
     def __init__(self, seed):
         self.seed = seed
         self.heavy = []
+        self.near = []
+        self.first_window = {}
         self.windows = []
         self.counts = []
 
@@ -65,20 +73,27 @@ def light_count(rng):
     return min(LIGHT_MAX, int(rng.paretovariate(LIGHT_SHAPE)))
 
 
+def header_cycle(start, position):
+    return start + position + position // GROUP_HEADERS
+
+
 def build_trace(seed):
     rng = random.Random(seed)
     trace = Trace(seed)
     addresses = set()
-    while len(addresses) < HEAVY_PREFIXES + LIGHT_POOL:
+    while len(addresses) < HEAVY_PREFIXES + NEAR_PREFIXES + LIGHT_POOL:
         addresses.add(rng.getrandbits(32))
     addresses = sorted(addresses)
     rng.shuffle(addresses)
     trace.heavy = addresses[:HEAVY_PREFIXES]
-    pool = addresses[HEAVY_PREFIXES:]
+    trace.near = addresses[HEAVY_PREFIXES:HEAVY_PREFIXES + NEAR_PREFIXES]
+    pool = addresses[HEAVY_PREFIXES + NEAR_PREFIXES:]
+    trace.first_window = {prefix: index * WINDOWS // HEAVY_PREFIXES for index, prefix in enumerate(trace.heavy)}
 
     low, high = (factor * THRESHOLD for factor in HEAVY_FACTORS)
-    for _ in range(WINDOWS):
-        counts = {prefix: rng.randint(low, high) for prefix in trace.heavy}
+    for window in range(WINDOWS):
+        counts = {prefix: rng.randint(low, high) for prefix in trace.heavy if trace.first_window[prefix] <= window}
+        counts.update({prefix: rng.randint(*NEAR_COUNTS) for prefix in trace.near})
         room = WINDOW_HEADERS - sum(counts.values())
 
         # light prefixes are drawn without replacement within a window, the last one takes what is left
@@ -99,21 +114,22 @@ def build_trace(seed):
 
 
 def add_detection(b, trace):
-    """Headers every cycle, the bus 50 ns a cycle, so that a window holds exactly 20,000 headers."""
     b.note(f"detection accuracy trace, seed {trace.seed}")
     b.ready(0, 1, 1)
-    b.configure(mode=mode_word(), window_ms=1, threshold=THRESHOLD, hold_ms=HOLD_MS)
+    b.configure(mode=mode_word(), window_ms=1, threshold=THRESHOLD, hold_ms=HOLD_MS, scan_interval=SCAN_INTERVAL)
     start = b.done
 
-    # the bus holds still during initialization, then the first millisecond ends after header 19,999
+    # the bus holds still during initialization, then the first millisecond ends with the free cycle after
+    # header 19,999
     b.time(0, TIME_BASE_NS, 0)
-    b.time(start, TIME_BASE_NS + HEADER_NS, HEADER_NS)
+    b.time(start, TIME_BASE_NS + CYCLE_NS, CYCLE_NS)
 
-    cycle = start
+    position = 0
     for headers in trace.windows:
         for prefix in headers:
-            b.header(cycle, make_desc(prefix, b.rng.getrandbits(32), True, dst_port=443, protocol=6))
-            cycle += 1
+            b.header(header_cycle(start, position),
+                     make_desc(prefix, b.rng.getrandbits(32), True, dst_port=443, protocol=6))
+            position += 1
     return start
 
 
@@ -125,6 +141,7 @@ class WindowProbe:
         self.process = tables.process
         self.epoch = None
         self.fractions = {}
+        self.estimates = {}
 
     def __call__(self, item, gen):
         if item.kind == "hdr" and item.epoch != self.epoch:
@@ -132,6 +149,8 @@ class WindowProbe:
                 self.snapshot()
             self.epoch = item.epoch
         self.process(item, gen)
+        if item.kind == "hdr":
+            self.estimates[item.cycle] = getattr(item, "estimate", None)
 
     def snapshot(self):
         tables = self.tables
@@ -142,38 +161,80 @@ class WindowProbe:
             for row in range(prof.cms_rows)]
 
 
-def score_detection(trace, result, start):
+def prefix_key(hasher, prefix):
+    return hasher.key(make_desc(prefix, 0, True), 0, 32, 64)
+
+
+def heavy_records(result, keys, end):
+    """Scanner releases, reuses in place and inserts that follow a scanner release, for the given keys."""
+    last = {}
+    figures = {"released": 0, "reused": 0, "after_release": 0}
+    for cycle, value in result.events:
+        fields = record_fields(value)
+        if cycle > end or fields["key"] not in keys:
+            continue
+        if fields["kind"] == REC_RELEASE and fields["cause"] == CAUSE_REL_EXPIRY:
+            figures["released"] += 1
+        elif fields["kind"] == REC_RELEASE and fields["cause"] == CAUSE_REL_REUSE:
+            figures["reused"] += 1
+        elif fields["kind"] == REC_INSERT and last.get(fields["key"]) == (REC_RELEASE, CAUSE_REL_EXPIRY):
+            figures["after_release"] += 1
+        last[fields["key"]] = (fields["kind"], fields["cause"])
+    return figures
+
+
+def score_detection(trace, result, start, estimates):
+    everyone = set().union(*trace.counts)
+    light = {prefix for prefix in everyone
+             if all(2 * counts.get(prefix, 0) < THRESHOLD for counts in trace.counts)}
+    light_peak = 0
     listed = set()
+    detected = set()
     misses = []
-    cycle = start
+    crossings = [0] * WINDOWS
+    fresh = [0] * WINDOWS
+    again = [0] * WINDOWS
+    position = 0
     for window, headers in enumerate(trace.windows):
+        crossing = {prefix for prefix, count in trace.counts[window].items() if count >= THRESHOLD}
+        crossings[window] = len(crossing)
         seen = {}
+        inserted = set()
         for prefix in headers:
+            cycle = header_cycle(start, position)
+            position += 1
             reason = reason_of(verdict_at(result, cycle))
             if reason in LISTED:
                 listed.add(prefix)
+            if reason == RSN_DETECTED:
+                inserted.add(prefix)
+                if prefix in crossing:
+                    fresh[window] += 1
+                    again[window] += prefix in detected
+            if prefix in light and estimates.get(cycle):
+                light_peak = max(light_peak, estimates[cycle])
             seen[prefix] = seen.get(prefix, 0) + 1
             if seen[prefix] == THRESHOLD and reason not in LISTED:
-                misses.append((window, prefix, cycle))
-            cycle += 1
+                misses.append((window, prefix, position - 1, cycle, estimates.get(cycle)))
+        detected |= inserted
 
-    over = sum(1 for counts in trace.counts for count in counts.values() if count >= THRESHOLD)
-    everyone = set().union(*trace.counts)
-    light = [prefix for prefix in everyone
-             if all(2 * counts.get(prefix, 0) < THRESHOLD for counts in trace.counts)]
+    heavy_counts = [counts[prefix] for counts in trace.counts for prefix in trace.heavy if prefix in counts]
     light_listed = sum(1 for prefix in light if prefix in listed)
-    heavy_counts = [counts[prefix] for counts in trace.counts for prefix in trace.heavy]
     return {
         "seed": trace.seed,
         "distinct": len(everyone),
         "heavy_min": min(heavy_counts),
         "heavy_max": max(heavy_counts),
-        "over": over,
+        "crossings": crossings,
+        "fresh": fresh,
+        "again": again,
         "misses": len(misses),
         "miss_list": misses,
         "light": len(light),
         "light_listed": light_listed,
         "light_fraction": light_listed / len(light),
+        "near_listed": sum(1 for prefix in trace.near if prefix in listed),
+        "light_peak": light_peak,
         "listed": len(listed),
     }
 
@@ -191,16 +252,25 @@ def measure_detection(seed):
     probe.snapshot()
 
     problems = []
-    if result.accepts != list(range(start, start + WINDOWS * WINDOW_HEADERS)):
+    headers = WINDOWS * WINDOW_HEADERS
+    if result.accepts != [header_cycle(start, position) for position in range(headers)]:
         problems.append("the trace stalled")
-    ends = [cycle for cycle in result.trace["window_end"] if cycle < start + WINDOWS * WINDOW_HEADERS - 1]
-    if ends != [start + WINDOW_HEADERS * window - 1 for window in range(1, WINDOWS)]:
+    last = header_cycle(start, headers - 1)
+    ends = [cycle for cycle in result.trace["window_end"] if cycle < last]
+    if ends != [start + WINDOW_CYCLES * window - 1 for window in range(1, WINDOWS)]:
         problems.append("the meter's windows do not hold 20,000 headers each")
     if sorted(probe.fractions) != list(range(WINDOWS)):
         problems.append(f"headers carried epochs {sorted(probe.fractions)}")
 
-    figures = score_detection(trace, result, start)
+    figures = score_detection(trace, result, start, probe.estimates)
+    heavy = {prefix_key(hasher, prefix) for prefix in trace.heavy}
+    figures.update(heavy_records(result, heavy, start + WINDOWS * WINDOW_CYCLES))
     figures["nonzero"] = [probe.fractions.get(window, [0.0] * prof.cms_rows) for window in range(WINDOWS)]
+    quiet = [window for window in range(WINDOWS) if not figures["fresh"][window]]
+    if quiet:
+        problems.append(f"no fresh detection in windows {quiet}")
+    if not figures["after_release"]:
+        problems.append("no heavy prefix was detected again after a scanner release")
     figures["problems"] = problems
     return figures
 
@@ -334,22 +404,26 @@ def main():
         policing = [(name, job.result()) for kind, name, job in jobs if kind == "policing"]
 
     if detection:
-        print("detection  seed  distinct  heavy_counts  over_threshold  misses  light  light_listed  light_fraction"
-              "  nonzero_min")
+        print("detection  seed  distinct  heavy_counts  crossings  misses  fresh_windows  fresh  redetected"
+              "  after_release  scanner_released  reused  light  light_listed  near_listed  light_peak  nonzero_min"
+              "  nonzero_max")
         for seed, figures in detection:
-            low = min(min(rows) for rows in figures["nonzero"])
+            rows = [value for window in figures["nonzero"] for value in window]
             print(f"{'':9s}  {seed:4d}  {figures['distinct']:8d}  {figures['heavy_min']:5d}-{figures['heavy_max']:<6d}"
-                  f"  {figures['over']:14d}  {figures['misses']:6d}  {figures['light']:5d}"
-                  f"  {figures['light_listed']:12d}  {figures['light_fraction']:14.5f}  {low:11.4f}")
-        print("nonzero counters per row, every window")
-        print("seed  window  row0    row1    row2    row3")
+                  f"  {sum(figures['crossings']):9d}  {figures['misses']:6d}"
+                  f"  {sum(1 for count in figures['fresh'] if count):10d}/{WINDOWS:<2d}  {sum(figures['fresh']):5d}"
+                  f"  {sum(figures['again']):10d}  {figures['after_release']:13d}  {figures['released']:16d}"
+                  f"  {figures['reused']:6d}  {figures['light']:5d}  {figures['light_listed']:12d}"
+                  f"  {figures['near_listed']:11d}  {figures['light_peak']:10d}  {min(rows):11.4f}  {max(rows):11.4f}")
+        print("seed  window  crossings  fresh  redetected  row0    row1    row2    row3")
         for seed, figures in detection:
             for window, rows in enumerate(figures["nonzero"]):
-                print(f"{seed:4d}  {window:6d}  " + "  ".join(f"{value:.4f}" for value in rows))
+                print(f"{seed:4d}  {window:6d}  {figures['crossings'][window]:9d}  {figures['fresh'][window]:5d}"
+                      f"  {figures['again'][window]:10d}  " + "  ".join(f"{value:.4f}" for value in rows))
         for seed, figures in detection:
-            for window, prefix, cycle in figures["miss_list"][:10]:
-                print(f"seed {seed}: prefix {prefix:08x} not listed at its threshold header in window {window}"
-                      f" (cycle {cycle})")
+            for window, prefix, position, cycle, estimate in figures["miss_list"][:10]:
+                print(f"seed {seed}: prefix {prefix:08x} not listed in window {window} at header {position}"
+                      f" (cycle {cycle}), true count {THRESHOLD}, estimate {estimate}")
             for problem in figures["problems"]:
                 print(f"seed {seed}: {problem}")
         worst = {
