@@ -591,7 +591,81 @@ header of the window reaches S8.
 The run fails when any target of the specification is missed, when fewer
 than 20,000 distinct prefixes occur, when a window has no fresh detection,
 when no heavy prefix is detected again after the scanner has released its
-entry, or when the trace stalls or its windows do not hold 20,000 headers each.
+entry, or when the trace stalls or its windows do not hold 20,000 headers
+each.
+
+The table gives the figures of every seed. Crossings are the prefix windows
+in which a true count reaches the threshold, and the fresh detections are
+counted with the number of windows that hold one. Every re-detection
+follows a release by the scanner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Prefixes
+     - Crossings
+     - Misses
+     - Fresh detections (windows)
+     - Re-detections
+     - Light prefixes
+     - Light listed
+     - Nonzero counters
+   * - 1
+     - 22,403
+     - 110
+     - 0
+     - 60 (10 of 10)
+     - 40
+     - 22,383
+     - 0
+     - 0.620 to 0.775
+   * - 2
+     - 22,424
+     - 110
+     - 0
+     - 60 (10 of 10)
+     - 40
+     - 22,404
+     - 0
+     - 0.624 to 0.763
+   * - 3
+     - 22,504
+     - 110
+     - 0
+     - 60 (10 of 10)
+     - 40
+     - 22,484
+     - 0
+     - 0.634 to 0.766
+   * - 4
+     - 22,429
+     - 110
+     - 0
+     - 60 (10 of 10)
+     - 40
+     - 22,409
+     - 0
+     - 0.625 to 0.769
+   * - 5
+     - 22,463
+     - 110
+     - 0
+     - 60 (10 of 10)
+     - 40
+     - 22,443
+     - 0
+     - 0.632 to 0.767
+
+Every detection target is met on every seed, measured by
+``make vol-accuracy``. Each window holds at least two fresh detections,
+and the scanner releases 40 entries of heavy prefixes during the trace. No
+entry is reused in place. The release bound lets the scanner release an
+expired entry within 2,071 cycles of its window's start, and no heavy
+prefix reaches the threshold that early on these seeds.
+The highest estimate of a light prefix is 30 to 34 packets, so none comes
+within 16 packets of the threshold and the light-prefix figure has that
+margin on this trace.
 
 .. list-table::
    :header-rows: 1
