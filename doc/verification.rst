@@ -784,12 +784,21 @@ committed before any run. A row leaves it only when it no longer builds or
 its line is gone, and later draws only add rows, on lines not drawn before
 (``draw.py --add``).
 
-The class column was then set by reading each row. A row is control when
-its line decides whether or when something happens: a handshake, an enable,
-a state or reset transition, an operation decode or a way or victim choice.
-It is data when the line computes a value that is stored or reported, such
-as a table field, a counter increment or a block duration. Of the 30 rows,
-23 are control and 7 are data.
+The keyword rule only chooses the pool of a draw. The class column is set
+by reading each row's line in its module. A line is control when it decides
+whether, when or which: a handshake, a valid flag, an enable or strobe, a
+state or counter that schedules work, a select, a reset branch, or the
+choice of an error or response. It is data when it computes a value that is
+carried or stored, such as a key field, a time, a counter increment or a
+block duration. Correcting a class is not a new draw. Reading set M02 (the
+valid flag of a written sketch slot) to control, so 24 rows are control and
+6 are data.
+
+Fewer than half the rows are then data, so a later draw adds 18 data rows
+to restore the half (``draw.py --add --data-only``). That draw takes lines
+that the keyword rule calls data and that carry none of a second list of
+decision words (reset, error, strobe, hit, select and similar), and each
+added row is then read like the others.
 
 Two rows of the first draw left the table because their lines are gone: M09
 (the hit term of the sketch, now computed with the held rule in a function)

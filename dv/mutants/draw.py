@@ -63,6 +63,12 @@ OPERATORS = [
 CONTROL = re.compile(
     r"valid|ready|_en\b|enable|state|pending|busy|hold|done|take|inject|tick|stall|push|pop|"
     r"full|empty|req|hit|live|fresh|cross|listed|overdue|due|gap|commit|flip|accept|wr_|rd_")
+# a data-only draw also passes over lines that read as decisions by these words, because the
+# keyword rule above calls many reset branches, error flags and write strobes data
+DECISION = re.compile(
+    r"^\s*if\b|i_rst_n|error|write|read|kind|\bop\b|lookup|way\b|ways|retry|inflight|target|insert|"
+    r"store|release|retire|clear|current|space|can_|overflow_rec|_inc\b|_old\b|window_end|init|jump|"
+    r"sel|step|_ce\b|counted|admit|held|reported|carried|hop|same_set|reach|ptr|begin\s*:")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|logic|typedef|import|module|end|"
                   r"assert|assume|cover|\.|\)|\(|function|return|for\b)")
 
@@ -98,8 +104,18 @@ def drawn_lines(table):
     return {(row[1], " ".join(row[5].split())) for row in rows}, max(int(row[0][1:]) for row in rows)
 
 
+# lines drawn in either table, so that a shared module never carries the same fault twice
+def taken_lines():
+    taken = set()
+    for _, path, _, _ in BLOCKS.values():
+        if pathlib.Path(path).exists():
+            taken |= drawn_lines(pathlib.Path(path))[0]
+    return taken
+
+
 def write_rows(handle, rows, first, prefix, units):
     for index, (path, number, old, new, is_control) in enumerate(rows, start=first):
+        # the class written here is the keyword rule's and is then set by reading the line
         kind = "control" if is_control else "data"
         handle.write(f"{prefix}{index:02d}\t{path}\t{number}\t{kind}\t{units[path]}\t{old.strip()}\t{new.strip()}\n")
 
@@ -112,21 +128,30 @@ def main():
     parser.add_argument("--table")
     parser.add_argument("--add", action="store_true", help="append a later draw to the table")
     parser.add_argument("--control-only", action="store_true")
+    parser.add_argument("--data-only", action="store_true")
+    parser.add_argument("--files", nargs="*", help="draw from these units only")
     args = parser.parse_args()
     units, table_path, seed, prefix = BLOCKS[args.block]
     seed = args.seed or seed
 
-    pool = [c for unit in units for c in candidates(unit)]
+    if args.files and not set(args.files) <= set(units):
+        sys.exit(f"not a unit of the {args.block} block: {' '.join(sorted(set(args.files) - set(units)))}")
+    pool = [c for unit in args.files or units for c in candidates(unit)]
     table = pathlib.Path(args.table or table_path)
 
     # a later draw adds rows on lines not drawn before and never rewrites the table
     if args.add:
         if not table.exists():
             sys.exit(f"{table} is missing")
-        taken, last = drawn_lines(table)
+        last = drawn_lines(table)[1]
+        taken = taken_lines()
         pool = [c for c in pool if (c[0], " ".join(c[2].split())) not in taken]
         if args.control_only:
             pool = [c for c in pool if c[4]]
+        if args.data_only:
+            pool = [c for c in pool if not c[4] and not DECISION.search(c[2].split("//")[0])]
+        if len(pool) < args.count:
+            sys.exit(f"only {len(pool)} lines left to draw from")
         rows = shuf(pool, args.count, seed + ":added")
         with table.open("a") as handle:
             write_rows(handle, rows, last + 1, prefix, units)
