@@ -749,10 +749,11 @@ run. The class column is set by reading each line, by the rule of the scan
 detector's table. Reading changed 13 rows. V17, V18, V19, V20, V21, V22,
 V25, V27, V28, V29 and V30 are control, because they are reset branches,
 write or read strobes, error defaults, the initialization flag, the
-forwarding select and the choice of released ways. V03 (the increment of the scan wait counter)
-and V13 (the release counter increment) are data. The table then holds 24
-control rows and 6 data rows, so a later draw adds 18 data rows
-(``draw.py --block meter --add --data-only``) to restore the half.
+forwarding select and the choice of released ways. V03 and V13 are data,
+because they compute the increments of the scan wait and release counters.
+The table then holds 24 control rows and 6 data rows, so a later draw adds
+18 data rows (``draw.py --block meter --add --data-only``) to restore the
+half.
 
 Each row names its test. Faults in ``shm_vol_cms`` run the sketch unit
 testbench and faults in ``shm_vol_pol`` and ``shm_vol_pol_decide`` the
