@@ -67,8 +67,9 @@ CONTROL = re.compile(
 # keyword rule above calls many reset branches, error flags and write strobes data
 DECISION = re.compile(
     r"^\s*if\b|i_rst_n|error|write|read|kind|\bop\b|lookup|way\b|ways|retry|inflight|target|insert|"
-    r"store|release|retire|clear|current|space|can_|overflow_rec|_inc\b|_old\b|window_end|init|jump|"
-    r"sel|step|_ce\b|counted|admit|held|reported|carried|hop|same_set|reach|ptr|begin\s*:")
+    r"store|release|retire|clear|current|space|\bcan_|overflow_rec|_inc\b|_old\b|window_end|init|jump|"
+    r"sel|step|_ce\b|\bcounted\b|admit|held|reported|carried|hop|same_set|reach|zero|ptr|timer|"
+    r"\bcount_nxt\b|begin\s*:|^\s*[\w.]+\s*[=:]\s*1'b[01]\s*[;,]")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|logic|typedef|import|module|end|"
                   r"assert|assume|cover|\.|\)|\(|function|return|for\b)")
 
