@@ -7,6 +7,7 @@ import re
 import subprocess
 import sys
 
+# the shared modules are drawn here only, and their rows run the scan detector's scenarios
 UNITS = {
     "rtl/shm_key.sv": "top:all",
     "rtl/shm_hash.sv": "top:all",
@@ -18,11 +19,14 @@ UNITS = {
     "rtl/shm_sketch.sv": "unit:sketch",
     "rtl/shm_bl.sv": "unit:bl",
     "rtl/shm_time_base.sv": "top:all",
+    "rtl/shm_scan_sched.sv": "top:all",
+    "rtl/shm_sweep.sv": "top:all",
     "rtl/shm_age.sv": "top:all",
     "rtl/shm_axil_slave.sv": "top:all",
     "rtl/shm_cfg_bus.sv": "top:all",
     "rtl/shm_cfg.sv": "top:all",
     "rtl/shm_evt.sv": "top:all",
+    "rtl/shm_verdict_out.sv": "top:all",
     "rtl/shm_top.sv": "top:all",
 }
 
