@@ -9,7 +9,7 @@ GLS_MACROS  := fakeram7_2048x39 fakeram7_256x256
 # The platform cell models raise warnings of their own, so warnings do not stop this build. The C++
 # is compiled at -O0 because compiling the flat netlist takes far longer than the short run.
 GLS_VERILATE := verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
-	-O3 -CFLAGS -O0 --timescale 1ns/1ps -j 4 --top-module tb_top
+	-O3 -CFLAGS -O0 --timescale 1ns/1ps -j 4 --top-module tb_top +incdir+dv/tb
 
 .PHONY: gls
 
@@ -27,7 +27,8 @@ $(GLS_SYN)/shm_top.v: $(GLS_SOURCES)
 	TMPDIR=/tmp SHM_SYN_LIB=$(GLS_SYN)/lib SHM_SYN_OUT=$(GLS_SYN) SHM_SYN_MACROS="$(GLS_MACROS)" \
 	  SHM_SYN_DEFINES=SHM_SIZE_LAYOUT yosys -q -l $(GLS_SYN)/yosys.log -c syn/synth.tcl
 
-$(GLS_OUT)/tb/Vtb_top: $(GLS_SYN)/shm_top.v rtl/shm_pkg.sv rtl/models/*.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv
+$(GLS_OUT)/tb/Vtb_top: $(GLS_SYN)/shm_top.v rtl/shm_pkg.sv rtl/models/*.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv \
+  dv/tb/tb_block.svh
 	@mkdir -p $(dir $@)
 	$(GLS_VERILATE) +define+SHM_SIZE_LAYOUT -Mdir $(GLS_OUT)/tb -o Vtb_top rtl/shm_pkg.sv \
 	  $(GLS_SYN)/shm_top.v -f rtl/shm_models.f $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v \

@@ -86,9 +86,9 @@ def judge(row, work, stimulus, waived):
 
     # a lighter compile: the mutant builds are many and their runs short
     if name == "vol":
-        flags = ["VOL_TB_CFLAGS=-O1", "VOL_VLT_JOBS=2"]
+        flags = ["TB_CFLAGS=-O1", "TB_VLT_JOBS=2"]
         runner = ["dv/vol/run_tests.py", "--jobs", "1"]
-        formal_tb, full_tb = "build/vol_tb_formal/Vtb_vol_top", "build/vol_tb/Vtb_vol_top"
+        formal_tb, full_tb = "build/vol_tb_formal/Vtb_top", "build/vol_tb/Vtb_top"
     else:
         flags = ["TB_CFLAGS=-O1"]
         runner = ["dv/run_tests.py", "--jobs", "2"]

@@ -1,11 +1,16 @@
 TB_BUILD := $(or $(BUILD),build)
-TB_SOURCES := $(wildcard rtl/*.sv rtl/models/*.sv dv/tb/*.sv) formal/shm_shadow.sv formal/shm_props.sv rtl/shm.f rtl/shm_models.f dv/tb/tb.f
-
-# -CFLAGS comes after verilator's own -Os, so the C++ is built at -O2
 TB_CFLAGS ?= -O2
-TB_VERILATE := verilator --binary --timing --assert -Wall --x-initial unique -O3 -CFLAGS $(TB_CFLAGS) \
-	--timescale 1ns/1ps -j 0 --top-module tb_top \
-	-f rtl/shm.f -f rtl/shm_models.f -f dv/tb/tb.f
+TB_VLT_JOBS ?= 0
+
+# one testbench serves both blocks, and the block's file list adds its package, its DUT and the
+# checkers bound into it. -CFLAGS comes after verilator's own -Os, so the C++ is built at -O2.
+tb_verilate = verilator --binary --timing --assert -Wall --x-initial unique -O3 -CFLAGS $(TB_CFLAGS) \
+	--timescale 1ns/1ps -j $(TB_VLT_JOBS) --top-module tb_top $(1)
+tb_sources = $(wildcard rtl/*.sv rtl/models/*.sv) rtl/shm_models.f dv/tb/tb_pkg.sv dv/tb/tb_top.sv \
+	$(1) $(filter-out +%,$(shell cat $(1))) $(dir $(1))tb_block.svh
+
+TB_VERILATE := $(call tb_verilate,-f rtl/shm.f -f rtl/shm_models.f -f dv/tb/tb.f)
+TB_SOURCES := $(call tb_sources,dv/tb/tb.f) rtl/shm.f
 
 .PHONY: tb
 

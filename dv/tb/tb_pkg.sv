@@ -1,5 +1,7 @@
+`include "tb_block.svh"
+
 package tb_pkg;
-  import shm_pkg::*;
+  import `TB_BLOCK_PKG::*;
 
   localparam int PRINT_LIMIT = 20;
   localparam longint HANG_CYCLES = 20_000;

@@ -1,5 +1,7 @@
+`include "tb_block.svh"
+
 module tb_top;
-  import shm_pkg::*;
+  import `TB_BLOCK_PKG::*;
   import tb_pkg::*;
 
   timeunit 1ns; timeprecision 1ps;
@@ -7,13 +9,7 @@ module tb_top;
   localparam realtime HALF_PERIOD = 1.5ns;
   localparam longint RESET_CYCLES = 8;
 
-`ifdef SHM_SIZE_FORMAL
-  localparam string PROFILE = "formal";
-`elsif SHM_SIZE_LAYOUT
-  localparam string PROFILE = "layout";
-`else
-  localparam string PROFILE = "full";
-`endif
+  localparam string PROFILE = `TB_PROFILE;
 
   typedef enum int {
     FILE_ACCEPT,
@@ -52,7 +48,7 @@ module tb_top;
   logic [         31:0] rdata;
   logic [          1:0] rresp;
 
-  shm_top dut (
+  `TB_DUT dut (
       .i_clk                  (clk),
       .i_rst_n                (rst_n),
       .i_s_axis_desc_tvalid   (s_axis_desc_tvalid),

@@ -1,6 +1,6 @@
 VOL_COV_DIR := $(abspath $(VOL_BUILD)/vol_cov)
 VOL_COV_BIND := dv/vol/cov/shm_vol_cover.sv
-VOL_COV_BINS := $(VOL_COV_DIR)/tb/Vtb_vol_top $(VOL_COV_DIR)/tb_formal/Vtb_vol_top
+VOL_COV_BINS := $(VOL_COV_DIR)/tb/Vtb_top $(VOL_COV_DIR)/tb_formal/Vtb_top
 VOL_COV_UNIT_RUNS := $(VOL_CMS_RUNS) $(VOL_POL_RUNS)
 
 vol_cov_unit_vlt = $(if $(filter vol_cms_%,$(1)),$(VOL_CMS_VLT),$(VOL_POL_VLT))
@@ -12,7 +12,7 @@ vol_cov_unit_top = $(if $(filter vol_cms_%,$(1)),tb_vol_cms,tb_vol_pol)
 vol-coverage:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(PARALLEL) vol-cov-prepare
 	@status=0; \
-	python3 dv/vol/run_tests.py --sim $(VOL_COV_DIR)/tb/Vtb_vol_top --sim-formal $(VOL_COV_DIR)/tb_formal/Vtb_vol_top \
+	python3 dv/vol/run_tests.py --sim $(VOL_COV_DIR)/tb/Vtb_top --sim-formal $(VOL_COV_DIR)/tb_formal/Vtb_top \
 	  --out $(VOL_COV_DIR)/tests --jobs $(VOL_JOBS) \
 	  --unit-results $(addsuffix /result.txt,$(addprefix $(VOL_COV_DIR)/unit/,$(VOL_COV_UNIT_RUNS))) || status=1; \
 	python3 dv/cov/report.py --runs $(VOL_COV_DIR)/tests/*/ $(addprefix $(VOL_COV_DIR)/unit/,$(VOL_COV_UNIT_RUNS)) \
@@ -24,15 +24,15 @@ vol-coverage:
 vol-cov-prepare: $(VOL_COV_BINS) $(addprefix vol-cov-unit-,$(VOL_COV_UNIT_RUNS))
 	@rm -rf $(VOL_COV_DIR)/tests
 
-$(VOL_COV_DIR)/tb/Vtb_vol_top: $(VOL_TB_SOURCES) $(VOL_COV_BIND)
+$(VOL_COV_DIR)/tb/Vtb_top: $(VOL_TB_SOURCES) $(VOL_COV_BIND)
 	@mkdir -p $(VOL_COV_DIR)
-	$(VOL_VERILATE) $(COV_FLAGS) $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb -o Vtb_vol_top \
+	$(VOL_VERILATE) $(COV_FLAGS) $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb -o Vtb_top \
 	  > $(VOL_COV_DIR)/tb.log 2>&1 || { tail -n 20 $(VOL_COV_DIR)/tb.log; exit 1; }
 
-$(VOL_COV_DIR)/tb_formal/Vtb_vol_top: $(VOL_TB_SOURCES) $(VOL_COV_BIND)
+$(VOL_COV_DIR)/tb_formal/Vtb_top: $(VOL_TB_SOURCES) $(VOL_COV_BIND)
 	@mkdir -p $(VOL_COV_DIR)
 	$(VOL_VERILATE) $(COV_FLAGS) +define+SHM_VOL_SIZE_FORMAL $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb_formal \
-	  -o Vtb_vol_top > $(VOL_COV_DIR)/tb_formal.log 2>&1 || { tail -n 20 $(VOL_COV_DIR)/tb_formal.log; exit 1; }
+	  -o Vtb_top > $(VOL_COV_DIR)/tb_formal.log 2>&1 || { tail -n 20 $(VOL_COV_DIR)/tb_formal.log; exit 1; }
 
 # the unit testbenches are rebuilt with coverage but without the cover points, which bind into the
 # top level only. a run records PASS or FAIL and leaves its coverage data in its own folder

@@ -155,8 +155,8 @@ def first_failure(args, ready, binaries, known, results):
 
 def main():
     parser = argparse.ArgumentParser(description="generate the meter's top-level scenarios with its model and run them")
-    parser.add_argument("--sim", default=os.path.join(ROOT, "build", "vol_tb", "Vtb_vol_top"))
-    parser.add_argument("--sim-formal", default=os.path.join(ROOT, "build", "vol_tb_formal", "Vtb_vol_top"))
+    parser.add_argument("--sim", default=os.path.join(ROOT, "build", "vol_tb", "Vtb_top"))
+    parser.add_argument("--sim-formal", default=os.path.join(ROOT, "build", "vol_tb_formal", "Vtb_top"))
     parser.add_argument("--cases", default=os.path.join(ROOT, "dv", "tests", "cases", "vol"))
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "vol_tests"))
     parser.add_argument("--hash-package", default=HASH_PKG)

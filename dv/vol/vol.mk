@@ -1,11 +1,11 @@
 VOL_BUILD := $(or $(BUILD),build)
-VOL_TB_SOURCES := $(wildcard rtl/*.sv rtl/models/*.sv dv/vol/tb/*.sv) formal/vol/shm_vol_shadow.sv formal/vol/shm_vol_props.sv \
-	rtl/shm_vol.f rtl/shm_models.f dv/vol/tb/tb.f
-VOL_TB_CFLAGS ?= -O2
-VOL_VLT_JOBS ?= 0
-VOL_VERILATE := verilator --binary --timing --assert -Wall --x-initial unique -O3 -CFLAGS $(VOL_TB_CFLAGS) \
-	--timescale 1ns/1ps -j $(VOL_VLT_JOBS) --top-module tb_vol_top \
-	-f rtl/shm_models.f -f rtl/shm_vol.f -f dv/vol/tb/tb.f
+
+# the testbench is the scan detector's, built on the meter's file list
+ifndef tb_verilate
+include dv/tb/tb.mk
+endif
+VOL_VERILATE := $(call tb_verilate,-f rtl/shm_models.f -f rtl/shm_vol.f -f dv/vol/tb/tb.f)
+VOL_TB_SOURCES := $(call tb_sources,dv/vol/tb/tb.f) rtl/shm_vol.f
 VOL_JOBS ?= $(shell nproc)
 
 -include dv/unit/vol_cms/unit.mk
@@ -13,20 +13,20 @@ VOL_JOBS ?= $(shell nproc)
 
 .PHONY: vol-tb vol-test vol-accuracy vol-mutants
 
-vol-tb: $(VOL_BUILD)/vol_tb/Vtb_vol_top $(VOL_BUILD)/vol_tb_formal/Vtb_vol_top
+vol-tb: $(VOL_BUILD)/vol_tb/Vtb_top $(VOL_BUILD)/vol_tb_formal/Vtb_top
 
-$(VOL_BUILD)/vol_tb/Vtb_vol_top: $(VOL_TB_SOURCES)
+$(VOL_BUILD)/vol_tb/Vtb_top: $(VOL_TB_SOURCES)
 	@mkdir -p $(dir $@)
-	$(VOL_VERILATE) -Mdir $(VOL_BUILD)/vol_tb -o Vtb_vol_top
+	$(VOL_VERILATE) -Mdir $(VOL_BUILD)/vol_tb -o Vtb_top
 
-$(VOL_BUILD)/vol_tb_formal/Vtb_vol_top: $(VOL_TB_SOURCES)
+$(VOL_BUILD)/vol_tb_formal/Vtb_top: $(VOL_TB_SOURCES)
 	@mkdir -p $(dir $@)
-	$(VOL_VERILATE) +define+SHM_VOL_SIZE_FORMAL -Mdir $(VOL_BUILD)/vol_tb_formal -o Vtb_vol_top
+	$(VOL_VERILATE) +define+SHM_VOL_SIZE_FORMAL -Mdir $(VOL_BUILD)/vol_tb_formal -o Vtb_top
 
 # the unit targets fail on their own mismatches, so reaching the scenarios means they passed
 vol-test: vol-unit-cms vol-unit-pol vol-tb
-	python3 dv/vol/run_tests.py --sim $(abspath $(VOL_BUILD))/vol_tb/Vtb_vol_top \
-	  --sim-formal $(abspath $(VOL_BUILD))/vol_tb_formal/Vtb_vol_top \
+	python3 dv/vol/run_tests.py --sim $(abspath $(VOL_BUILD))/vol_tb/Vtb_top \
+	  --sim-formal $(abspath $(VOL_BUILD))/vol_tb_formal/Vtb_top \
 	  --out $(abspath $(VOL_BUILD))/vol_tests --jobs $(VOL_JOBS) \
 	  --unit-results $(foreach run,$(VOL_CMS_RUNS) $(VOL_POL_RUNS),$(VOL_BUILD)/unit/$(run)/result.txt)
 

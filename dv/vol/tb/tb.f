@@ -1,5 +1,7 @@
-dv/vol/tb/tb_vol_pkg.sv
-dv/vol/tb/tb_vol_top.sv
++incdir+dv/vol/tb
+dv/tb/tb_pkg.sv
+dv/tb/tb_top.sv
+dv/vol/tb/tb_vol_stream.sv
 dv/vol/tb/tb_vol_power.sv
 formal/vol/shm_vol_shadow.sv
 formal/vol/shm_vol_props.sv
