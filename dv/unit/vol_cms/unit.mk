@@ -1,6 +1,7 @@
 # the meter's sketch unit at the full and formal sizes
+UNIT_CFLAGS ?= -O2
 VOL_CMS_VLT := verilator --binary --timing --assert -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
-               -O3 -CFLAGS -O2 --timescale 1ns/1ps -j 2
+               -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 2
 VOL_CMS_RUNS := vol_cms_full vol_cms_formal
 VOL_CMS_DIR := $(or $(BUILD),build)/unit
 VOL_CMS_SRC := $(shell cat rtl/shm_models.f) rtl/shm_rf_1r1w.sv rtl/shm_ram_1rw.sv rtl/shm_ram_1r1w.sv \

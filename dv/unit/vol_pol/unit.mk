@@ -1,6 +1,7 @@
 # the meter's policer unit at the full and formal sizes
+UNIT_CFLAGS ?= -O2
 VOL_POL_VLT := verilator --binary --timing --assert -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
-               -O3 -CFLAGS -O2 --timescale 1ns/1ps -j 2
+               -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 2
 VOL_POL_RUNS := vol_pol_full vol_pol_formal
 VOL_POL_DIR := $(or $(BUILD),build)/unit
 VOL_POL_SRC := $(shell cat rtl/shm_models.f) rtl/shm_rf_1r1w.sv rtl/shm_ram_1rw.sv rtl/shm_ram_1r1w.sv \
