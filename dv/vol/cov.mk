@@ -3,9 +3,6 @@ VOL_COV_BIND := dv/vol/cov/shm_vol_cover.sv
 VOL_COV_BINS := $(VOL_COV_DIR)/tb/Vtb_top $(VOL_COV_DIR)/tb_formal/Vtb_top
 VOL_COV_UNIT_RUNS := $(VOL_CMS_RUNS) $(VOL_POL_RUNS)
 
-vol_cov_unit_vlt = $(if $(filter vol_cms_%,$(1)),$(VOL_CMS_VLT),$(VOL_POL_VLT))
-vol_cov_unit_src = $(if $(filter vol_cms_%,$(1)),$(VOL_CMS_SRC),$(VOL_POL_SRC))
-vol_cov_unit_top = $(if $(filter vol_cms_%,$(1)),tb_vol_cms,tb_vol_pol)
 
 .PHONY: vol-coverage vol-cov-prepare $(addprefix vol-cov-unit-,$(VOL_COV_UNIT_RUNS))
 
@@ -39,9 +36,9 @@ $(VOL_COV_DIR)/tb_formal/Vtb_top: $(VOL_TB_SOURCES) $(VOL_COV_BIND)
 $(addprefix vol-cov-unit-,$(VOL_COV_UNIT_RUNS)): vol-cov-unit-%:
 	@mkdir -p $(VOL_COV_DIR)/unit/$*
 	@rm -f $(VOL_COV_DIR)/unit/$*/result.txt $(VOL_COV_DIR)/unit/$*/coverage.dat
-	@if $(call vol_cov_unit_vlt,$*) $(COV_FLAGS) --top-module $(call vol_cov_unit_top,$*) \
+	@if $(VOL_UNIT_VLT) $(COV_FLAGS) --top-module $(call vol_unit_top,$*) \
 	     --Mdir $(VOL_COV_DIR)/unit/$* -o tb $(if $(filter %_formal,$*),+define+SHM_VOL_SIZE_FORMAL) \
-	     $(call vol_cov_unit_src,$*) > $(VOL_COV_DIR)/unit/$*/build.log 2>&1; then \
+	     $(call vol_unit_src,$*) > $(VOL_COV_DIR)/unit/$*/build.log 2>&1; then \
 	   if (cd $(VOL_COV_DIR)/unit/$* && ./tb +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1); then \
 	     echo "PASS unit_$*" > $(VOL_COV_DIR)/unit/$*/result.txt; \
 	   else echo "FAIL unit_$* $$(grep -m 1 -E 'passed|Assertion|Error' $(VOL_COV_DIR)/unit/$*/run.log)" \

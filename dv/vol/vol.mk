@@ -8,8 +8,7 @@ VOL_VERILATE := $(call tb_verilate,-f rtl/shm_models.f -f rtl/shm_vol.f -f dv/vo
 VOL_TB_SOURCES := $(call tb_sources,dv/vol/tb/tb.f) rtl/shm_vol.f
 VOL_JOBS ?= $(shell nproc)
 
--include dv/unit/vol_cms/unit.mk
--include dv/unit/vol_pol/unit.mk
+include dv/unit/vol_unit.mk
 
 .PHONY: vol-tb vol-test vol-accuracy vol-mutants
 
