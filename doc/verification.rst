@@ -216,6 +216,53 @@ value), then ``PASS <test>`` or ``FAIL <test> <mismatches>``, and exits
 non-zero on a failure or when nothing is seen for 20,000 cycles after
 ``END``.
 
+Testbench
+---------
+
+One top-level testbench, ``tb_top`` (``dv/tb/tb_top.sv`` with the package
+``dv/tb/tb_pkg.sv``), serves both the scan detector and the meter. The block
+it drives is chosen at build time by the block's file list. The list points
+the include path at the block's header ``tb_block.svh`` and names the
+checkers that are bound into the block's top. The header gives the block's
+package, its top module and the size profile of the build, which it takes
+from the block's own size define. Both blocks use the test files above, so
+the models and the case files are the same for either build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Scan detector
+     - Meter
+   * - File list
+     - ``dv/tb/tb.f``
+     - ``dv/vol/tb/tb.f``
+   * - Header
+     - ``dv/tb/tb_block.svh``
+     - ``dv/vol/tb/tb_block.svh``
+   * - Size defines
+     - ``SHM_SIZE_FORMAL``, ``SHM_SIZE_LAYOUT``
+     - ``SHM_VOL_SIZE_FORMAL``, ``SHM_VOL_SIZE_LAYOUT``
+   * - Bound checkers
+     - ``formal/shm_shadow.sv``, ``formal/shm_props.sv``
+     - ``formal/vol/shm_vol_shadow.sv``, ``formal/vol/shm_vol_props.sv``,
+       ``dv/vol/tb/tb_vol_power.sv``, ``dv/vol/tb/tb_vol_stream.sv``
+   * - Make file
+     - ``dv/tb/tb.mk``
+     - ``dv/vol/vol.mk``
+   * - Simulators
+     - ``build/tb/Vtb_top``, ``build/tb_formal/Vtb_top``
+     - ``build/vol_tb/Vtb_top``, ``build/vol_tb_formal/Vtb_top``
+
+A new checker of a block is added to that block's file list, with its
+``bind`` statement in the checker's own file. Both blocks are built by the
+same Verilator command (``tb_verilate`` in ``dv/tb/tb.mk``) with
+``--assert`` and ``-Wall``. ``TB_CFLAGS`` sets the C++ optimization (``-O2``
+unless given) and ``TB_VLT_JOBS`` the compile jobs (``0``, every core, unless
+given). The gate-level run builds ``tb_top`` on the netlist with the scan
+detector's header and without the bound checkers, because they read
+internal signals of the RTL.
+
 Running
 -------
 
@@ -227,7 +274,8 @@ scenario passes only when the simulator exits with zero and prints
 ``PASS <name>``. A generation error, a missing simulator, a crash or a time-out
 counts as a failure, and the runner exits with 1 when anything failed.
 ``--only`` picks scenarios, ``--generate-only`` stops after the files, and
-``--unit-results`` adds the lines of a unit test summary to the count.
+``--unit-results`` adds the lines of unit result files to the count. A
+missing or empty result file counts as a failure.
 ``--stimulus`` runs the files of an earlier ``--generate-only`` run instead of
 generating them, and each simulation then writes its log into its own folder
 under ``--out``.
@@ -241,6 +289,11 @@ largest stimulus first, so that the longest runs start early. Started by
 beyond its first (``dv/jobserver.py``), so it shares the N slots with
 everything else that make runs. Without a jobserver it runs ``--jobs``
 simulations at once (half the cores by default).
+
+The runners of the two blocks (``dv/run_tests.py`` and
+``dv/vol/run_tests.py``) hold only the block's model, self-check, folders
+and default job count. Generation, simulation, the known failures and the
+count are common to both and are placed in ``dv/scenario_runner.py``.
 
 Scenarios that fail on the current RTL are listed in
 ``dv/tests/known_failures.txt``, one a line as the name and the reason. A

@@ -5,8 +5,8 @@ The meter is verified against one transaction-level reference model written
 in Python from the Volumetric meter specification, the Volumetric meter
 interface document and the Volumetric meter hashes document. The model
 writes the stimulus of a scenario and every handshake that the meter must
-make into files, and a directed SystemVerilog testbench (``tb_vol_top``)
-drives the files into ``shm_vol_top`` under Verilator and compares every
+make into files, and the directed SystemVerilog testbench of the scan
+detector (``tb_top``) drives the files into ``shm_vol_top`` under Verilator and compares every
 handshake with its cycle. The two units with the most state, ``shm_vol_cms`` and
 ``shm_vol_pol``, also have testbenches of their own.
 
@@ -130,9 +130,12 @@ generates anything and generates nothing if it fails.
 Testbench
 ---------
 
-``tb_vol_top`` reads the five files of a scenario, whose format is that of
-the scan detector (see Shamisen-SCD verification, Test files), with the
-frame length carried in the descriptor word. It drives the parser, the time
+The meter runs on the testbench of the scan detector, ``tb_top``, built on
+the meter's file list ``dv/vol/tb/tb.f`` with the meter's header
+``dv/vol/tb/tb_block.svh`` (see Shamisen-SCD verification, Testbench). It
+reads the five files of a scenario, whose format is that of the scan
+detector (see Shamisen-SCD verification, Test files), with the frame length
+carried in the descriptor word. It drives the parser, the time
 bus, the verdict sink, the collector and the CPU from them, and it holds
 every request until it is taken. It compares every descriptor handshake,
 verdict, record, write response and read response with the expected cycle
@@ -145,7 +148,8 @@ The testbench also checks, in every cycle:
   hold their values while valid is high and ready is low,
 * that nothing is outstanding 20,000 cycles after the ``END`` line.
 
-Three concurrent assertions of the testbench run from the last reset on.
+Three concurrent assertions run from the last reset on. They are placed in
+``tb_vol_stream``, which the meter's file list binds into ``shm_vol_top``.
 
 .. list-table::
    :header-rows: 1
@@ -183,8 +187,10 @@ failure. ``--only`` picks scenarios, ``--generate-only`` stops after the
 files, ``--stimulus`` runs the files of an earlier run, and
 ``--first-failure`` stops starting scenarios after the first failure, the
 formal-size ones first. When time-outs are its only failures the runner
-exits with 3. ``BUILD``, ``VOL_JOBS`` and ``VOL_VLT_JOBS`` set the build
-folder and the parallel runs.
+exits with 3. ``BUILD``, ``VOL_JOBS`` and ``TB_VLT_JOBS`` set the build
+folder and the parallel runs. Started by ``make -jN``, the runner takes its
+job slots from make's jobserver as the scan detector's runner does, and
+``VOL_JOBS`` (every core unless given) applies only without a jobserver.
 
 Scenarios that fail on the current RTL are listed in
 ``dv/vol/known_failures.txt`` with a reason. A listed scenario that fails
@@ -531,9 +537,10 @@ Unit testbenches
 Each unit testbench drives its unit through the ports that the pipeline
 uses and compares it, cycle by cycle, with a sequential reference class of
 its own, written from the specification. Both run at the full and the
-formal size with random initial state (``dv/unit/vol_cms/unit.mk`` and
-``dv/unit/vol_pol/unit.mk``), write ``PASS`` or ``FAIL`` into a result file
-and fail their make target on a mismatch. ``make -f dv/vol/vol.mk
+formal size with random initial state (``dv/unit/vol_unit.mk``), write
+``PASS`` or ``FAIL`` into a result file and fail their make target on a
+mismatch. ``UNIT_CFLAGS`` sets their C++ optimization, ``-O2`` unless
+given. ``make -f dv/vol/vol.mk
 vol-unit-cms`` and ``vol-unit-pol`` run them alone.
 
 .. list-table::
@@ -724,8 +731,8 @@ committed tree once per row into ``build/vol_mutants``, applies the fault
 and runs the test. A top-level row builds the formal-size testbench with
 ``-O1`` and runs the formal-size scenarios from stimulus generated once for
 all rows, smallest first, up to the first failure. Only a row that
-survives them gets the full-size build and scenarios. The unit builds keep
-the ``-O2`` of their own make files. A row is killed by any failure of its
+survives them gets the full-size build and scenarios. The unit builds are
+compiled at ``-O1`` too, as those of the scan detector. A row is killed by any failure of its
 test, including an assertion or the cycle watchdog. A build error or a
 wall-clock time-out is no kill. ``dv/vol/mutant_waivers.txt`` holds at most
 two rows shown to be equivalent, and ``VOL_MUTANT_ARGS="--only V01 V02"``
