@@ -1,13 +1,13 @@
 module tb_vol_stream
   import shm_vol_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_desc_valid,
-    input logic                 i_desc_ready,
-    input logic                 i_verdict_valid,
-    input logic                 i_verdict_ready,
-    input logic [    SEQ_W-1:0] i_verdict_seq
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_desc_valid,
+    input logic             i_desc_ready,
+    input logic             i_verdict_valid,
+    input logic             i_verdict_ready,
+    input logic [SEQ_W-1:0] i_verdict_seq
 );
   logic [VERDICT_LATENCY-1:0] accept_history;
   logic [          SEQ_W-1:0] verdict_seq;
