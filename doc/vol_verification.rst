@@ -6,9 +6,10 @@ in Python from the Volumetric meter specification, the Volumetric meter
 interface document and the Volumetric meter hashes document. The model
 writes the stimulus of a scenario and every handshake that the meter must
 make into files, and the directed SystemVerilog testbench of the scan
-detector (``tb_top``) drives the files into ``shm_vol_top`` under Verilator and compares every
-handshake with its cycle. The two units with the most state, ``shm_vol_cms`` and
-``shm_vol_pol``, also have testbenches of their own.
+detector (``tb_top``) drives the files into ``shm_vol_top`` under Verilator
+and compares every handshake with its cycle. The two units with the most
+state, ``shm_vol_cms`` and ``shm_vol_pol``, also have testbenches of their
+own.
 
 Reference model
 ---------------
@@ -135,11 +136,10 @@ the meter's file list ``dv/vol/tb/tb.f`` with the meter's header
 ``dv/vol/tb/tb_block.svh`` (see Shamisen-SCD verification, Testbench). It
 reads the five files of a scenario, whose format is that of the scan
 detector (see Shamisen-SCD verification, Test files), with the frame length
-carried in the descriptor word. It drives the parser, the time
-bus, the verdict sink, the collector and the CPU from them, and it holds
-every request until it is taken. It compares every descriptor handshake,
-verdict, record, write response and read response with the expected cycle
-and value.
+carried in the descriptor word. It drives the parser, the time bus, the
+verdict sink, the collector and the CPU from them, and it holds every
+request until it is taken. It compares every descriptor handshake, verdict,
+record, write response and read response with the expected cycle and value.
 
 The testbench also checks, in every cycle:
 
@@ -534,14 +534,13 @@ scenario.
 Unit testbenches
 ----------------
 
-Each unit testbench drives its unit through the ports that the pipeline
-uses and compares it, cycle by cycle, with a sequential reference class of
-its own, written from the specification. Both run at the full and the
-formal size with random initial state (``dv/unit/vol_unit.mk``), write
-``PASS`` or ``FAIL`` into a result file and fail their make target on a
-mismatch. ``UNIT_CFLAGS`` sets their C++ optimization, ``-O2`` unless
-given. ``make -f dv/vol/vol.mk
-vol-unit-cms`` and ``vol-unit-pol`` run them alone.
+Each unit testbench drives its unit through the ports that the pipeline uses
+and compares it, cycle by cycle, with a sequential reference class of its
+own, written from the specification. Both run at the full and the formal
+size with random initial state (``dv/unit/vol_unit.mk``), write ``PASS`` or
+``FAIL`` into a result file and fail their make target on a mismatch.
+``UNIT_CFLAGS`` sets their C++ optimization, ``-O2`` unless given. ``make -f
+dv/vol/vol.mk vol-unit-cms`` and ``vol-unit-pol`` run them alone.
 
 .. list-table::
    :header-rows: 1
@@ -724,15 +723,15 @@ reading.
 Each row names its test. Faults in ``shm_vol_cms`` run the sketch unit
 testbench and faults in ``shm_vol_pol`` and ``shm_vol_pol_decide`` the
 policer unit testbench, each at the full size and then at the formal size
-(``unit:vol_cms`` and ``unit:vol_pol``). Faults in the key, hash, cost,
-age, register and top units run the top-level scenarios (``top:vol``).
-``make vol-mutants`` (``dv/mutants/run.py --block meter``) copies the
-committed tree once per row into ``build/vol_mutants``, applies the fault
-and runs the test. A top-level row builds the formal-size testbench with
-``-O1`` and runs the formal-size scenarios from stimulus generated once for
-all rows, smallest first, up to the first failure. Only a row that
-survives them gets the full-size build and scenarios. The unit builds are
-compiled at ``-O1`` too, as those of the scan detector. A row is killed by any failure of its
+(``unit:vol_cms`` and ``unit:vol_pol``). Faults in the key, hash, cost, age,
+register and top units run the top-level scenarios (``top:vol``). ``make
+vol-mutants`` (``dv/mutants/run.py --block meter``) copies the committed
+tree once per row into ``build/vol_mutants``, applies the fault and runs the
+test. A top-level row builds the formal-size testbench with ``-O1`` and runs
+the formal-size scenarios from stimulus generated once for all rows,
+smallest first, up to the first failure. Only a row that survives them gets
+the full-size build and scenarios. The unit builds are compiled at ``-O1``
+too, as those of the scan detector. A row is killed by any failure of its
 test, including an assertion or the cycle watchdog. A build error or a
 wall-clock time-out is no kill. ``dv/vol/mutant_waivers.txt`` holds at most
 two rows shown to be equivalent, and ``VOL_MUTANT_ARGS="--only V01 V02"``
