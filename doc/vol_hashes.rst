@@ -135,7 +135,7 @@ holds the low 32 bits.
    * - P5
      - policer set
      - ``POLY_POL_SET``
-     - 0x1_08BD_F459
+     - 0x1_85B5_C13D
 
 Every generator is irreducible over GF(2). No two are equal, and none equals
 a generator of the scan detector.
@@ -157,97 +157,97 @@ Rotation tables
      - 3
      - 0
      - 0
-     - 2
+     - 5
    * - 1
      - 2
      - 4
      - 1
      - 2
-     - 5
+     - 10
    * - 2
      - 5
      - 10
      - 16
      - 5
-     - 10
+     - 11
    * - 3
      - 6
      - 11
      - 18
      - 9
-     - 11
+     - 14
    * - 4
      - 7
      - 47
      - 24
      - 10
-     - 12
+     - 16
    * - 5
      - 10
      - 51
      - 26
      - 13
-     - 20
+     - 17
    * - 6
      - 11
      - 52
      - 32
      - 14
-     - 33
+     - 24
    * - 7
      - 16
      - 55
      - 39
      - 15
-     - 36
+     - 32
    * - 8
      - 20
      - 58
      - 43
      - 21
-     - 37
+     - 35
    * - 9
      - 23
      - 62
      - 44
      - 27
-     - 38
+     - 45
    * - 10
      - 24
      - 63
      - 47
      - 36
-     - 39
+     - 46
    * - 11
      - 31
      - 64
      - 48
      - 39
-     - 42
+     - 47
    * - 12
      - 43
      - 65
      - 49
      - 47
-     - 43
+     - 55
    * - 13
      - 48
      - 66
      - 50
      - 59
-     - 44
+     - 56
    * - 14
      - 70
      - 67
      - 54
      - 66
-     - 48
+     - 64
    * - 15
      - 71
      - 70
      - 59
      - 67
-     - 51
+     - 65
 
 A rotation is permitted for a generator only when the index has full rank on
 the prefix bits of every key mode. For each family, direction and prefix
@@ -268,10 +268,9 @@ of prefixes. The test is made at each index width in use:
      - 12, 10, 2 (``CMS_IDX_W`` at full, layout and formal size)
    * - ``POL_ROT``
      - R_P5
-     - 8, 6 (``POL_SET_W`` at full and layout size, the formal size has one
-       set)
+     - 8, 6, 1 (``POL_SET_W`` at full, layout and formal size)
 
-Of the 72 rotations, 16, 17, 17 and 16 pass for P1 to P4, and 19 pass for
+Of the 72 rotations, 16, 17, 17 and 16 pass for P1 to P4, and 17 pass for
 P5. Each table holds the first 16 in increasing order.
 
 The four row indexes together are also injective on IPv4 /32 keys. For every
@@ -297,7 +296,7 @@ the candidate after the previous choice:
    rotations that keeps the four stacked row indexes injective on IPv4 /32
    keys (candidate 1,460).
 #. P5 is the next irreducible candidate with at least 16 permitted policer
-   rotations (candidate 1,477).
+   rotations (candidate 1,817).
 
 Candidates are screened with NumPy bit matrices. The meter section takes about
 20 seconds, and the whole script about two and a half minutes.
@@ -340,21 +339,23 @@ size, with W and B both set to the salt shown.
    * - 0x1F_0000_0000_C000_0201 (source 192.0.2.1, /32)
      - 0
      - 0x510, 0xD54, 0x198, 0xD04
-     - 0x86
+     - 0xB6
    * - 0x57_0000_0000_C633_6400 (destination 198.51.100.7, /24)
      - 0x0123_4567_89AB_CDEF
      - 0xEB4, 0xB95, 0xF11, 0x75D
-     - 0x38
+     - 0x60
    * - 0xAF_2001_0DB8_0000_0000 (source 2001:db8::/48)
      - 0xFEDC_BA98_7654_3210
      - 0xA21, 0x4E8, 0xE7B, 0x639
-     - 0xD6
+     - 0x85
 
-At the layout size the indexes are the low 10 and 6 bits of these values.
+At the layout size the indexes are the low 10 and 6 bits of these values,
+and at the formal size the low 2 and 1 bits.
 
 The RTL of ``shm_vol_key`` and ``shm_vol_hash`` matched an independent Python
-computation of the key and of the galois remainders on 3,000 random
-vectors, and matched the examples above, in each of the full, layout and
-formal configurations. That comparison was run outside the regression and is
-not kept as a unit test, so the meter's top-level tests are what cover these
-units in CI.
+computation of the key and of the row index remainders on 3,000 random
+vectors, and matched the row indexes of the examples above, in each of the
+full, layout and formal configurations. That comparison was run outside the
+regression and is not kept as a unit test. The meter's top-level tests compare the policer set of every
+record with the model, whose remainders the model's self-check compares with
+galois, so they are what cover these units in CI.

@@ -3,7 +3,7 @@ package shm_vol_hash_pkg;
 
   // generator polynomials, x^32 term implied
   localparam logic [31:0] POLY_ROW[4] = '{32'h7871bd21, 32'h66664fd3, 32'h759b39b1, 32'h4253a145};
-  localparam logic [31:0] POLY_POL_SET = 32'h08bdf459;
+  localparam logic [31:0] POLY_POL_SET = 32'h85b5c13d;
 
   // ipv4 keys are turned so that the address takes the place of an ipv6 /64 prefix
   localparam int V4_ALIGN_ROT = 32;
@@ -17,22 +17,22 @@ package shm_vol_hash_pkg;
       '{0, 2, 5, 9, 10, 13, 14, 15, 21, 27, 36, 39, 47, 59, 66, 67}
   };
   localparam int POL_ROT[ROT_ENTRIES] = '{
-      2,
       5,
       10,
       11,
-      12,
-      20,
-      33,
-      36,
-      37,
-      38,
-      39,
-      42,
-      43,
-      44,
-      48,
-      51
+      14,
+      16,
+      17,
+      24,
+      32,
+      35,
+      45,
+      46,
+      47,
+      55,
+      56,
+      64,
+      65
   };
 
 endpackage

@@ -4,7 +4,7 @@ package shm_vol_pkg;
 `ifdef SHM_VOL_SIZE_FORMAL
   localparam int CMS_DEPTH = 4;
   localparam int COUNT_W = 16;
-  localparam int POL_SETS = 1;
+  localparam int POL_SETS = 2;
   localparam int PROFILES = 2;
   localparam int THRESHOLD_RESET = 24;
 `elsif SHM_VOL_SIZE_LAYOUT

@@ -1048,7 +1048,7 @@ module tb_vol_pol;
     int unsigned sets[2];
     int unsigned set_count;
     logic [KEY_W-1:0] base;
-    sets[0]   = (POL_SETS > 1) ? POL_SETS / 2 + 3 : 0;
+    sets[0]   = (POL_SETS > 1) ? (POL_SETS / 2 + 3) % POL_SETS : 0;
     sets[1]   = (POL_SETS > 1) ? POL_SETS - 1 : 0;
     set_count = (POL_SETS > 1) ? 2 : 1;
     pool_size = (POL_SETS > 1) ? 12 : 7;

@@ -692,13 +692,13 @@ def hold_refresh(b, hold_ms=20, duration_ms=120, threshold=8):
 
 
 def count_saturation(b, frame_len=30_000):
-    b.note("formal size: counters saturate at 2^16 - 1 while the single policer set is full")
+    b.note("formal size: counters saturate at 2^16 - 1 while the policer set of the prefix is full")
     prof = b.prof
     setup(b, threshold=prof.count_max, mode=mode_word(metric=1), hold_ms=50_000)
-    fillers = [b.prefix() for _ in range(4)]
+    src = b.prefix()
+    fillers = same_set(b, src, 4)
     for index, other in enumerate(fillers):
         b.sw(OP_POL_INSERT, other.key(), b.done + 16 * index, static=True, profile=index % prof.profiles)
-    src = b.prefix()
     start = b.done + 100
     for index in range(8):
         b.header(start + index, src.desc(frame_len=frame_len))

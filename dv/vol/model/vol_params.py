@@ -77,7 +77,7 @@ class Profile:
 PROFILES = {
     "full": Profile("full", cms_depth=4096, count_bits=32, pol_sets=256, profiles=8, threshold_reset=1000),
     "layout": Profile("layout", cms_depth=1024, count_bits=32, pol_sets=64, profiles=8, threshold_reset=1000),
-    "formal": Profile("formal", cms_depth=4, count_bits=16, pol_sets=1, profiles=2, threshold_reset=24),
+    "formal": Profile("formal", cms_depth=4, count_bits=16, pol_sets=2, profiles=2, threshold_reset=24),
 }
 
 M32 = (1 << 32) - 1
