@@ -303,6 +303,7 @@ module shm_vol_formal
   logic settled_r = 1'b0;
   logic warm_tables;
   logic warm_rows_narrow;
+  logic warm_profiles;
   pol_row_t warm_pol_row;
 
   always_ff @(posedge i_clk) begin
@@ -330,12 +331,16 @@ module shm_vol_formal
   always_comb begin
     warm_tables = &warm_cms;
     warm_rows_narrow = 1'b1;
+    warm_profiles = 1'b1;
     for (int s = 0; s < POL_SETS; s++) begin
       warm_pol_row = pol_row_t'(u_dut.u_pol.u_ram.g_flops.mem[s]);
       warm_rows_narrow &= warm_pol_row[POL_ROW_W-1:ROW_KEPT] == '0;
       warm_tables &= u_shadow.pol_table_r[s] == warm_pol_row;
       warm_tables &= keys_unique(warm_pol_row);
       warm_tables &= expiry_kept(warm_pol_row, u_dut.ms_now);
+      for (int w = 0; w < POL_WAYS; w++) begin
+        warm_profiles &= !warm_pol_row.way[w].valid || (int'(warm_pol_row.way[w].profile) < PROFILES);
+      end
 `ifdef NARROW_DATA
       for (int w = 0; w < POL_WAYS; w++) begin
         warm_tables &= warm_pol_row.way[w].key[KEY_W-1:KEY_KEPT] == '0;
@@ -532,6 +537,132 @@ module shm_vol_formal
 
   f_release_lag :
   assert property (@(posedge i_clk) !i_rst_n || !release_lag);
+`endif
+
+`ifdef CHECK_DECIDE
+  // the cost figures of every profile follow the bucket arithmetic from the cut cost, the item's
+  // now and the profile's tolerance in the item's bank
+  cfg_bank_t s8_bank;
+  logic [TAT_W-1:0] s8_now;
+
+  assign s8_bank = u_dut.bank_cfg[s8_item.ctx.bank];
+  assign s8_now  = {s8_item.ctx.now, TAT_FRAC'(0)};
+
+  for (genvar p = 0; p < PROFILES; p++) begin : g_cost_rule
+    logic [TAT_W-1:0] tolerance;
+
+    assign tolerance = TAT_W'({s8_bank.profile[p].tolerance_ns, TAT_FRAC'(0)});
+
+    assume property (@(posedge i_clk)
+      (u_dut.s8_costs[p].fits == (TAT_W'(u_dut.s8_costs[p].cost) <= tolerance)) &&
+      (u_dut.s8_costs[p].now_plus_cost == s8_now + TAT_W'(u_dut.s8_costs[p].cost)) &&
+      (!u_dut.s8_costs[p].fits ||
+       (u_dut.s8_costs[p].limit == s8_now + tolerance - TAT_W'(u_dut.s8_costs[p].cost))));
+  end
+
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_profile_range
+    assume property (@(posedge i_clk) int'(u_dut.bank_cfg[b].detect_profile) < PROFILES);
+`ifdef NARROW_DATA
+    for (genvar p = 0; p < PROFILES; p++) begin : g_narrow_tolerance
+      assume property (@(posedge i_clk)
+        u_dut.bank_cfg[b].profile[p].tolerance_ns[TOLERANCE_W-1:TAT_KEPT-TAT_FRAC] == '0);
+    end
+`endif
+  end
+
+  assume property (@(posedge i_clk) int'(u_dut.sw_cmd.profile) < PROFILES);
+  assume property (@(posedge i_clk) !warm_cycle || warm_profiles);
+
+  logic ref_bucket_ok;
+  logic ref_insert_ok;
+  logic ref_overflow_ok;
+  logic ref_sw_ok;
+  logic ref_scan_ok;
+  logic ref_other_ok;
+
+  shm_vol_pol_ref u_ref (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_s8          (s8_item),
+      .i_bank        (s8_bank),
+      .i_costs       (u_dut.s8_costs),
+      .i_sw_cmd      (u_dut.sw_cmd),
+      .i_psalt_gen   (u_dut.psalt_gen),
+      .i_cross       (u_dut.s8_cross),
+      .i_row         (pol_row),
+      .i_write       (u_dut.u_pol.s9_wr_nxt),
+      .i_row_out     (u_dut.u_pol.row_nxt),
+      .i_outcome     (u_dut.s8_outcome),
+      .i_exceed      (u_dut.s8_exceed),
+      .i_profile     (u_dut.s8_profile),
+      .i_s9_estimate (u_dut.s9_estimate),
+      .i_s9_rec      (u_dut.s9_rec),
+      .i_s9_rec_valid(u_dut.s9_rec_valid),
+      .i_s9_sw_done  (u_dut.pol_sw_done),
+      .i_s9_sw_resp  (u_dut.pol_sw_resp),
+      .o_bucket_ok   (ref_bucket_ok),
+      .o_insert_ok   (ref_insert_ok),
+      .o_overflow_ok (ref_overflow_ok),
+      .o_sw_ok       (ref_sw_ok),
+      .o_scan_ok     (ref_scan_ok),
+      .o_other_ok    (ref_other_ok)
+  );
+
+  f_ref_bucket :
+  assert property (@(posedge i_clk) !i_rst_n || ref_bucket_ok);
+
+  f_ref_insert :
+  assert property (@(posedge i_clk) !i_rst_n || ref_insert_ok);
+
+  f_ref_overflow :
+  assert property (@(posedge i_clk) !i_rst_n || ref_overflow_ok);
+
+  f_ref_sw :
+  assert property (@(posedge i_clk) !i_rst_n || ref_sw_ok);
+
+  f_ref_scan :
+  assert property (@(posedge i_clk) !i_rst_n || ref_scan_ok);
+
+  f_ref_other :
+  assert property (@(posedge i_clk) !i_rst_n || ref_other_ok);
+`endif
+
+`ifdef CHECK_RECORDS
+  logic [POL_SETS-1:0][POL_WAYS-1:0] table_valid;
+  logic record_entry_ok;
+  logic record_pair_ok;
+
+  always_comb begin
+    for (int s = 0; s < POL_SETS; s++) begin
+      for (int w = 0; w < POL_WAYS; w++) begin
+        table_valid[s][w] = u_shadow.pol_table_r[s].way[w].valid;
+      end
+    end
+  end
+
+  shm_vol_record_chk u_record_chk (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load      (warm_cycle),
+      .i_load_valid(table_valid),
+      .i_wr_en     (u_dut.u_pol.u_ram.i_wr_en),
+      .i_wr_set    (u_dut.u_pol.u_ram.i_wr_addr),
+      .i_wr_row    (pol_row_t'(u_dut.u_pol.u_ram.i_wr_data)),
+      .i_rec       (u_dut.s9_rec),
+      .i_rec_valid (u_dut.s9_rec_valid),
+      .i_lost      (u_dut.evt_lost),
+      .i_evt_valid (event_tvalid),
+      .i_evt_ready (i_m_axis_event_tready),
+      .i_evt_data  (event_tdata),
+      .o_entry_ok  (record_entry_ok),
+      .o_pair_ok   (record_pair_ok)
+  );
+
+  f_record_entry :
+  assert property (@(posedge i_clk) !i_rst_n || record_entry_ok);
+
+  f_record_pair :
+  assert property (@(posedge i_clk) !i_rst_n || record_pair_ok);
 `endif
 
 `ifdef CHECK_COMMIT

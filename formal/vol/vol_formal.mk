@@ -1,6 +1,8 @@
 VOL_FORMAL_BUILD   := $(or $(BUILD),build)/vol_formal
-VOL_FORMAL_GROUPS  := vol_cms vol_cms_rule vol_pol vol_skip vol_keys vol_expiry vol_release vol_verdict vol_commit
-VOL_FORMAL_SOURCES := $(shell cat rtl/shm_vol.f) formal/vol/shm_vol_shadow.sv formal/vol/shm_vol_formal.sv
+VOL_FORMAL_GROUPS  := vol_cms vol_cms_rule vol_pol vol_skip vol_keys vol_expiry vol_release vol_verdict vol_commit \
+                      vol_decide vol_records
+VOL_FORMAL_SOURCES := $(shell cat rtl/shm_vol.f) formal/vol/shm_vol_shadow.sv formal/vol/shm_vol_pol_ref.sv \
+                      formal/vol/shm_vol_record_chk.sv formal/vol/shm_vol_formal.sv
 VOL_FORMAL_RESULTS := $(VOL_FORMAL_GROUPS:%=$(VOL_FORMAL_BUILD)/%.result)
 
 .PHONY: vol-formal
@@ -19,3 +21,5 @@ $(VOL_FORMAL_BUILD)/%.result: formal/vol/%.sby $(VOL_FORMAL_SOURCES)
 	else status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(VOL_FORMAL_BUILD)/$*.log | tail -n 1); \
 	  status=$${status:-ERROR}; [ "$$status" != PASS ] || status=ERROR; fi; \
 	printf '%-12s %s %s s\n' $* "$$status" $$(( $$(date +%s) - start )) > $@
+
+$(VOL_FORMAL_BUILD)/vol_skip.result: formal/vol/shm_vol_formal_one_set.sv
