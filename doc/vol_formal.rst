@@ -3,7 +3,7 @@ Volumetric meter formal verification
 
 The meter's formal checks run SymbiYosys on the whole of ``shm_vol_top`` at
 the formal size (``SHM_VOL_SIZE_FORMAL``): four sketch rows of 4 counters
-with 16-bit counts, one policer set of four ways and two profiles. At this
+with 16-bit counts, two policer sets of four ways and two profiles. At this
 size the RAM wrapper holds both tables in flops, so the formal model has no
 live-copy tables. The harness ``shm_vol_formal`` instantiates
 ``shm_vol_top`` with every input free: descriptors, the time bus, both ready
@@ -19,6 +19,18 @@ sketch rules of the specification to the counters of the item at S8. The
 same module feeds both the one-expression assertions of the harness and the
 concurrent assertions of ``shm_vol_props``, which is bound into
 ``shm_vol_top`` in the Verilator testbench.
+
+Two more modules check the policer. ``shm_vol_pol_ref`` applies the policer
+rules of the specification to the item at S8 and the row it reads: the
+bucket test and update, the insert order, the overflow rule, the software
+ops and the scan op. It compares the row write, the outcome, the exceed flag
+and the profile at S8, and the records and the software result at S9. It is
+written from the specification, so it shares no function with
+``shm_vol_pol_decide``. ``shm_vol_record_chk`` counts, for every policer
+way, the insert records minus the release records, once as they leave S9
+and once at the event output. Both modules carry their own concurrent
+assertions for simulation, and ``shm_vol_ref_bind.sv`` binds them into
+``shm_vol_top``.
 
 Starting state
 --------------
@@ -42,7 +54,7 @@ invariants that the design keeps:
    * - Invariant
      - Statement
    * - Reference tables
-     - Every reference counter and the reference policer row equal the
+     - Every reference counter and every reference policer row equal the
        table memories.
    * - Policer keys
      - No policer row holds one key in two valid ways.
@@ -52,6 +64,9 @@ invariants that the design keeps:
        The scanner releases an entry long before that, and such an entry
        would read as live again a few milliseconds later because the signed
        compare wraps.
+   * - Policer profiles (vol_decide only)
+     - Every valid entry has a profile below ``PROFILES``. Software and the
+       detected-prefix register cannot set another.
 
 Counters need no invariant of their own. A counter of any stamp and count is
 a state that the stamp and overdue rules must handle, and the reference
@@ -84,6 +99,9 @@ bucket values through these depths:
    * - Policer rows (vol_pol only)
      - Every row written by the cut decision and the starting row have
        their bits above bit 7 zero.
+   * - Tolerance (vol_decide only)
+     - Every profile tolerance is below 256 ns, so that the bucket limit
+       stays below 2^16.
 
 Values this small still reach every outcome that the properties depend on:
 live, expired and refreshed entries, conforming and exceeding headers, and
@@ -167,14 +185,14 @@ Properties
        e + ``POL_SETS * SCAN_INTERVAL`` + 23, as long as the release premise
        has held since e. ``SCAN_INTERVAL`` is the largest interval in force
        from cycle e - 1 on. At the formal size this is
-       e + ``SCAN_INTERVAL`` + 23.
+       e + 2 * ``SCAN_INTERVAL`` + 23.
    * - vol_release
      - ``f_release_lag``
      - The same with e + ``POL_SETS * SCAN_INTERVAL`` + W + 7, where
        W = min(16, ``SCAN_INTERVAL`` - 3). This equals the bound from an
        interval of 19 on and is smaller below it, so it implies
        ``f_release_bound`` and can fail at a smaller depth. At the formal
-       size with an interval of 4 it is e + 12.
+       size with an interval of 4 it is e + 16.
    * - vol_verdict
      - ``f_verdict_seq``
      - Every valid verdict carries a sequence number equal to the number of
@@ -203,6 +221,56 @@ Properties
      - The action of every header verdict at S10 that is not a pass equals
        the action of its profile in the bank that was active when the
        header was accepted.
+   * - vol_decide
+     - ``f_ref_bucket``
+     - A listed header conforms exactly when the cost fits the tolerance and
+       max(TAT, now) + cost is at most now plus the tolerance. It then
+       writes TAT = max(TAT, now) + cost. Otherwise it exceeds, keeps its
+       TAT and refreshes a non-static entry with less than half its hold
+       time left. It makes no record.
+   * - vol_decide
+     - ``f_ref_insert``
+     - A crossing header that is not listed and has room, and every
+       software insert, take the key's own expired way, else the lowest
+       free way, else the lowest expired auto way, and write the new entry
+       there. A release record (cause 1 or 2) for a replaced entry comes
+       before the insert record. A software insert of a live key rewrites
+       it in place and keeps its TAT, and a refused one writes nothing.
+   * - vol_decide
+     - ``f_ref_overflow``
+     - A crossing header that is not listed and has no room, or carries an
+       old salt generation, is refused. An old generation makes an overflow
+       record of cause 1 and writes nothing. A full set makes a record of
+       cause 0 and sets the overflow stamp to the item's epoch stamp only
+       when the stamp is not already that, so there is one such record per
+       set and window.
+   * - vol_decide
+     - ``f_ref_sw``
+     - Every policer software op writes, records and reports its result,
+       way, set, flags, profile, expiry and TAT as the software op table of
+       the specification gives. A delete removes the entry of the key, live
+       or not, with a release record of cause 3.
+   * - vol_decide
+     - ``f_ref_scan``
+     - A scan op with its policer part removes every valid, non-static
+       entry that is not live, with a release record of cause 0 each in way
+       order, clears an overflow stamp at least 64 windows old, and writes
+       the row only when it changes it.
+   * - vol_decide
+     - ``f_ref_other``
+     - Every other item (a header neither listed nor crossing, a sketch
+       read, a scan op without its policer part, an empty stage) writes no
+       row and makes no record or policer result.
+   * - vol_records
+     - ``f_record_entry``
+     - For every policer way, the insert records that leave S9 minus the
+       release records equal the way's valid bit after the write of the
+       same cycle. The count starts at the valid bit of the starting table.
+   * - vol_records
+     - ``f_record_pair``
+     - At the event output, as long as no record has been dropped, an
+       insert record finds its way without an open insert and a release
+       record finds it with one.
 
 Every unit reads its settings for an item from the bank that the item
 carries (``bank_cfg[stage[k].ctx.bank]`` in ``shm_vol_top``). Together,
@@ -277,12 +345,15 @@ Further cuts per group remove logic that the properties do not depend on:
        the policer decision at S8 (the row to write and its write enable).
        Any row can then be written, by an item at S8, and the forwarding
        must deliver it.
-   * - vol_skip, vol_keys, vol_expiry, vol_release
+   * - vol_skip, vol_keys, vol_expiry, vol_release, vol_decide,
+       vol_records
      - The same, plus the threshold test and estimate from the sketch and
        the row carried to S8, which is replaced by the reference row (see
        below). vol_skip and vol_release also cut the conform test of a
        listed header, so a listed header can conform or exceed whatever its
-       bucket holds.
+       bucket holds. vol_decide also cuts the scanner's count of due scan
+       ops, so a scan op can be injected in any free cycle that is at
+       least four cycles after the previous one.
    * - vol_verdict
      - The same, plus the policer outcomes at S4 and S8 and the software op
        completions. None of them reaches a sequence number.
@@ -301,10 +372,19 @@ state what the real units guarantee:
   valid code and its hold time is below 2^31 ms,
 * the millisecond clock stays or advances by one in every cycle.
 
+In vol_decide the cut cost figures of every profile follow the bucket
+arithmetic of the specification from a free cost, the item's ``now`` and the
+profile's tolerance in the item's bank: the cost fits exactly when it is at
+most the tolerance, the limit is ``now`` plus the tolerance minus the cost
+when it fits, and ``now_plus_cost`` is ``now`` plus the cost. The
+detected-prefix profile of both banks and the profile of the software
+command are below ``PROFILES``, as the register block enforces.
+
 The epoch, window end and pass flags are free, so any window sequence and
 any overdue state is covered.
 
-vol_skip, vol_keys, vol_expiry and vol_release assume ``f_pol_row``. The
+vol_skip, vol_keys, vol_expiry, vol_release, vol_decide and vol_records
+assume ``f_pol_row``. The
 script cuts the row that the policer carries to S8, and the harness assumes
 that the row the decision reads is the reference row, which is what vol_pol
 proves. The decision itself is not cut in these groups, and vol_skip keeps
@@ -312,6 +392,14 @@ the table read at S3 and the forwarding to the early lookup at S4. vol_pol
 proves the row for any decision to 24 cycles, more than the depth of every
 group that assumes it. The unbounded proof of vol_keys therefore holds under
 an assumption that is proved to 24 cycles.
+
+vol_skip runs on a wrapper, ``shm_vol_formal_one_set``, that assumes every
+header and software op hashes to policer set 0, while scan ops still visit
+both sets. With both sets in use the group timed out twice at 1,200 s on the
+shared host, in its last step, once with smtbmc bitwuzla and once with
+bitwuzla and abc bmc3 side by side. The set compares of the forwarding into
+the early lookup at S4 also feed the row carried to S8, which vol_pol checks
+with both sets in use.
 
 The release group also assumes that no software op is pending, as the scan
 detector's release group does, so software ops in the premise are covered by
@@ -356,11 +444,25 @@ chosen so that every group sees every distance behind a full run:
   reach the early lookup through the S9 and S10 registers and the memory,
 * vol_expiry, 20 cycles: the S10 check up to cycle 18,
 * vol_release, 21 cycles: an entry that expires in cycle 2 at an interval of
-  4 can be late under ``f_release_lag`` from cycle 15, and entries that
-  expire up to cycle 6 are checked to the end of their lag bound,
+  4 can be late under ``f_release_lag`` from cycle 19, the last cycle that
+  the depth checks, so the group checks the first cycle past the lag bound
+  of such an entry and no more,
 * vol_verdict, 28 cycles: verdicts leave from cycle 12 on, so the checks
   cover 15 cycles of verdicts under any pattern of ready, including a stall
-  that closes the input and the drain of the verdict FIFO behind it.
+  that closes the input and the drain of the verdict FIFO behind it,
+* vol_decide, 12 cycles: the S8 checks of cycles 9 and 10 and the S9 check
+  of cycle 10. The decision reads only the item, the row and cut values, and
+  the row is the reference row of an arbitrary starting table, so one item
+  of each kind at S8 already meets every row that the invariants allow. A
+  scan op can reach S8 in cycle 9 because the due count is cut,
+* vol_records, 16 cycles: records leave S9 from cycle 10 and the event
+  output from cycle 11, so the checks cover the records of up to five items
+  in a row and their passage through the event FIFO under any pattern of
+  ready. Each item meets a row of the arbitrary starting table, so one step
+  of the count is checked for every row that the invariants allow. A run of
+  20 cycles (smtbmc bitwuzla) timed out at 1,200 s on the shared host, and
+  a run of 24 cycles (abc bmc3) was stopped after it had passed 16 cycles
+  in 11 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -375,62 +477,114 @@ chosen so that every group sees every distance behind a full run:
      - warm
      - abc bmc3
      - 17 cycles
-     - Pass, 149 s
+     - Pass, 314 s
    * - vol_cms_rule
      - warm
      - abc bmc3
      - 12 cycles
-     - Pass, 322 s
+     - Pass, 554 s
    * - vol_pol
      - warm
      - abc bmc3
      - 24 cycles
-     - Pass, 115 s
+     - Pass, 350 s
    * - vol_skip
      - warm
      - smtbmc bitwuzla
      - 15 cycles
-     - Pass, 448 s
+     - Pass, 520 s
    * - vol_keys
      - warm
      - smtbmc yices
      - unbounded (k-induction of length 3)
-     - Proved, 182 s
+     - Proved, 860 s
    * - vol_expiry
      - warm
      - abc bmc3
      - 20 cycles
-     - Pass, 78 s
+     - Pass, 167 s
    * - vol_release
      - warm
      - smtbmc bitwuzla
      - 21 cycles
-     - Pass, 319 s
+     - Pass, 628 s
    * - vol_verdict
      - warm
      - abc bmc3
      - 28 cycles
-     - Pass, 332 s
+     - Pass, 625 s
    * - vol_commit
      - reset
      - abc pdr
      - unbounded
-     - Proved, 70 s
+     - Proved, 178 s
+   * - vol_decide
+     - warm
+     - smtbmc bitwuzla
+     - 12 cycles
+     - Pass, 280 s
+   * - vol_records
+     - warm
+     - abc bmc3
+     - 16 cycles
+     - Pass, 310 s
 
-Each run time is the wall time of one group in one ``make -j3 vol-formal``
-run on a shared host with a load average of 14 to 25 on 8 cores. The whole
-run took 12 minutes.
+Each run time is the wall time of one group, run by ``make vol-formal`` with
+at most three groups at a time on a shared host with a load average of 35 to
+43 on 8 cores, where a group got about a fifth of a processor. vol_keys,
+for example, took 860 s of wall time and 168 s of processor time. The final
+``make vol-formal`` reports 11 groups passed and none failed.
 
 A bounded pass says nothing about behaviour that the assumptions rule out.
-To show that vol_pol is not vacuous, the forward from S9 at S6 was removed
-from a copy of ``shm_vol_pol``. The group then failed at a depth of 14
-cycles, where an item three ahead writes the row. With the same fault,
-``p_pol_row`` fails in four of the five formal-size scenarios of the meter's
-testbench.
+To show that the new checks reach the logic they are meant for, the
+deliberate test bugs below were each applied to a copy of the RTL, never to
+the product, and the group was run on the copy with its own script. Each
+failure is given as the depth of the first failing check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - Deliberate test bug
+     - Group
+     - Result
+   * - S7 same-set flag of ``shm_vol_pol`` held at 1
+     - vol_pol
+     - Fails ``f_pol_row`` at 12 cycles
+   * - Set compare of the S6 forwarding hop ignored
+     - vol_pol
+     - Fails ``f_pol_row`` at 15 cycles
+   * - Insert takes a free way before the key's own expired way
+     - vol_decide
+     - Fails ``f_ref_insert`` at 11 cycles
+   * - Bucket limit compare made strict (TAT below the limit)
+     - vol_decide
+     - Fails ``f_ref_bucket`` at 11 cycles
+   * - No overflow record for a full set whose stamp is from another
+       window
+     - vol_decide
+     - Fails ``f_ref_overflow`` at 11 cycles
+   * - No release record when an insert reuses the key's own expired way
+       beside a free way
+     - vol_records
+     - Fails ``f_record_entry`` at 12 cycles
+   * - Policer read or delete of an expired entry reports the fields of
+       way 0's empty match
+     - vol_decide
+     - Fails ``f_ref_sw`` at 12 cycles
+   * - Overflow stamp retired only past 64 windows
+     - vol_decide
+     - Fails ``f_ref_scan`` at 11 cycles
 
 With ``shm_vol_props`` bound into ``shm_vol_top``, all 47 scenarios of the
 meter's testbench pass at the full and the formal size, so no concurrent
-assertion of the checker fires on them.
+assertion of the checker fires on them. The same holds with
+``shm_vol_ref_bind.sv`` added to the testbench's file list, which binds
+``shm_vol_pol_ref`` (``p_ref_bucket``, ``p_ref_insert``, ``p_ref_overflow``,
+``p_ref_sw``, ``p_ref_scan``, ``p_ref_other``) and ``shm_vol_record_chk``
+(``p_record_entry``, ``p_record_pair``). In simulation the reference reads
+the row that the RTL carries to S8, which ``p_pol_row`` checks, and the cost
+figures of the real cost unit.
 
 What was not proved
 -------------------
@@ -440,21 +594,27 @@ The checks leave out the following:
 * the live-copy tables and bank selects of the product size, which the RAM
   wrapper uses only above its flop limit,
 * the key, hash and cost units, which are cut,
-* the set compares of the policer forwarding, because with one policer set
-  every item reads and writes the same set. The policer unit testbench runs
-  them at the full size,
 * values beyond those of ``NARROW_DATA`` in the table groups,
-* the policer decision itself (bucket update, insert order, records,
-  software results), which the policer unit testbench checks against its
-  own reference and the top-level scenarios check against the model,
-* ``f_skip_listed`` beyond 15 cycles, where the early lookup of a header
-  meets the decisions of items five to seven ahead. The statement is checked
-  in every simulation as ``p_skip_listed``, and the policer unit checks it as
-  ``a_listed_kept``,
+* the empty row that an initialization item writes, because the warm groups
+  inject none. ``p_ref_other`` checks it in every simulation,
+* the result of a sketch read, apart from the counts that vol_cms_rule
+  checks,
+* the cost figures themselves. vol_decide assumes that the cut figures
+  follow the bucket arithmetic from a free cost, so the product of frame
+  length and rate is left to simulation,
+* records beyond the event FIFO entry when a record has been dropped, and
+  the release that an entry still held at the end of a trace will get.
+  ``f_record_entry`` shows that no entry leaves a way without its release
+  record, but not that the scanner reaches it, which the release groups
+  bound,
+* ``f_skip_listed`` with headers in both policer sets, and beyond 15
+  cycles, where the early lookup of a header meets the decisions of items
+  five to seven ahead. The statement is checked in every simulation as
+  ``p_skip_listed``, and the policer unit checks it as ``a_listed_kept``,
 * software ops in the release premise,
-* ``f_release_bound`` on its own, which needs at least 27 cycles after the
+* ``f_release_bound`` on its own, which needs at least 31 cycles after the
   expiry and cannot fail within 21 cycles. ``f_release_lag`` implies it and
-  can fail within the depth at intervals of 4 to 6 only. The bound at every
+  can fail within the depth at an interval of 4 only. The bound at every
   interval and at the full size is checked in simulation by
   ``p_release_bound`` and ``p_release_lag``,
 * traces longer than the stated depths, so a state that takes longer to
