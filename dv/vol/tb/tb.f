@@ -5,3 +5,6 @@ dv/vol/tb/tb_vol_stream.sv
 dv/vol/tb/tb_vol_power.sv
 formal/vol/shm_vol_shadow.sv
 formal/vol/shm_vol_props.sv
+formal/vol/shm_vol_pol_ref.sv
+formal/vol/shm_vol_record_chk.sv
+formal/vol/shm_vol_ref_bind.sv
