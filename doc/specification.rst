@@ -554,8 +554,9 @@ its own parameters, and neither block copies the other's logic.
        ``fakeram7_256x256`` below, flops up to 4,096 bits
    * - ``shm_rf_1r1w``
      - ``DEPTH``, ``WIDTH``
-     - Register file with a bit mask on ``fakeregfile_128x64``, flops up to
-       4,096 bits
+     - Register file with a bit mask, in flops below 4,096 bits, on
+       ``fakeregfile_64x64`` from 4,096 bits up to 64 rows and on
+       ``fakeregfile_128x64`` above 64 rows
    * - ``shm_remainder``
      - ``IN_W`` (64, 128 or 144), ``REM_W`` (32), ``POLY``
      - Remainder of v(x)·x^REM_W modulo x^REM_W + ``POLY`` as one XOR

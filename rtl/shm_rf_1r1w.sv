@@ -13,10 +13,11 @@ module shm_rf_1r1w #(
     input  logic [WIDTH-1:0] i_wr_mask
 );
 
-  localparam int FLOP_BITS_MAX = 4096;
-  localparam bit USE_FLOPS = (DEPTH * WIDTH) <= FLOP_BITS_MAX;
-  localparam int MACRO_DEPTH = 128;
+  // from 4,096 bits a table goes to macros, of 64 rows for tables up to 64 rows and of 128 above
   localparam int MACRO_WIDTH = 64;
+  localparam int SMALL_MACRO_DEPTH = 64;
+  localparam bit USE_FLOPS = (DEPTH * WIDTH) < (SMALL_MACRO_DEPTH * MACRO_WIDTH);
+  localparam int MACRO_DEPTH = (DEPTH <= SMALL_MACRO_DEPTH) ? SMALL_MACRO_DEPTH : 128;
   localparam int MACRO_AW = $clog2(MACRO_DEPTH);
   localparam int BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -76,17 +77,31 @@ module shm_rf_1r1w #(
       assign bank_wen = i_wr_en && (wr_bank == BANK_W'(b));
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        fakeregfile_128x64 u_macro (
-            .rclk     (i_clk),
-            .wclk     (i_clk),
-            .ren_in   (bank_ren),
-            .raddr_in (macro_rd_addr),
-            .rdata_out(rd_data_tile[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in   (bank_wen),
-            .waddr_in (macro_wr_addr),
-            .wdata_in (wr_data_tile[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in (wr_mask_tile[c*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        if (MACRO_DEPTH == SMALL_MACRO_DEPTH) begin : g_small
+          fakeregfile_64x64 u_macro (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (bank_ren),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(rd_data_tile[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wen_in   (bank_wen),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (wr_data_tile[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (wr_mask_tile[c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_large
+          fakeregfile_128x64 u_macro (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (bank_ren),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(rd_data_tile[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wen_in   (bank_wen),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (wr_data_tile[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (wr_mask_tile[c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
 
