@@ -3,10 +3,13 @@ module shm_vol_cost
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  logic      [          7:2] i_stage_valid,
-    input  logic      [    LEN_W-1:0] i_s2_len,
-    input  logic      [TIME_BITS-1:0] i_s2_now,
-    input  profiles_t                 i_s2_profiles,
+    input  logic      [          7:6] i_stage_valid,
+    input  logic      [    LEN_W-1:0] i_s6_len,
+    /* verilator lint_off UNUSEDSIGNAL */  // each stage reads only part of the profile
+    input  profiles_t                 i_s6_profiles,
+    input  logic      [TIME_BITS-1:0] i_s7_now,
+    input  profiles_t                 i_s7_profiles,
+    /* verilator lint_on UNUSEDSIGNAL */
     output costs_t                    o_s8_cost
 );
 
@@ -20,25 +23,13 @@ module shm_vol_cost
     $error("COST_W does not hold the shifted product");
   end
 
-  // s3 to s6 operands, carried unchanged
-  logic      [          6:3][      LEN_W-1:0] len_r;
-  logic      [          6:3][  TIME_BITS-1:0] now_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // the profile action is applied by the policer
-  profiles_t [          6:3]                  profiles_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [PROFILES-1:0][COST_W-1:0] s7_cost_nxt;
+  logic   [PROFILES-1:0][COST_W-1:0] s7_cost_r;
+  logic   [   TAT_W-1:0]             s7_now72;
+  costs_t                            s8_cost_nxt;
+  costs_t                            s8_cost_r;
 
-  // s7 costs
-  logic      [TIME_BITS-1:0]                  s7_now_r;
-  logic      [ PROFILES-1:0][     COST_W-1:0] s7_cost_nxt;
-  logic      [ PROFILES-1:0][     COST_W-1:0] s7_cost_r;
-  logic      [ PROFILES-1:0][TOLERANCE_W-1:0] s7_tol_r;
-  logic      [    TAT_W-1:0]                  s7_now72;
-
-  // s8 figures
-  costs_t                                     s8_cost_nxt;
-  costs_t                                     s8_cost_r;
-
-  assign s7_now72 = {s7_now_r, TAT_FRAC'(0)};
+  assign s7_now72 = {i_s7_now, TAT_FRAC'(0)};
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_profile
     logic [PRODUCT_W-1:0] product;
@@ -52,13 +43,13 @@ module shm_vol_cost
     logic [    TAT_W-1:0] save_carry;
 
     // s6 length times rate, less the fraction bits dropped
-    assign product = len_r[6] * profiles_r[6][p].rate_mant;
-    assign wide = WIDE_W'(product) << profiles_r[6][p].rate_exp;
+    assign product = i_s6_len * i_s6_profiles[p].rate_mant;
+    assign wide = WIDE_W'(product) << i_s6_profiles[p].rate_exp;
     assign s7_cost_nxt[p] = wide[WIDE_W-1:DROP_W];
 
     // s7 limit in carry-save form
     // the +1 of the negated cost takes the free low carry bit, so the stage keeps one carry chain
-    assign span = {s7_tol_r[p], TAT_FRAC'(0)};
+    assign span = {i_s7_profiles[p].tolerance_ns, TAT_FRAC'(0)};
     assign span_ext = TAT_W'(span);
     assign cost_neg = ~TAT_W'(s7_cost_r[p]);
     assign save_sum = s7_now72 ^ span_ext ^ cost_neg;
@@ -79,28 +70,9 @@ module shm_vol_cost
 
   // stage registers
   always_ff @(posedge i_clk) begin
-    if (i_stage_valid[2]) begin
-      len_r[3]      <= i_s2_len;
-      now_r[3]      <= i_s2_now;
-      profiles_r[3] <= i_s2_profiles;
-    end
-
-    for (int k = 3; k < 6; k++) begin
-      if (i_stage_valid[k]) begin
-        len_r[k+1]      <= len_r[k];
-        now_r[k+1]      <= now_r[k];
-        profiles_r[k+1] <= profiles_r[k];
-      end
-    end
-
     if (i_stage_valid[6]) begin
-      s7_now_r  <= now_r[6];
       s7_cost_r <= s7_cost_nxt;
-      for (int p = 0; p < PROFILES; p++) begin
-        s7_tol_r[p] <= profiles_r[6][p].tolerance_ns;
-      end
     end
-
     if (i_stage_valid[7]) begin
       s8_cost_r <= s8_cost_nxt;
     end
@@ -109,31 +81,37 @@ module shm_vol_cost
   assign o_s8_cost = s8_cost_r;
 
 `ifndef SYNTHESIS
-  // straight-line figures of the s2 item, delayed with the same enables
-  costs_t             ref_s2;
-  costs_t [      7:3] ref_r;
-  logic   [TAT_W-1:0] s8_now72;
+  // straight-line figures, the cost from the s6 item and the rest from the s7 item
+  logic   [PROFILES-1:0][COST_W-1:0] ref_s6;
+  logic   [PROFILES-1:0][COST_W-1:0] ref_s7_r;
+  costs_t                            ref_s7;
+  costs_t                            ref_s8_r;
+  logic   [   TAT_W-1:0]             s8_now72;
 
   always_comb begin
     for (int p = 0; p < PROFILES; p++) begin
       logic [63:0] shifted;
-      shifted = (64'(i_s2_len) * 64'(i_s2_profiles[p].rate_mant)) << i_s2_profiles[p].rate_exp;
-      ref_s2[p].cost = COST_W'(shifted >> DROP_W);
-      ref_s2[p].fits = (64'(ref_s2[p].cost) <= {24'h0, i_s2_profiles[p].tolerance_ns, 8'h0});
-      ref_s2[p].now_plus_cost = {i_s2_now, 8'h0} + TAT_W'(ref_s2[p].cost);
-      ref_s2[p].limit = {i_s2_now, 8'h0} + TAT_W'({i_s2_profiles[p].tolerance_ns, 8'h0}) -
-          TAT_W'(ref_s2[p].cost);
+      shifted   = (64'(i_s6_len) * 64'(i_s6_profiles[p].rate_mant)) << i_s6_profiles[p].rate_exp;
+      ref_s6[p] = COST_W'(shifted >> DROP_W);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PROFILES; p++) begin
+      ref_s7[p].cost = ref_s7_r[p];
+      ref_s7[p].fits = (64'(ref_s7_r[p]) <= {24'h0, i_s7_profiles[p].tolerance_ns, 8'h0});
+      ref_s7[p].now_plus_cost = {i_s7_now, 8'h0} + TAT_W'(ref_s7_r[p]);
+      ref_s7[p].limit = {i_s7_now, 8'h0} + TAT_W'({i_s7_profiles[p].tolerance_ns, 8'h0}) -
+          TAT_W'(ref_s7_r[p]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_stage_valid[2]) begin
-      ref_r[3] <= ref_s2;
+    if (i_stage_valid[6]) begin
+      ref_s7_r <= ref_s6;
     end
-    for (int k = 3; k < 7; k++) begin
-      if (i_stage_valid[k]) begin
-        ref_r[k+1] <= ref_r[k];
-      end
+    if (i_stage_valid[7]) begin
+      ref_s8_r <= ref_s7;
     end
   end
 
@@ -143,9 +121,7 @@ module shm_vol_cost
   for (genvar p = 0; p < PROFILES; p++) begin : g_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_stage_valid[7]
-    ) |-> o_s8_cost[p] == $past(
-        ref_r[7][p]
-    ))
+    ) |-> o_s8_cost[p] == ref_s8_r[p])
     else $error("profile %0d bucket figures disagree with the straight-line sum", p);
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

@@ -197,12 +197,12 @@ module shm_vol_top
       .o_hash (hash_out)
   );
 
-  // s2 to s8 bucket figures of every profile
+  // s6 to s8 bucket figures of every profile
   // the figures serve headers only, and the stages hold for every other item
-  logic [7:2] cost_stage_valid;
+  logic [7:6] cost_stage_valid;
 
   always_comb begin
-    for (int k = 2; k <= 7; k++) begin
+    for (int k = 6; k <= 7; k++) begin
       cost_stage_valid[k] = stage[k].valid && (stage[k].ctx.kind == ITEM_HDR);
     end
   end
@@ -211,9 +211,10 @@ module shm_vol_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_stage_valid(cost_stage_valid),
-      .i_s2_len     (stage[2].len),
-      .i_s2_now     (stage[2].ctx.now),
-      .i_s2_profiles(bank_cfg[stage[2].ctx.bank].profile),
+      .i_s6_len     (stage[6].len),
+      .i_s6_profiles(bank_cfg[stage[6].ctx.bank].profile),
+      .i_s7_now     (stage[7].ctx.now),
+      .i_s7_profiles(bank_cfg[stage[7].ctx.bank].profile),
       .o_s8_cost    (s8_costs)
   );
 
