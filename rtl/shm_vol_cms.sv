@@ -12,6 +12,9 @@ module shm_vol_cms
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [THRESHOLD_BITS-1:0] i_s7_threshold,
     input  logic                           i_s8_listed,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the op decides
+    input  sw_cmd_t                        i_sw_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                           o_s8_cross,
     output logic      [       COUNT_W-1:0] o_s9_estimate,
     output logic                           o_s9_sw_done,
@@ -88,11 +91,12 @@ module shm_vol_cms
   cms_counts_t                                      result;
 
   // tables
-  // software ops look up whatever their op, because the item does not carry it. only
-  // OP_CMS_READ sets cms_read, so the others never reach the macro
+  // a header learns at s4 whether it is listed, so every header looks up its live copy and the
+  // macro access at s6 follows cms_read
   always_comb begin
     case (i_s4.ctx.kind)
-      ITEM_HDR, ITEM_SW, ITEM_SCAN: lookup = i_s4.valid;
+      ITEM_HDR, ITEM_SCAN: lookup = i_s4.valid;
+      ITEM_SW: lookup = i_s4.valid && (i_sw_cmd.op == OP_CMS_READ);
       default: lookup = 1'b0;
     endcase
   end
@@ -278,10 +282,20 @@ module shm_vol_cms
   logic [CMS_DEPTH-1:0] shadow_known[CMS_ROWS];
   cms_cell_t shadow[CMS_ROWS][CMS_DEPTH];
   row_mask_t s8_sequential;
+  logic [6:5] looked_up_r;
 
   assign s5_maint = i_s5.valid && (i_s5.ctx.kind inside {ITEM_INIT, ITEM_SCAN});
   assign s7_scan = i_s7.valid && (i_s7.ctx.kind == ITEM_SCAN);
   assign hdr_unlisted = i_s8.valid && (i_s8.ctx.kind == ITEM_HDR) && !i_s8_listed;
+
+  // lookups carried with their items and cleared by reset like the stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      looked_up_r <= '0;
+    end else begin
+      looked_up_r <= {looked_up_r[5], lookup};
+    end
+  end
 
   // sequential copy of the table, written in item order at s9
   always_ff @(posedge i_clk) begin
@@ -358,6 +372,29 @@ module shm_vol_cms
   a_sw_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s8.valid && (i_s8.ctx.kind == ITEM_SW) |-> wr_en_nxt == '0);
+
+  // ram enables
+  // only a header may look up and then skip the access, because it learns at s4 whether it is
+  // listed
+  a_lookup_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lookup |-> i_s4.valid && (i_s4.ctx.kind != ITEM_INIT));
+
+  a_lookup_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    looked_up_r[6] && (i_s6.ctx.kind != ITEM_HDR) |-> access);
+
+  a_ram_write_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_en_r[0] != '0) |-> $past(
+      i_s8.valid
+  ));
+
+  // a scan op writes a row only to clear its count
+  for (genvar r = 0; r < CMS_ROWS; r++) begin : g_scan_checks
+    a_scan_write_changes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_item && wr_en_nxt[r] |-> wr_nxt[r].data.count != value[r].count);
+  end
 `endif
 
 endmodule

@@ -346,6 +346,21 @@ module shm_vol_pol
   assign s8_scan_or_init = i_s8.valid &&
       ((i_s8.ctx.kind == ITEM_SCAN) || (i_s8.ctx.kind == ITEM_INIT));
 
+  logic [8:4] read_r;
+  logic s8_uses_row;
+
+  // reads issued at s3, carried with their items and cleared by reset like the stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r <= '0;
+    end else begin
+      read_r <= {read_r[7:4], ram_rd_en};
+    end
+  end
+
+  assign s8_uses_row = u_decide.is_hdr || u_decide.is_scan || u_decide.is_sw_insert ||
+      u_decide.is_sw_delete || u_decide.is_sw_read;
+
   a_row_keys_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s9_wr_r |-> keys_unique(s9_row_r.way));
   a_listed_kept :
@@ -387,6 +402,17 @@ module shm_vol_pol
   a_store_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_s8_store |-> (occupancy_inc || (occupancy_r != '0)));
+
+  // ram enables
+  a_read_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r[8] |-> s8_uses_row);
+  a_read_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_rd_en |-> i_s3.valid);
+  a_write_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_wr_en |-> $past(i_s8.valid));
+  a_scan_write_changes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   u_decide.is_scan && s9_wr_nxt |-> (row_nxt != u_decide.row));
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {s9_wr_r, rec_valid_r, sw_done_r, refuse_r, bucket_write_r, occupancy_r}

@@ -344,6 +344,7 @@ module shm_vol_top
       .i_s8          (stage[8]),
       .i_s7_threshold(bank_cfg[stage[7].ctx.bank].threshold),
       .i_s8_listed   (s8_listed),
+      .i_sw_cmd      (sw_cmd),
       .o_s8_cross    (s8_cross),
       .o_s9_estimate (s9_estimate),
       .o_s9_sw_done  (cms_sw_done),

@@ -79,6 +79,7 @@ module tb_vol_cms;
   item_t                          s8;
   logic      [THRESHOLD_BITS-1:0] s7_threshold;
   logic                           s8_listed;
+  sw_cmd_t                        sw_cmd;
   logic                           s8_cross;
   logic      [       COUNT_W-1:0] s9_estimate;
   logic                           s9_sw_done;
@@ -103,6 +104,7 @@ module tb_vol_cms;
       .i_s8          (s8),
       .i_s7_threshold(s7_threshold),
       .i_s8_listed   (s8_listed),
+      .i_sw_cmd      (sw_cmd),
       .o_s8_cross    (s8_cross),
       .o_s9_estimate (s9_estimate),
       .o_s9_sw_done  (s9_sw_done),
@@ -290,7 +292,8 @@ module tb_vol_cms;
     end
 
     // live-copy lookup at s4 and macro access at s6
-    lookup = pipe[4].item.valid && (pipe[4].item.ctx.kind != ITEM_INIT);
+    lookup = pipe[4].item.valid && (pipe[4].item.ctx.kind != ITEM_INIT) &&
+        ((pipe[4].item.ctx.kind != ITEM_SW) || pipe[4].item.cms_read);
     for (int r = 0; r < CMS_ROWS; r++) begin
       ok = (ram_rd_en[r] == lookup) && (!lookup || (ram_rd_addr[r] == pipe[4].item.hash.row_index[r]));
       if (lookup || ram_rd_en[r]) begin
@@ -579,6 +582,13 @@ module tb_vol_cms;
     // cms_read is decided only at s5, so the unit gets a random value at s4
     s4 = pipe[4].item;
     s4.cms_read = 1'(draw(2));
+
+    // the op of a software item at s4 follows its cms_read
+    sw_cmd = $bits(sw_cmd_t)'({draw64(), draw64()});
+    sw_cmd.op = sw_op_e'(draw(5));
+    if (pipe[4].item.valid && (pipe[4].item.ctx.kind == ITEM_SW)) begin
+      sw_cmd.op = pipe[4].item.cms_read ? OP_CMS_READ : sw_op_e'(draw(4));
+    end
     s5 = pipe[5].item;
     s6 = pipe[6].item;
     s7 = pipe[7].item;
@@ -859,6 +869,7 @@ module tb_vol_cms;
     s8 = '0;
     s7_threshold = '0;
     s8_listed = 1'b0;
+    sw_cmd = '0;
 
     restart();
     for (int distance = 1; distance <= DISTANCES; distance++) begin
