@@ -80,20 +80,21 @@ An item accepted or injected in cycle t is in stage Sk in cycle t + k.
    * - S2
      - Row indexes and policer set (``shm_vol_hash``). Scan and
        initialization items take their index and set from their own
-       pointers. The bucket figures of every profile start
-       (``shm_vol_cost``).
+       pointers.
    * - S3
      - Policer read issue
    * - S4
      - Policer row with forwarding, early lookup that decides whether the
-       sketch is read, sketch live-copy lookup
+       sketch is read, sketch live-copy lookup for items that may read the
+       sketch
    * - S5
      - Sketch copy select registered
    * - S6
-     - Sketch macro read, only for items that read the sketch
+     - Sketch macro read, only for items that read the sketch. Bucket cost
+       of every profile (``shm_vol_cost``)
    * - S7
      - Sketch counters with forwarding from items two to five ahead,
-       threshold less increment, bucket figures ready
+       threshold less increment, bucket fit and limit of every profile
    * - S8
      - Last-hop forwarding of both tables from the item one ahead, exact
        policer state, sketch update and threshold test, every policer
@@ -174,6 +175,17 @@ index by the items two to five ahead. At S8 the write of the item one ahead
 replaces them when the index matches. The stamp and overdue checks apply to
 forwarded counters as to RAM counters.
 
+Each row sits behind ``shm_ram_1r1w`` with the read ordering of the scan
+detector's sketch (see the scan detector's specification, Tables). Its two
+copies use ``fakeram7_2048x39`` macros, and its live-copy table of N bits is
+one ``fakeregfile_64x64`` at the full size and flops at the smaller sizes.
+Only items that may read the sketch look up the live copy at S4: headers,
+scan ops and ``OP_CMS_READ``. The copy is read at S6 only for items that read
+the sketch. A header looks up before it is known whether the early lookup
+finds it listed, so a listed header looks up its live copy and skips the
+copy read. No other item enables a sketch memory, and the rows are written
+only at S9 as described above.
+
 Policer
 -------
 
@@ -214,8 +226,11 @@ frame whose cost exceeds the tolerance never conforms, so software sets the
 tolerance to at least the cost of one largest frame. A new entry starts with
 TAT equal to the inserting item's now.
 
-The figures of every profile are computed for every header from S2 to S7
+The figures of every profile are computed for every header ahead of S8
 (``shm_vol_cost``), so S8 only selects the entry's profile, compares and adds.
+The cost is formed at S6 from the frame length and the rates of the header's
+bank, and the fit and the limit at S7 from the cost, now and the tolerances.
+Only these figures are registered between the stages.
 
 Headers at S8
 ~~~~~~~~~~~~~
@@ -357,8 +372,8 @@ accepted from the next cycle carry the new bank.
 
 The window length and scan interval of the active bank are used by the time
 base and the scanner from the cycle after the flip. The key mode and metric
-are used at S1, the profiles' rates and tolerances from S2, the threshold at
-S7, the hold time and detected-prefix profile at S8 and the profiles'
+are used at S1, the profiles' rates at S6, their tolerances and the threshold
+at S7, the hold time and detected-prefix profile at S8 and the profiles'
 actions at S10, each from the item's own bank. An entry keeps its profile
 number, so a commit that changes a profile's rate applies to every entry of
 that profile from the first header of the new bank.
