@@ -183,8 +183,9 @@ Only items that may read the sketch look up the live copy at S4: headers,
 scan ops and ``OP_CMS_READ``. The copy is read at S6 only for items that read
 the sketch. A header looks up before it is known whether the early lookup
 finds it listed, so a listed header looks up its live copy and skips the
-copy read. No other item enables a sketch memory, and the rows are written
-only at S9 as described above.
+copy read. No other item reads a sketch memory. Rows are written only at S9,
+by the headers above and by the scan and initialization items (see Scanning
+and Initialization).
 
 Policer
 -------
