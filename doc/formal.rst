@@ -13,9 +13,9 @@ behaviour of the RTL.
 A reference module, ``shm_shadow``, holds what a sequential machine would
 hold: a copy of each table written with every table write at S9, the count
 of verdicts sent, the number of headers still owed a verdict, the settings
-sampled at S0 for each stage, and the wait of every expired blacklist entry.
-It also applies the sketch rules of the specification to the reference row of
-the item at S8 and predicts the outcome, the insert request and the row that
+sampled at S0 for each stage, and the wait of every expired blacklist entry
+(see Release bound checker). It also applies the sketch rules of the
+specification to the reference row of the item at S8 and predicts the outcome, the insert request and the row that
 the item writes at S9. The same module feeds both the one-expression
 assertions of the harness and the concurrent assertions of ``shm_props``,
 which is bound into ``shm_top`` in the Verilator testbench.
@@ -206,13 +206,68 @@ ops visits the entry's set, and its write at S9 follows 9 cycles after
 injection, which gives e - 1 + ``BL_SETS * SCAN_INTERVAL`` + W - 1 + 9. With
 W at most 16 this is the bound, and with W itself it is the lag form.
 
-The reference keeps a wait counter, a premise flag and the largest scan
-interval seen for every blacklist way. The wait restarts when a write at S9
-puts another entry into the way, because a refresh or replacement can store
-an entry that is already expired on arrival (its item sampled the
-millisecond clock at S0, up to 9 ticks earlier). The way then stays expired
-without a break, but the new entry's wait starts with its write. The
+Release bound checker
+---------------------
+
+The reference keeps, for every blacklist way, the wait, the premise flag and
+the largest scan interval of its current expired run, as of the last cycle
+in which its set was visited. The wait restarts when a write at S9 puts
+another entry into the way, because a refresh or replacement can store an
+entry that is already expired on arrival (its item sampled the millisecond
+clock at S0, up to 9 ticks earlier). The way then stays expired without a
+break, but the new entry's wait starts with its write. The
 ``refresh_expired`` scenario produces such chains of refreshes.
+
+A set is visited in a cycle when it is written at S9, when a cursor that
+takes ``CHECK_SETS`` sets per cycle reaches it, and in every cycle with reset
+or a new scan interval. A visit checks every cycle since the previous visit
+of the set. The run is late in cycle t when its wait in t exceeds the bound
+and the premise held from its first expired cycle to t - 1, and the earliest
+such t is the one tested, because the wait grows and the premise only
+breaks. A run that began after the previous visit began in the cycle after
+it or, for an entry that was live at that visit, at the millisecond tick
+that reached its expiry. That cycle is read from a ring of recent tick
+cycles, which relies on the millisecond clock of the time base stepping by
+at most one per cycle and restarting at zero with reset. Whether the premise
+held is read from a ring of the premise run lengths of recent cycles. The
+scan interval cannot change between two visits of a set, because a new
+interval visits every set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Size
+     - Sets visited per cycle
+     - Cycles between cursor visits
+     - Late entry reported
+   * - formal (1 set)
+     - 1
+     - 1
+     - in the cycle it passes the bound
+   * - layout (256 sets)
+     - 16
+     - 16
+     - up to 15 cycles later
+   * - full (1,024 sets)
+     - 16
+     - 64
+     - up to 63 cycles later
+
+A write at S9 adds one visit, so the work per cycle does not depend on the
+table size, except in the cycles with reset or a new interval, which visit
+every set. At the full size, a check of every entry in every cycle took most
+of the simulation time. The scenarios ``expire_4096`` (74,300 cycles) and
+``release`` (17,300 cycles) took 55 s and 14.5 s of processor time with it,
+and take 1.2 s and 0.3 s with the visits (Verilator's own figure for one run
+of the testbench that ``make tb`` builds, on the stimulus of ``make test``). A late entry is reported by the next visit of its set, which
+gives the verdict that a check of every entry in every cycle gives, later by
+up to the cursor period. When a simulation ends, the cycles since each set's
+last visit are checked once more (``p_release_end``), so a scenario that ends
+before the next visit still fails. The cycles before a reset in the middle of
+a scenario are not covered in this way, because the assertions are disabled
+during reset, so at the full size a late release in the last 63 cycles before
+such a reset is not reported.
 
 Assumptions and abstractions
 ----------------------------
