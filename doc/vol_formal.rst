@@ -14,11 +14,12 @@ A reference module, ``shm_vol_shadow``, holds what a sequential machine
 would hold: a copy of every sketch row and of the policer table written with
 every table write at S9, the number of verdicts sent and of headers still
 owed one, the bank that each item took at S0 and the contents of both banks
-one cycle back, and the wait of every expired policer entry. It applies the
-sketch rules of the specification to the counters of the item at S8. The
-same module feeds both the one-expression assertions of the harness and the
-concurrent assertions of ``shm_vol_props``, which is bound into
-``shm_vol_top`` in the Verilator testbench.
+one cycle back, and the wait of every expired policer entry (see Release
+bound checker). It applies the sketch rules of the specification to the
+counters of the item at S8. The same module feeds both the one-expression
+assertions of the harness and the concurrent assertions of
+``shm_vol_props``, which is bound into ``shm_vol_top`` in the Verilator
+testbench.
 
 Starting state
 --------------
@@ -227,14 +228,55 @@ One of the next ``POL_SETS`` ops visits the entry's set, and its write at S9
 follows 9 cycles after injection. With W at most 16 this gives the bound,
 and with W itself the lag form.
 
-The reference keeps a wait counter, a premise flag and the largest scan
-interval seen for every policer way. The wait restarts when a write at S9
-puts another entry into the way, because a reused or replaced entry can be
+Release bound checker
+---------------------
+
+The reference keeps, for every policer way, the wait, the premise flag and
+the largest scan interval of its current expired run, as of the last cycle
+in which its set was visited. The wait restarts when a write at S9 puts
+another entry into the way, because a reused or replaced entry can be
 expired on arrival (its item sampled the millisecond clock at S0, up to 9
 ticks earlier). The premise flag is cleared in the first cycle of a warm
 start. The scanner restarts there, as if a scan op had been injected in that
 cycle, so an entry that is already expired then has no scan op before its
 expiry, and its wait is not checked.
+
+The visits follow the scan detector's checker. A set is visited when it is
+written at S9, when a cursor that takes ``CHECK_SETS`` sets per cycle
+reaches it, and in every cycle with reset or a new scan interval, and a
+visit checks every cycle since the previous visit of the set. The first
+expired cycle of a run that began between two visits comes from a ring of
+recent millisecond tick cycles, and the premise from a ring of the premise
+run lengths of recent cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Size
+     - Sets visited per cycle
+     - Cycles between cursor visits
+     - Late entry reported
+   * - formal
+     - every set
+     - 1
+     - in the cycle it passes the bound
+   * - layout (64 sets)
+     - 16
+     - 4
+     - up to 3 cycles later
+   * - full (256 sets)
+     - 16
+     - 16
+     - up to 15 cycles later
+
+At the formal size every set is visited in every cycle, so the check does
+not depend on the millisecond clock stepping by one, which the groups with a
+cut time base do not give. When a simulation ends, the cycles since each
+set's last visit are checked once more (``p_release_end``). A late release in
+the last cycles before a reset in the middle of a scenario, up to 15 at the
+full size, is not reported, because the assertions are disabled during
+reset.
 
 Assumptions and abstractions
 ----------------------------

@@ -222,58 +222,230 @@ module shm_vol_shadow
       (({1'b0, busy_run_r} + (RUN_W + 1)'(SCAN_GAP - 1)) < {1'b0, i_scan_interval});
 
   // release bound
-  // the wait of an entry runs from the first cycle in which it reads as expired, and a write that
-  // puts another entry into the way restarts it, because a reused or replaced entry can be expired
-  // on arrival
-  logic [POL_SETS-1:0][POL_WAYS-1:0]                         expired;
-  logic [POL_SETS-1:0][POL_WAYS-1:0]                         replaced;
-  logic [POL_SETS-1:0][POL_WAYS-1:0][            WAIT_W-1:0] wait_r;
-  logic [POL_SETS-1:0][POL_WAYS-1:0]                         premise_r;
-  logic [POL_SETS-1:0][POL_WAYS-1:0][SCAN_INTERVAL_BITS-1:0] interval_r;
-  logic [POL_SETS-1:0][POL_WAYS-1:0][            WAIT_W-1:0] bound;
-  logic [POL_SETS-1:0][POL_WAYS-1:0][            WAIT_W-1:0] lag_bound;
-  logic [POL_SETS-1:0][POL_WAYS-1:0]                         checked;
+  // every entry keeps the state of its current expired run (wait, premise, largest interval) as of
+  // the last cycle its set was visited. a set is visited when it is written at s9, by a cursor that
+  // takes CHECK_SETS sets a cycle, and by every set in a cycle with reset or a new scan interval.
+  // a visit checks every cycle since the previous visit of the set, so a late entry is reported
+  // by the next visit, and at the formal size, where the cursor takes every set, in the cycle the
+  // bound is passed. the interval cannot change between two visits, because a change visits all sets.
+  localparam int CHECK_SETS = (POL_SETS < 16) ? POL_SETS : 16;
+  localparam int VISIT_PERIOD = POL_SETS / CHECK_SETS;
+  localparam int CURSOR_W = (VISIT_PERIOD > 1) ? $clog2(VISIT_PERIOD) : 1;
+  localparam int RING = 2 * VISIT_PERIOD;
+  localparam int RING_W = $clog2(RING);
+  localparam int CYCLE_W = RING_W + 2;
+
+  typedef struct packed {
+    logic                          started;
+    logic                          premise;
+    logic [WAIT_W-1:0]             wait_count;
+    logic [SCAN_INTERVAL_BITS-1:0] interval;
+  } run_t;
+
+  typedef run_t [POL_WAYS-1:0] run_row_t;
+
+  typedef struct packed {
+    logic     late;
+    logic     lag;
+    run_row_t runs;
+  } visit_t;
+
+  logic     [           CYCLE_W-1:0] now_r;
+  logic     [           MS_BITS-1:0] ms_prev_r;
+  logic     [SCAN_INTERVAL_BITS-1:0] interval_r;
+  logic     [            WAIT_W-1:0] clean_r;
+  logic     [            WAIT_W-1:0] clean_nxt;
+  logic     [           CYCLE_W-1:0] tick_ring_r  [    RING];
+  logic     [            WAIT_W-1:0] clean_ring_r [    RING];
+  logic     [          CURSOR_W-1:0] cursor_r;
+  logic     [           CYCLE_W-1:0] visit_cycle_r[POL_SETS];
+  logic     [           MS_BITS-1:0] visit_ms_r   [POL_SETS];
+  run_row_t                          runs_r       [POL_SETS];
+  logic                              sweep;
+  logic                              ms_tick;
+
+  assign sweep = !i_rst_n || (i_scan_interval != interval_r);
+  assign ms_tick = i_ms != ms_prev_r;
+  assign clean_nxt = !premise ? '0 : (clean_r == '1) ? clean_r : clean_r + WAIT_W'(1);
+
+  function automatic logic [WAIT_W-1:0] release_bound(logic [SCAN_INTERVAL_BITS-1:0] interval);
+    return WAIT_W'(POL_SETS) * WAIT_W'(interval) + WAIT_W'(RELEASE_MARGIN);
+  endfunction
 
   // the lag form replaces the 15 cycles of the margin by min(16, interval - 3) - 1, the longest
   // wait for a usable free cycle at that interval. it implies the bound and fails at a smaller depth.
+  function automatic logic [WAIT_W-1:0] lag_bound(logic [SCAN_INTERVAL_BITS-1:0] interval);
+    if (interval < SCAN_INTERVAL_BITS'(FREE_WINDOW + SCAN_GAP - 1)) begin
+      return WAIT_W'(POL_SETS + 1) * WAIT_W'(interval) +
+          WAIT_W'(RELEASE_MARGIN - FREE_WINDOW - SCAN_GAP + 1);
+    end
+    return release_bound(interval);
+  endfunction
+
+  // the cursor is not reset, so its value is masked to the period
+  function automatic logic [POL_SET_W-1:0] cursor_set(int slot);
+    return POL_SET_W'(slot * VISIT_PERIOD) + (POL_SET_W'(cursor_r) & POL_SET_W'(VISIT_PERIOD - 1));
+  endfunction
+
+  // a run is late in some cycle t since the last visit when its wait in t exceeds the bound and the
+  // premise held from its start to t - 1. the earliest such t is the one to test, because the wait
+  // grows and the premise only breaks.
+  function automatic logic late_since(logic [WAIT_W-1:0] wait_count, logic [WAIT_W-1:0] bound,
+                                      logic [CYCLE_W-1:0] gap, logic base_ok,
+                                      logic [WAIT_W-1:0] base_age, logic past_only);
+    logic [WAIT_W-1:0] back;
+    logic [WAIT_W-1:0] clean;
+    if (!base_ok || (wait_count <= bound)) begin
+      return 1'b0;
+    end
+    back = wait_count - bound - WAIT_W'(1);
+    if (back > WAIT_W'(gap - CYCLE_W'(1))) begin
+      back = WAIT_W'(gap - CYCLE_W'(1));
+    end
+    if (back < WAIT_W'(past_only)) begin
+      return 1'b0;
+    end
+    clean = clean_ring_r[RING_W'(now_r-CYCLE_W'(1)-CYCLE_W'(back))];
+    return clean >= base_age - back;
+  endfunction
+
+  function automatic visit_t visit(logic [POL_SET_W-1:0] set, logic past_only);
+    visit_t result;
+    logic [CYCLE_W-1:0] gap;
+    gap = now_r - visit_cycle_r[set];
+    result = '0;
+    for (int w = 0; w < POL_WAYS; w++) begin
+      logic valid;
+      logic [MS_BITS-1:0] expiry;
+      run_t run;
+      logic [WAIT_W-1:0] wait_count;
+      logic [WAIT_W-1:0] base_age;
+      logic [WAIT_W-1:0] sum;
+      logic [CYCLE_W-1:0] tick_age;
+      logic base_ok;
+      valid = pol_table_r[set].way[w].valid && !pol_table_r[set].way[w].is_static;
+      expiry = pol_table_r[set].way[w].expiry;
+      run = runs_r[set][w];
+      if (valid && !expiry_live(expiry, i_ms)) begin
+        if (run.started) begin
+          sum = run.wait_count + WAIT_W'(gap);
+          wait_count = (sum < run.wait_count) ? '1 : sum;
+          base_age = WAIT_W'(gap);
+          base_ok = run.premise;
+          if (interval_r > run.interval) begin
+            run.interval = interval_r;
+          end
+        end else begin
+          // the run began in the cycle after the visit, or later at the tick that reached the
+          // expiry when the entry was still live at the visit
+          wait_count = WAIT_W'(gap - CYCLE_W'(1));
+          if (expiry_live(expiry, visit_ms_r[set])) begin
+            tick_age = (ms_tick && (expiry == i_ms)) ? '0 : now_r - tick_ring_r[RING_W'(expiry)];
+            if (WAIT_W'(tick_age) < wait_count) begin
+              wait_count = WAIT_W'(tick_age);
+            end
+          end
+          base_age = wait_count;
+          base_ok = 1'b1;
+          run.interval = interval_r;
+        end
+        result.late |= late_since(
+            wait_count, release_bound(run.interval), gap, base_ok, base_age, past_only
+        );
+        result.lag |= late_since(
+            wait_count, lag_bound(run.interval), gap, base_ok, base_age, past_only
+        );
+        run.started = 1'b1;
+        run.wait_count = wait_count;
+        run.premise = base_ok && (clean_ring_r[RING_W'(now_r-CYCLE_W'(1))] >= base_age);
+      end else begin
+        run = '0;
+      end
+      result.runs[w] = run;
+    end
+    return result;
+  endfunction
+
   always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */  // the flags only, the runs are stored below
+    visit_t result;
+    /* verilator lint_on UNUSEDSIGNAL */
     o_release_late = 1'b0;
     o_release_lag  = 1'b0;
-    for (int s = 0; s < POL_SETS; s++) begin
-      for (int w = 0; w < POL_WAYS; w++) begin
-        expired[s][w] = pol_table_r[s].way[w].valid && !entry_live(pol_table_r[s].way[w], i_ms);
-        replaced[s][w] = i_pol_wr_en && (i_pol_wr_set == POL_SET_W'(s)) &&
-            (i_pol_wr_row.way[w] != pol_table_r[s].way[w]);
-        checked[s][w] = expired[s][w] && premise_r[s][w];
-        bound[s][w] = WAIT_W'(POL_SETS) * WAIT_W'(interval_r[s][w]) + WAIT_W'(RELEASE_MARGIN);
-        if (interval_r[s][w] < SCAN_INTERVAL_BITS'(FREE_WINDOW + SCAN_GAP - 1)) begin
-          lag_bound[s][w] = WAIT_W'(POL_SETS + 1) * WAIT_W'(interval_r[s][w]) +
-              WAIT_W'(RELEASE_MARGIN - FREE_WINDOW - SCAN_GAP + 1);
-        end else begin
-          lag_bound[s][w] = bound[s][w];
-        end
-        o_release_late |= checked[s][w] && (wait_r[s][w] > bound[s][w]);
-        o_release_lag |= checked[s][w] && (wait_r[s][w] > lag_bound[s][w]);
+    if (sweep) begin
+      for (int s = 0; s < POL_SETS; s++) begin
+        result = visit(POL_SET_W'(s), 1'b0);
+        o_release_late |= result.late;
+        o_release_lag |= result.lag;
+      end
+    end else begin
+      for (int k = 0; k < CHECK_SETS; k++) begin
+        result = visit(cursor_set(k), 1'b0);
+        o_release_late |= result.late;
+        o_release_lag |= result.lag;
+      end
+      if (i_pol_wr_en) begin
+        result = visit(i_pol_wr_set, 1'b0);
+        o_release_late |= result.late;
+        o_release_lag |= result.lag;
       end
     end
   end
 
+  // time, premise and interval history
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < POL_SETS; s++) begin
-      for (int w = 0; w < POL_WAYS; w++) begin
-        if (!i_rst_n || !expired[s][w] || replaced[s][w]) begin
-          wait_r[s][w] <= '0;
-          premise_r[s][w] <= 1'b1;
-          interval_r[s][w] <= i_scan_interval;
-        end else begin
-          if (wait_r[s][w] != '1) begin
-            wait_r[s][w] <= wait_r[s][w] + WAIT_W'(1);
-          end
-          premise_r[s][w] <= premise_r[s][w] && premise;
-          if (i_scan_interval > interval_r[s][w]) begin
-            interval_r[s][w] <= i_scan_interval;
+    now_r <= now_r + CYCLE_W'(1);
+    cursor_r <= cursor_r + CURSOR_W'(1);
+    ms_prev_r <= i_ms;
+    interval_r <= i_scan_interval;
+    clean_r <= clean_nxt;
+    clean_ring_r[RING_W'(now_r)] <= clean_nxt;
+    if (ms_tick) begin
+      tick_ring_r[RING_W'(i_ms)] <= now_r;
+    end
+  end
+
+  // visits
+  // a write that changes a way starts its run afresh, and reset starts every run afresh with the
+  // millisecond clock at zero
+  always_ff @(posedge i_clk) begin
+    /* verilator lint_off UNUSEDSIGNAL */  // the runs only, the flags are taken above
+    visit_t result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    if (!i_rst_n) begin
+      for (int s = 0; s < POL_SETS; s++) begin
+        visit_cycle_r[s] <= now_r;
+        visit_ms_r[s] <= '0;
+        runs_r[s] <= '0;
+      end
+    end else begin
+      if (sweep) begin
+        for (int s = 0; s < POL_SETS; s++) begin
+          result = visit(POL_SET_W'(s), 1'b0);
+          visit_cycle_r[s] <= now_r;
+          visit_ms_r[s] <= i_ms;
+          runs_r[s] <= result.runs;
+        end
+      end else begin
+        for (int k = 0; k < CHECK_SETS; k++) begin
+          logic [POL_SET_W-1:0] set;
+          set = cursor_set(k);
+          result = visit(set, 1'b0);
+          visit_cycle_r[set] <= now_r;
+          visit_ms_r[set] <= i_ms;
+          runs_r[set] <= result.runs;
+        end
+      end
+      if (i_pol_wr_en) begin
+        result = visit(i_pol_wr_set, 1'b0);
+        for (int w = 0; w < POL_WAYS; w++) begin
+          if (i_pol_wr_row.way[w] != pol_table_r[i_pol_wr_set].way[w]) begin
+            result.runs[w] = '0;
           end
         end
+        visit_cycle_r[i_pol_wr_set] <= now_r;
+        visit_ms_r[i_pol_wr_set] <= i_ms;
+        runs_r[i_pol_wr_set] <= result.runs;
       end
     end
   end
@@ -322,5 +494,23 @@ module shm_vol_shadow
 
   assign o_stage_bank  = stage_bank_r;
   assign o_s10_actions = actions_r[ACTION_STAGE];
+
+`ifndef SYNTHESIS
+  // the cycles since the last visit of each set are checked once more when the simulation ends,
+  // except the current cycle, which no clocked assertion has sampled
+  final begin
+    if (i_rst_n) begin
+      for (int s = 0; s < POL_SETS; s++) begin
+        /* verilator lint_off UNUSEDSIGNAL */
+        visit_t result;
+        /* verilator lint_on UNUSEDSIGNAL */
+        result = visit(POL_SET_W'(s), 1'b1);
+        p_release_end :
+        assert (!result.late && !result.lag)
+        else $error("set %0d holds an entry past its release bound", s);
+      end
+    end
+  end
+`endif
 
 endmodule
