@@ -254,15 +254,23 @@ interval visits every set.
      - 64
      - up to 63 cycles later
 
+At the formal size the gap between two visits is the constant one, so the
+formal model holds neither ring and keeps the per-way state of a check of
+every entry in every cycle.
+
 A write at S9 adds one visit, so the work per cycle does not depend on the
 table size, except in the cycles with reset or a new interval, which visit
 every set. At the full size, a check of every entry in every cycle took most
 of the simulation time. The scenarios ``expire_4096`` (74,300 cycles) and
 ``release`` (17,300 cycles) took 55 s and 14.5 s of processor time with it,
 and take 1.2 s and 0.3 s with the visits (Verilator's own figure for one run
-of the testbench that ``make tb`` builds, on the stimulus of ``make test``). A late entry is reported by the next visit of its set, which
-gives the verdict that a check of every entry in every cycle gives, later by
-up to the cursor period. When a simulation ends, the cycles since each set's
+of the testbench that ``make tb`` builds, on the stimulus of ``make test``).
+
+A late entry is reported by the next visit of its set, which gives the
+verdict that a check of every entry in every cycle gives, later by up to the
+cursor period. With the scanner changed on a copy of the RTL to skip
+blacklist set 5, ``expire_4096`` fails ``p_release_lag`` 8 cycles after the
+cycle in which the check of every entry failed it. When a simulation ends, the cycles since each set's
 last visit are checked once more (``p_release_end``), so a scenario that ends
 before the next visit still fails. The cycles before a reset in the middle of
 a scenario are not covered in this way, because the assertions are disabled

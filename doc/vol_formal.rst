@@ -270,6 +270,19 @@ run lengths of recent cycles.
      - 16
      - up to 15 cycles later
 
+The work per cycle does not depend on the table size, except in the cycles
+with reset or a new interval, which visit every set. The scenario
+``release_interval_2048`` (529,000 cycles) took 136 s of processor time with
+a check of every entry in every cycle and takes 6.7 s with the visits
+(Verilator's own figure for one run of the testbench that ``make vol-tb``
+builds, on the stimulus of ``make vol-test``).
+
+With the scanner changed on a copy of the RTL to skip every odd policer
+set, ``release_interval_4`` fails ``p_release_bound`` 15 cycles after the
+cycle in which the check of every entry failed ``p_release_lag``. Both flags
+are raised by the same visit there, and the simulation stops at the first
+assertion that fails.
+
 At the formal size every set is visited in every cycle, so the check does
 not depend on the millisecond clock stepping by one, which the groups with a
 cut time base do not give. When a simulation ends, the cycles since each

@@ -305,14 +305,16 @@ module shm_vol_shadow
     if (back < WAIT_W'(past_only)) begin
       return 1'b0;
     end
-    clean = clean_ring_r[RING_W'(now_r-CYCLE_W'(1)-CYCLE_W'(back))];
+    clean = (back == '0) ? clean_r : clean_ring_r[RING_W'(now_r-CYCLE_W'(1)-CYCLE_W'(back))];
     return clean >= base_age - back;
   endfunction
 
   function automatic visit_t visit(logic [POL_SET_W-1:0] set, logic past_only);
     visit_t result;
     logic [CYCLE_W-1:0] gap;
-    gap = now_r - visit_cycle_r[set];
+    // with a period of one every set is visited in every cycle, and the constant keeps the rings and
+    // the tick lookup out of the formal model
+    gap = (VISIT_PERIOD == 1) ? CYCLE_W'(1) : now_r - visit_cycle_r[set];
     result = '0;
     for (int w = 0; w < POL_WAYS; w++) begin
       logic valid;
@@ -357,7 +359,7 @@ module shm_vol_shadow
         );
         run.started = 1'b1;
         run.wait_count = wait_count;
-        run.premise = base_ok && (clean_ring_r[RING_W'(now_r-CYCLE_W'(1))] >= base_age);
+        run.premise = base_ok && (clean_r >= base_age);
       end else begin
         run = '0;
       end
