@@ -335,6 +335,7 @@ module shm_shadow
   // bound is passed. the interval cannot change between two visits, because a change visits all sets.
   localparam int CHECK_SETS = (BL_SETS < 16) ? BL_SETS : 16;
   localparam int VISIT_PERIOD = BL_SETS / CHECK_SETS;
+  localparam bit CURSOR_ALL = VISIT_PERIOD == 1;
   localparam int CURSOR_W = (VISIT_PERIOD > 1) ? $clog2(VISIT_PERIOD) : 1;
   localparam int RING = 2 * VISIT_PERIOD;
   localparam int RING_W = $clog2(RING);
@@ -415,6 +416,15 @@ module shm_shadow
     return clean >= base_age - back;
   endfunction
 
+  function automatic run_row_t after_write(logic [BL_SET_W-1:0] set, run_row_t runs);
+    for (int w = 0; w < BL_WAYS; w++) begin
+      if (i_bl_wr_en && (i_bl_wr_set == set) && (i_bl_wr_row[w] != bl_table_r[set][w])) begin
+        runs[w] = '0;
+      end
+    end
+    return runs;
+  endfunction
+
   function automatic visit_t visit(logic [BL_SET_W-1:0] set, logic past_only);
     visit_t result;
     logic [CYCLE_W-1:0] gap;
@@ -472,29 +482,29 @@ module shm_shadow
     return result;
   endfunction
 
+  // where the cursor takes every set in every cycle, the sweeps and write visits repeat its visits
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */  // the flags only, the runs are stored below
     visit_t result;
     /* verilator lint_on UNUSEDSIGNAL */
     o_release_late = 1'b0;
     o_release_lag  = 1'b0;
-    if (sweep) begin
+    for (int k = 0; k < CHECK_SETS; k++) begin
+      result = visit(cursor_set(k), 1'b0);
+      o_release_late |= result.late;
+      o_release_lag  |= result.lag;
+    end
+    if (!CURSOR_ALL && sweep) begin
       for (int s = 0; s < BL_SETS; s++) begin
         result = visit(BL_SET_W'(s), 1'b0);
         o_release_late |= result.late;
         o_release_lag  |= result.lag;
       end
-    end else begin
-      for (int k = 0; k < CHECK_SETS; k++) begin
-        result = visit(cursor_set(k), 1'b0);
-        o_release_late |= result.late;
-        o_release_lag  |= result.lag;
-      end
-      if (i_bl_wr_en) begin
-        result = visit(i_bl_wr_set, 1'b0);
-        o_release_late |= result.late;
-        o_release_lag  |= result.lag;
-      end
+    end
+    if (!CURSOR_ALL && i_bl_wr_en) begin
+      result = visit(i_bl_wr_set, 1'b0);
+      o_release_late |= result.late;
+      o_release_lag  |= result.lag;
     end
   end
 
@@ -525,33 +535,27 @@ module shm_shadow
         runs_r[s] <= '0;
       end
     end else begin
-      if (sweep) begin
+      for (int k = 0; k < CHECK_SETS; k++) begin
+        logic [BL_SET_W-1:0] set;
+        set = cursor_set(k);
+        result = visit(set, 1'b0);
+        visit_cycle_r[set] <= now_r;
+        visit_ms_r[set] <= i_ms;
+        runs_r[set] <= after_write(set, result.runs);
+      end
+      if (!CURSOR_ALL && sweep) begin
         for (int s = 0; s < BL_SETS; s++) begin
           result = visit(BL_SET_W'(s), 1'b0);
           visit_cycle_r[s] <= now_r;
           visit_ms_r[s] <= i_ms;
-          runs_r[s] <= result.runs;
-        end
-      end else begin
-        for (int k = 0; k < CHECK_SETS; k++) begin
-          logic [BL_SET_W-1:0] set;
-          set = cursor_set(k);
-          result = visit(set, 1'b0);
-          visit_cycle_r[set] <= now_r;
-          visit_ms_r[set] <= i_ms;
-          runs_r[set] <= result.runs;
+          runs_r[s] <= after_write(BL_SET_W'(s), result.runs);
         end
       end
-      if (i_bl_wr_en) begin
+      if (!CURSOR_ALL && i_bl_wr_en) begin
         result = visit(i_bl_wr_set, 1'b0);
-        for (int w = 0; w < BL_WAYS; w++) begin
-          if (i_bl_wr_row[w] != bl_table_r[i_bl_wr_set][w]) begin
-            result.runs[w] = '0;
-          end
-        end
         visit_cycle_r[i_bl_wr_set] <= now_r;
         visit_ms_r[i_bl_wr_set] <= i_ms;
-        runs_r[i_bl_wr_set] <= result.runs;
+        runs_r[i_bl_wr_set] <= after_write(i_bl_wr_set, result.runs);
       end
     end
   end
