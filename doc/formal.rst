@@ -210,8 +210,8 @@ Release bound checker
 ---------------------
 
 The reference keeps, for every blacklist way, the wait, the premise flag and
-the largest scan interval of its current expired run, as of the last cycle
-in which its set was visited. The wait restarts when a write at S9 puts
+the largest scan interval of its current expired run as they stand in the
+cycle after the last visit of its set. The wait restarts when a write at S9 puts
 another entry into the way, because a refresh or replacement can store an
 entry that is already expired on arrival (its item sampled the millisecond
 clock at S0, up to 9 ticks earlier). The way then stays expired without a
@@ -263,7 +263,7 @@ table size, except in the cycles with reset or a new interval, which visit
 every set. At the full size, a check of every entry in every cycle took most
 of the simulation time. The scenarios ``expire_4096`` (74,300 cycles) and
 ``release`` (17,300 cycles) took 55 s and 14.5 s of processor time with it,
-and take 1.2 s and 0.3 s with the visits (Verilator's own figure for one run
+and take 1.4 s and 0.2 s with the visits (Verilator's own figure for one run
 of the testbench that ``make tb`` builds, on the stimulus of ``make test``).
 
 A late entry is reported by the next visit of its set, which gives the
