@@ -232,8 +232,8 @@ Release bound checker
 ---------------------
 
 The reference keeps, for every policer way, the wait, the premise flag and
-the largest scan interval of its current expired run, as of the last cycle
-in which its set was visited. The wait restarts when a write at S9 puts
+the largest scan interval of its current expired run as they stand in the
+cycle after the last visit of its set. The wait restarts when a write at S9 puts
 another entry into the way, because a reused or replaced entry can be
 expired on arrival (its item sampled the millisecond clock at S0, up to 9
 ticks earlier). The premise flag is cleared in the first cycle of a warm
@@ -273,7 +273,7 @@ run lengths of recent cycles.
 The work per cycle does not depend on the table size, except in the cycles
 with reset or a new interval, which visit every set. The scenario
 ``release_interval_2048`` (529,000 cycles) took 136 s of processor time with
-a check of every entry in every cycle and takes 6.7 s with the visits
+a check of every entry in every cycle and takes 7.5 s with the visits
 (Verilator's own figure for one run of the testbench that ``make vol-tb``
 builds, on the stimulus of ``make vol-test``).
 

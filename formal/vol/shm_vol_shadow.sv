@@ -222,12 +222,13 @@ module shm_vol_shadow
       (({1'b0, busy_run_r} + (RUN_W + 1)'(SCAN_GAP - 1)) < {1'b0, i_scan_interval});
 
   // release bound
-  // every entry keeps the state of its current expired run (wait, premise, largest interval) as of
-  // the last cycle its set was visited. a set is visited when it is written at s9, by a cursor that
-  // takes CHECK_SETS sets a cycle, and by every set in a cycle with reset or a new scan interval.
-  // a visit checks every cycle since the previous visit of the set, so a late entry is reported
-  // by the next visit, and at the formal size, where the cursor takes every set, in the cycle the
-  // bound is passed. the interval cannot change between two visits, because a change visits all sets.
+  // every entry keeps the state of its current expired run (wait, premise, largest interval) as it
+  // stands in the cycle after the last visit of its set. a set is visited when it is written at s9,
+  // by a cursor that takes CHECK_SETS sets a cycle, and by every set in a cycle with reset or a new
+  // scan interval. a visit checks every cycle since the previous visit of the set, so a late entry
+  // is reported by the next visit, and at the formal size, where the cursor takes every set, in the
+  // cycle the bound is passed. the interval cannot change between two visits, because a change
+  // visits all sets.
   localparam int CHECK_SETS = (POL_SETS < 16) ? POL_SETS : 16;
   localparam int VISIT_PERIOD = POL_SETS / CHECK_SETS;
   localparam bit CURSOR_ALL = VISIT_PERIOD == 1;
@@ -312,7 +313,8 @@ module shm_vol_shadow
 
   function automatic run_row_t after_write(logic [POL_SET_W-1:0] set, run_row_t runs);
     for (int w = 0; w < POL_WAYS; w++) begin
-      if (i_pol_wr_en && (i_pol_wr_set == set) && (i_pol_wr_row.way[w] != pol_table_r[set].way[w])) begin
+      if (i_pol_wr_en && (i_pol_wr_set == set) &&
+          (i_pol_wr_row.way[w] != pol_table_r[set].way[w])) begin
         runs[w] = '0;
       end
     end
@@ -340,11 +342,11 @@ module shm_vol_shadow
       run = runs_r[set][w];
       if (valid && !expiry_live(expiry, i_ms)) begin
         if (run.started) begin
-          sum = run.wait_count + WAIT_W'(gap);
+          sum = run.wait_count + WAIT_W'(gap - CYCLE_W'(1));
           wait_count = (sum < run.wait_count) ? '1 : sum;
-          base_age = WAIT_W'(gap);
+          base_age = WAIT_W'(gap - CYCLE_W'(1));
           base_ok = run.premise;
-          if (interval_r > run.interval) begin
+          if ((gap != CYCLE_W'(1)) && (interval_r > run.interval)) begin
             run.interval = interval_r;
           end
         end else begin
@@ -368,8 +370,11 @@ module shm_vol_shadow
             wait_count, lag_bound(run.interval), gap, base_ok, base_age, past_only
         );
         run.started = 1'b1;
-        run.wait_count = wait_count;
-        run.premise = base_ok && (clean_r >= base_age);
+        run.premise = base_ok && (clean_r >= base_age) && premise;
+        run.wait_count = (wait_count == '1) ? wait_count : wait_count + WAIT_W'(1);
+        if (i_scan_interval > run.interval) begin
+          run.interval = i_scan_interval;
+        end
       end else begin
         run = '0;
       end
