@@ -405,6 +405,9 @@ module shm_shadow
     if (!base_ok || (wait_count <= bound)) begin
       return 1'b0;
     end
+    if (gap == CYCLE_W'(1)) begin
+      return !past_only;
+    end
     back = wait_count - bound - WAIT_W'(1);
     if (back > WAIT_W'(gap - CYCLE_W'(1))) begin
       back = WAIT_W'(gap - CYCLE_W'(1));
@@ -448,7 +451,7 @@ module shm_shadow
       if (valid && !expiry_live(expiry, i_ms)) begin
         if (run.started) begin
           sum = run.wait_count + WAIT_W'(gap - CYCLE_W'(1));
-          wait_count = (sum < run.wait_count) ? '1 : sum;
+          wait_count = ((gap == CYCLE_W'(1)) || (sum >= run.wait_count)) ? sum : '1;
           base_age = WAIT_W'(gap - CYCLE_W'(1));
           base_ok = run.premise;
           if ((gap != CYCLE_W'(1)) && (interval_r > run.interval)) begin
@@ -458,7 +461,7 @@ module shm_shadow
           // the run began in the cycle after the visit, or later at the tick that reached the
           // expiry when the entry was still live at the visit
           wait_count = WAIT_W'(gap - CYCLE_W'(1));
-          if (expiry_live(expiry, visit_ms_r[set])) begin
+          if ((gap != CYCLE_W'(1)) && expiry_live(expiry, visit_ms_r[set])) begin
             tick_age = (ms_tick && (expiry == i_ms)) ? '0 : now_r - tick_ring_r[RING_W'(expiry)];
             if (WAIT_W'(tick_age) < wait_count) begin
               wait_count = WAIT_W'(tick_age);
@@ -473,7 +476,7 @@ module shm_shadow
         result.lag |= late_since(wait_count, lag_bound(run.interval), gap, base_ok, base_age,
                                  past_only);
         run.started = 1'b1;
-        run.premise = base_ok && (clean_r >= base_age) && premise;
+        run.premise = base_ok && ((gap == CYCLE_W'(1)) || (clean_r >= base_age)) && premise;
         run.wait_count = (wait_count == '1) ? wait_count : wait_count + WAIT_W'(1);
         if (i_scan_interval > run.interval) begin
           run.interval = i_scan_interval;
