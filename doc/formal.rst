@@ -263,7 +263,7 @@ table size, except in the cycles with reset or a new interval, which visit
 every set. At the full size, a check of every entry in every cycle took most
 of the simulation time. The scenarios ``expire_4096`` (74,300 cycles) and
 ``release`` (17,300 cycles) took 55 s and 14.5 s of processor time with it,
-and take 1.4 s and 0.2 s with the visits (Verilator's own figure for one run
+and take 1.3 s and 0.3 s with the visits (Verilator's own figure for one run
 of the testbench that ``make tb`` builds, on the stimulus of ``make test``).
 
 A late entry is reported by the next visit of its set, which gives the
