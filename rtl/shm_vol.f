@@ -5,6 +5,8 @@ rtl/shm_rf_1r1w.sv
 rtl/shm_ram_1r1w.sv
 rtl/shm_axil_slave.sv
 rtl/shm_time_base.sv
+rtl/shm_scan_sched.sv
+rtl/shm_sweep.sv
 rtl/shm_evt.sv
 rtl/shm_vol_pkg.sv
 rtl/shm_vol_hash_pkg.sv
