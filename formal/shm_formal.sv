@@ -362,7 +362,7 @@ module shm_formal
   logic [SEQ_W-1:0] younger;
 
   always_comb begin
-    owed_count = 8'(u_dut.vfifo_count);
+    owed_count = 8'(u_dut.u_verdict.vfifo_count);
     younger = '0;
     stage_seq_ok = '1;
     for (int k = 1; k <= PIPE_LAST; k++) begin
@@ -373,8 +373,8 @@ module shm_formal
       end
     end
     for (int i = 0; i < VFIFO_DEPTH; i++) begin
-      fifo_seq_ok[i] = (i >= int'(u_dut.vfifo_count)) ||
-          (u_dut.u_vfifo.mem[FIFO_PW'(u_dut.u_vfifo.rd_ptr_r + FIFO_PW'(i))][VERDICT_W-1-:SEQ_W] ==
+      fifo_seq_ok[i] = (i >= int'(u_dut.u_verdict.vfifo_count)) ||
+          (u_dut.u_verdict.u_vfifo.mem[FIFO_PW'(u_dut.u_verdict.u_vfifo.rd_ptr_r + FIFO_PW'(i))][VERDICT_W-1-:SEQ_W] ==
            sent_seq + SEQ_W'(i));
     end
   end
@@ -400,7 +400,7 @@ module shm_formal
 
   f_fifo_pointers :
   assert property (@(posedge i_clk)
-    !i_rst_n || (u_dut.u_vfifo.wr_ptr_r == FIFO_PW'(u_dut.u_vfifo.rd_ptr_r + FIFO_PW'(u_dut.vfifo_count))));
+    !i_rst_n || (u_dut.u_verdict.u_vfifo.wr_ptr_r == FIFO_PW'(u_dut.u_verdict.u_vfifo.rd_ptr_r + FIFO_PW'(u_dut.u_verdict.vfifo_count))));
 `endif
 
 `ifdef CHECK_BLKEY

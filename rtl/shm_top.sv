@@ -39,7 +39,6 @@ module shm_top
     output logic [          1:0] o_s_axi_cfg_rresp
 );
 
-  localparam int VCOUNT_W = $clog2(VFIFO_DEPTH + 1);
   localparam int INFLIGHT_W = $clog2(PIPE_LAST + 1);
 
   // unit connections
@@ -124,17 +123,8 @@ module shm_top
   // input and verdict flow control
   logic                      hdr_accept;
   logic     [     SEQ_W-1:0] seq_r;
-  logic                      hold_r;
-  logic                      hold_nxt;
   logic     [INFLIGHT_W-1:0] hdr_inflight;
-  logic                      vfifo_push;
-  logic                      vfifo_pop;
-  logic     [ VERDICT_W-1:0] vfifo_head;
-  logic                      vfifo_empty;
-  logic                      vfifo_full;
-  logic     [  VCOUNT_W-1:0] vfifo_count;
   logic                      s11_verdict_valid;
-  logic                      verdict_stall;
   logic                      bl_delete_inflight;
 
   // accept
@@ -146,10 +136,6 @@ module shm_top
       hdr_inflight += INFLIGHT_W'(stage[k].valid && (stage[k].ctx.kind == ITEM_HDR));
     end
   end
-
-  // no port takes or offers a transfer while reset is asserted
-  assign o_s_axis_desc_tready = i_rst_n && init_done && !hold_r &&
-      ((32'(vfifo_count) + 32'(hdr_inflight)) < VFIFO_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -388,40 +374,25 @@ module shm_top
     end
   end
 
-  // s11 verdict out
+  // s11 verdict out and input credit
   assign s11_verdict_valid = stage[11].valid && (stage[11].ctx.kind == ITEM_HDR);
-  assign vfifo_push = s11_verdict_valid && (!vfifo_empty || !i_m_axis_verdict_tready);
-  assign vfifo_pop = !vfifo_empty && i_m_axis_verdict_tready;
 
-  shm_fifo #(
-      .DEPTH(VFIFO_DEPTH),
-      .WIDTH(VERDICT_W)
-  ) u_vfifo (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (vfifo_push),
-      .i_push_data(verdict_s11_r),
-      .i_pop      (vfifo_pop),
-      .o_head     (vfifo_head),
-      .o_empty    (vfifo_empty),
-      .o_full     (vfifo_full),
-      .o_count    (vfifo_count)
+  shm_verdict_out #(
+      .DEPTH     (VFIFO_DEPTH),
+      .WIDTH     (VERDICT_W),
+      .INFLIGHT_W(INFLIGHT_W)
+  ) u_verdict (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_init_done            (init_done),
+      .i_hdr_inflight         (hdr_inflight),
+      .o_s_axis_desc_tready   (o_s_axis_desc_tready),
+      .i_verdict_valid        (s11_verdict_valid),
+      .i_verdict              (verdict_s11_r),
+      .o_m_axis_verdict_tvalid(o_m_axis_verdict_tvalid),
+      .i_m_axis_verdict_tready(i_m_axis_verdict_tready),
+      .o_m_axis_verdict_tdata (o_m_axis_verdict_tdata)
   );
-
-  assign o_m_axis_verdict_tvalid = i_rst_n && (vfifo_empty ? s11_verdict_valid : 1'b1);
-  assign o_m_axis_verdict_tdata = vfifo_empty ? verdict_s11_r : vfifo_head;
-
-  // hold the input closed after a stall until the fifo drains
-  assign verdict_stall = o_m_axis_verdict_tvalid && !i_m_axis_verdict_tready;
-  assign hold_nxt = verdict_stall || (hold_r && !vfifo_empty);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_r <= 1'b0;
-    end else begin
-      hold_r <= hold_nxt;
-    end
-  end
 
   // events
   shm_evt #(
@@ -530,6 +501,7 @@ module shm_top
 
 `ifndef SYNTHESIS
   // verdict order and latency bookkeeping
+  logic             verdict_stall;
   logic [SEQ_W-1:0] out_seq;
   logic [SEQ_W-1:0] expected_seq_r;
   logic [     31:0] cycle_r;
@@ -537,6 +509,7 @@ module shm_top
   logic [     31:0] accept_cycle   [2**SEQ_W];
   logic [     31:0] accept_stalls  [2**SEQ_W];
 
+  assign verdict_stall = o_m_axis_verdict_tvalid && !i_m_axis_verdict_tready;
   assign out_seq = o_m_axis_verdict_tdata[VERDICT_W-1-:SEQ_W];
 
   always_ff @(posedge i_clk) begin
@@ -569,22 +542,6 @@ module shm_top
     o_m_axis_verdict_tvalid && i_m_axis_verdict_tready &&
     (accept_stalls[out_seq] == stall_count_r)
     |-> cycle_r - accept_cycle[out_seq] == VERDICT_LATENCY);
-
-  verdict_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    verdict_stall |=> o_m_axis_verdict_tvalid && $stable(
-      o_m_axis_verdict_tdata
-  ));
-
-  vfifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) vfifo_push |-> !vfifo_full || vfifo_pop);
-
-  no_accept_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s_axis_desc_tready |-> init_done);
-
-  // verdicts wait in the fifo only behind a stall, so the hold flag is set
-  backlog_holds_input :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !vfifo_empty |-> hold_r);
 
   listed_skips_sketch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -219,8 +219,8 @@ bind shm_top shm_cover u_cover (
     .i_rst_n            (i_rst_n),
     .i_window_end_accept(hdr_accept && window_end),
     .i_s8_crossing      (stage[8].valid && (s8_outcome == shm_pkg::SK_CROSSING)),
-    .i_vfifo_busy       (!vfifo_empty),
-    .i_hold             (hold_r),
+    .i_vfifo_busy       (!u_verdict.vfifo_empty),
+    .i_hold             (u_verdict.hold_r),
     .i_s8_sw            (stage[8].valid && (stage[8].ctx.kind == shm_pkg::ITEM_SW)),
     .i_sw_op            (sw_cmd.op)
 );
