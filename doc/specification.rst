@@ -286,8 +286,10 @@ hash stage after it.
 Maintenance and slot arbitration
 --------------------------------
 
-Maintenance items are placed by shm_age at S0. In a cycle without an
-accepted header the first of these that applies is injected:
+Maintenance items are placed at S0 by shm_age, which takes the choice
+between a software op and a scan op from the shared ``shm_scan_sched`` (see
+Shared modules). In a cycle without an accepted header the first of these
+that applies is injected:
 
 #. Before initialization is done, the next initialization write.
 #. A pending software op, if the event room rule allows 2 records.
@@ -342,8 +344,9 @@ At its sketch set it clears both ways if the set is overdue. Otherwise it
 clears every valid way whose age, the item's epoch minus the stamp modulo
 256, is at least 128. A scan op writes a row only when it changes it.
 
-The block keeps two pass ages, the number of window ends since the current
-sketch pass began and since the previous pass began, each saturating at 255.
+The block keeps two pass ages (in the shared ``shm_sweep``), the number of
+window ends since the current sketch pass began and since the previous pass
+began, each saturating at 255.
 Both start at zero when initialization is done. A pass ends with the scan op
 that visits the last sketch set. At the end of that cycle the previous age
 takes the current age (counting a window end in the same cycle) and the
@@ -532,7 +535,8 @@ Shared modules
 
 The modules below know nothing of the scan detector's tables or registers and
 import no block package. The volumetric meter instantiates the same files with
-its own parameters, and neither block copies the other's logic.
+its own parameters, and neither block copies the other's logic. The scan
+detector's values are given below and the meter's differ only where noted.
 
 .. list-table::
    :header-rows: 1
@@ -573,6 +577,23 @@ its own parameters, and neither block copies the other's logic.
      - Event FIFO that takes up to ``LANES`` records a cycle in four
        interleaved banks, with the loss count and flow rules of the interface
        document (Event flow control)
+   * - ``shm_scan_sched``
+     - ``INTERVAL_W`` (12), ``PENDING_MAX`` (15), ``GAP`` (4), ``COUNT_W``
+       (7), ``STAGES`` (9), ``RECS`` (4), ``HDR_RECS`` (2), ``SW_RECS`` (2),
+       ``ROOM_LIMIT`` (32)
+     - Scan timer, due counter, scan spacing, event room rule and the choice
+       of a software op or a scan op for a free cycle, as in Maintenance and
+       slot arbitration
+   * - ``shm_sweep``
+     - ``SETS`` (8,192, meter N), ``TABLE_SETS`` (1,024, meter 256),
+       ``AGE_W`` (8, meter 7), ``AGE_LIMIT`` (128, meter 64), ``AGE_MAX``
+       (255, meter 127)
+     - Sweep pointer, second-table pointer, pass ages and the overdue flags,
+       as in Scanning
+   * - ``shm_verdict_out``
+     - ``DEPTH`` (16), ``WIDTH`` (16), ``INFLIGHT_W`` (4)
+     - Verdict FIFO, hold flag and descriptor credit, with the rules of the
+       interface document (Descriptor flow control)
 
 ``shm_axil_slave`` takes writes and reads with the timing of the interface
 document (Register timing) and knows no register. In the cycle of a taken
@@ -581,3 +602,14 @@ decode, which returns the write's error flag in the same cycle. In the cycle
 of a taken read it presents the address, and the decode returns the read data
 and error flag in the same cycle. A read with its error flag set is answered
 with SLVERR and zero data, and a write with its error flag set with SLVERR.
+
+``shm_scan_sched`` is told whether initialization is done, whether a header
+is accepted in the cycle and whether a software op is pending, and it reads
+the scan interval and the event FIFO count. It returns the software op or
+scan op to inject in the cycle, whether that scan op is long (it has its
+second-table part and may produce ``RECS`` records), and the wait flag that
+``CNT_SCAN_WAIT`` counts. An initialization write is placed by the block
+itself, because no software op or scan op is injected before
+initialization is done. ``shm_sweep`` advances the sweep pointer on every
+scan op and the second-table pointer (blacklist, or the meter's policer) on
+every long scan op.

@@ -288,9 +288,11 @@ injected:
    sketch alone otherwise.
 
 The event room rule, the scan timer, the due counter that saturates at 15 and
-``CNT_SCAN_WAIT`` are the scan detector's (see its specification,
-Maintenance and slot arbitration), with worst cases of 2 records for a header
-or a software op, 4 for a scan op with its policer part and 0 otherwise.
+``CNT_SCAN_WAIT`` are the scan detector's (see the Shamisen-SCD
+specification, Maintenance and slot arbitration), with worst cases of 2
+records for a header or a software op, 4 for a scan op with its policer part
+and 0 otherwise. Both blocks build them from the same module,
+``shm_scan_sched`` (see the Shamisen-SCD specification, Shared modules).
 
 Initialization
 --------------
@@ -319,8 +321,9 @@ stamp minus the counter's stamp, modulo 128) is at least 64, by writing
 count 0 with the item's stamp. A scan op writes a row only when it changes
 it.
 
-The overdue rule is the scan detector's with 7-bit stamps. The meter keeps
-two pass ages, the number of window ends since the current sketch pass began
+The overdue rule is the scan detector's with 7-bit stamps, and the pointers
+and pass ages are kept by the same module, ``shm_sweep`` (see the
+Shamisen-SCD specification, Shared modules). The meter keeps two pass ages, the number of window ends since the current sketch pass began
 and since the previous pass began, each saturating at 127. Every item
 samples the sweep pointer and the flags "current age at least 64" and
 "previous age at least 64". An index below the sampled pointer is overdue
@@ -434,6 +437,9 @@ Verdicts
 The verdict is formed at S10 from the outcome at S8, as listed in the reason
 table of the interface document. ``CNT_CONFORM`` and ``CNT_EXCEED`` count
 verdicts as they are formed.
+The verdict FIFO, the hold flag and the descriptor credit are those of the
+scan detector, built from the same module, ``shm_verdict_out`` (see the
+Shamisen-SCD specification, Shared modules).
 
 Accuracy traces
 ---------------
