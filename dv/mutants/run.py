@@ -100,6 +100,8 @@ def judge(row, work, stimulus, waived):
 
     def test(options, log):
         code = run([sys.executable, *runner, *options, "--stimulus", str(stimulus)], tree, tree / log)
+        if "no stimulus" in (tree / log).read_text():
+            return "not run"
         return {0: "survived", 3: "timed out", None: "timed out"}.get(code, "killed")
 
     # the formal-size scenarios kill most rows within seconds, so the full-size testbench is built
@@ -129,7 +131,8 @@ def main():
     table, waiver_file, work = (ROOT / path for path in BLOCKS[args.block])
 
     rows = [row for row in load(pathlib.Path(args.table or table)) if not args.only or row["id"] in args.only]
-    work = pathlib.Path(args.work or work)
+    # every row runs in its own copy, so the work folder must not be relative to it
+    work = pathlib.Path(args.work or work).resolve()
 
     # a survivor shown to be equivalent may be waived, at most two
     waivers = {}
