@@ -826,7 +826,7 @@ and the stress variant were run on the model only.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults. They are
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults. They are
 deliberate test bugs and never part of the product. ``dv/mutants/draw.py``
 drew them across the units: it lists the lines that carry an operator from a
 fixed list (``==``, ``!=``, ``&&``, ``||``, ``>=``, ``<``, ``1'b1``,
@@ -834,8 +834,8 @@ fixed list (``==``, ``!=``, ``&&``, ``||``, ``>=``, ``<``, ``1'b1``,
 source, and writes the first operator of each line swapped. The first draw
 took 15 lines that a keyword rule called control and 15 others. The table was
 committed before any run. A row leaves it only when it no longer builds or
-its line is gone, and later draws only add rows, on lines not drawn before
-(``draw.py --add``).
+its line is gone, and later draws only add rows, on lines not drawn before in
+either block's table (``draw.py --add``).
 
 The keyword rule only chooses the pool of a draw. The class column is set
 by reading each row's line in its module. A line is control when it decides
@@ -844,22 +844,53 @@ state or counter that schedules work, a select, a reset branch, or the
 choice of an error or response. It is data when it computes a value that is
 carried or stored, such as a key field, a time, a counter increment or a
 block duration. Correcting a class is not a new draw. Reading set M02 (the
-valid flag of a written sketch slot) to control, so 24 rows are control and
-6 are data.
+valid flag of a written sketch slot) to control, which left 24 control rows
+and 6 data rows.
 
-Fewer than half the rows are then data, so a later draw adds 18 data rows
-to restore the half (``draw.py --add --data-only``). That draw takes lines
-that the keyword rule calls data and that carry none of a second list of
-decision words (reset, error, strobe, hit, select and similar), and each
-added row is then read like the others.
+The modules shared by both blocks (FIFOs, RAM wrappers, time base, event
+FIFO, AXI4-Lite slave, remainder network, scan schedule, sweep and verdict
+output) are drawn in this table only, and their top-level rows run the scan
+detector's scenarios. The runner takes the scenarios of one block per table,
+and this table already held the other shared modules.
 
-Two rows of the first draw left the table because their lines are gone: M09
-(the hit term of the sketch, now computed with the held rule in a function)
-and M13 (the sketch read decision of ``shm_top``, which no longer tests
-whether a header is counted). M31 and M32 were added by a later draw
-(``--add --count 2 --seed shamisen-2``). The ``line`` column gives each
+The table changed with the rows listed below. The ``line`` column gives each
 row's current line, and the runner finds the line by its text, nearest to
 that number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Change
+   * - M09, M13
+     - Left the table, because their lines are gone (the sketch hit term is
+       now computed with the held rule in a function, and the sketch read
+       decision of ``shm_top`` no longer tests whether a header is counted).
+   * - M10, M14
+     - Left the table when the scan schedule, sweep and verdict output moved
+       into shared modules. The credit line now takes the initialization
+       flag as a port and the overdue line names the sweep pointer, so
+       neither text is found.
+   * - M05, M06, M28
+     - Followed their lines into ``shm_scan_sched`` (the scan wait flag) and
+       ``shm_verdict_out`` (the hold flag and its reset branch).
+   * - M31, M32
+     - Added by ``--add --count 2 --seed shamisen-2``.
+   * - M33 to M37
+     - Added on the new shared modules with ``--add --files`` and
+       ``--seed shamisen-3``, one control row on each of ``shm_scan_sched``,
+       ``shm_sweep`` and ``shm_verdict_out`` (``--control-only``) and one data
+       row on each of the first two (``--data-only``). ``shm_verdict_out``
+       has no data line that carries an operator of the list.
+   * - M38 to M54
+     - Added by ``--add --data-only --count 17 --seed shamisen-4`` to
+       restore the half.
+
+A data-only draw takes lines that the keyword rule calls data and that
+carry none of a second list of decision words (reset, error, strobe, timer,
+pointer, select and similar), and each added row is read like the others.
+All 22 added rows read as drawn. The table holds 50 rows, 25 control and 25
+data.
 
 ``make mutants`` (``dv/mutants/run.py``) copies the committed tree once per
 row, applies the fault, and runs the row's test: the unit testbench of the

@@ -745,21 +745,40 @@ given in the Volumetric meter formal verification document.
 Mutants
 -------
 
-The meter's mutant table ``dv/vol/mutants.tsv`` holds 30 one-line faults.
+The meter's mutant table ``dv/vol/mutants.tsv`` holds one-line faults.
 They are deliberate test bugs and never part of the product. They were
 drawn by ``dv/mutants/draw.py --block meter`` under the rules of the scan
 detector's table (see Shamisen-SCD verification, Mutants), with the
-meter's own units and seed. The first draw took 15 lines that the keyword
-rule calls control and 15 others, and the table was committed before any
-run. The class column is set by reading each line, by the rule of the scan
-detector's table. Reading changed 13 rows. V17, V18, V19, V20, V21, V22,
-V25, V27, V28, V29 and V30 are control, because they are reset branches,
-write or read strobes, error defaults, the initialization flag, the
-forwarding select and the choice of released ways. V03 and V13 are data,
-because they compute the increments of the scan wait and release counters.
-The table then holds 24 control rows and 6 data rows, so a later draw adds
-18 data rows (``draw.py --block meter --add --data-only``) to restore the
-half.
+meter's own units and seed. The shared modules are drawn in the scan
+detector's table only. The first draw took 15 lines that the keyword rule
+calls control and 15 others, and the table was committed before any run.
+
+The class column is set by reading each line, by the rule of the scan
+detector's table. Reading changed 13 rows of the first draw. V17, V18, V19,
+V20, V21, V22, V25, V27, V28, V29 and V30 are control, because they are
+reset branches, write or read strobes, error defaults, the initialization
+flag, the forwarding select and the choice of released ways. V03 and V13
+are data, because they compute the increments of the scan wait and release
+counters. This left 24 control rows and 6 data rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Change
+   * - V16
+     - Left the table, because its fault inverts an elaboration check of
+       ``shm_vol_cost`` and the mutant does not build.
+   * - V03, V04
+     - Followed their lines into the shared ``shm_scan_sched`` (the scan
+       wait flag and the due count). They still run the meter's scenarios.
+   * - V31
+     - Added by ``--add --count 1 --seed shamisen-meter-2``.
+   * - V32 to V49
+     - Added by ``--add --data-only --count 18 --seed shamisen-meter-3`` to
+       restore the half. All 18 read as data.
+
+The table holds 48 rows, 24 control and 24 data.
 
 Each row names its test. Faults in ``shm_vol_cms`` run the sketch unit
 testbench and faults in ``shm_vol_pol`` and ``shm_vol_pol_decide`` the
@@ -777,10 +796,6 @@ test, including an assertion or the cycle watchdog. A build error or a
 wall-clock time-out is no kill. ``dv/vol/mutant_waivers.txt`` holds at most
 two rows shown to be equivalent, and ``VOL_MUTANT_ARGS="--only V01 V02"``
 runs part of the table. ``make ci`` runs the target in its mutants stage.
-
-V16 left the table because its fault inverts an elaboration check of
-``shm_vol_cost``, so the mutant does not build. V31 was added by a later
-draw (``--add --count 1 --seed shamisen-meter-2``).
 
 .. list-table::
    :header-rows: 1
