@@ -16,8 +16,11 @@ The repository also holds the first companion block, the volumetric meter
 file list, top, documents, model and tests, and builds and tests without the
 other's units. Both use one copy of the shared modules: the RAM wrappers and
 macro models, the FIFO, the event FIFO, the AXI4-Lite slave, the millisecond
-time base and the remainder network with its generator
-(`scripts/gen_hash_pkg.py`).
+time base, the remainder network with its generator
+(`scripts/gen_hash_pkg.py`), the scan schedule (`shm_scan_sched`), the sweep
+(`shm_sweep`) and the verdict output (`shm_verdict_out`). One file-driven
+testbench (`dv/tb`) and one scenario runner serve both blocks, with the block
+chosen by its file list.
 
 ```
                  S0        S1       S2        S3-S4            S5-S7            S8          S9       S10-S11
@@ -102,10 +105,13 @@ Features of the meter:
 - Count-min sketch of four rows of 4,096 counters (7-bit stamp, 32-bit
   saturating count) in packets or bytes, with lazy window reset, forwarding at
   every distance in each row, and the threshold test as four compares at S8.
+  Each row's live table sits in one `fakeregfile_64x64`, and only headers,
+  scan ops and sketch reads look it up.
 - Four-way policer of 256 sets with a GCRA token bucket per entry, its TAT on
   a 64-bit monotonic nanosecond clock with 8 fractional bits, so policing
-  needs no free cycle. The cost, limit and fit of all eight profiles are
-  computed from S2 to S7, so S8 has no multiply.
+  needs no free cycle. The cost of all eight profiles is computed at S6 and
+  their limit and fit at S7, from the item's own bank, so S8 has no
+  multiply.
 - Detection with no gap: the header whose estimate reaches the threshold is
   policed by its new entry, and every later header of the prefix sees it.
   Inserts reuse the key's own expired entry, then a free way, then an expired
@@ -121,14 +127,14 @@ Features of the meter:
 | --- | --- | --- | --- |
 | Verdict latency | fixed, at most 14 cycles | 11 cycles for every header | `make vol-coverage` (scenario checks and the `fixed_latency` assertion) |
 | Upstream stall | none over 200,000 headers with verdict ready high | none | `make vol-coverage` (`latency_200k`) |
-| Detection | every prefix whose true count reaches the threshold listed in that window, by the header that reaches it | 0 misses of 200 crossings on each of seeds 1 to 5 | `make vol-accuracy` |
-| Light prefixes listed | at most 0.1% | 0 of 21,729 to 22,129 on every seed | `make vol-accuracy` |
-| Nonzero counters per window | at least half | 64% to 72% in every row and window | `make vol-accuracy` |
+| Detection | every prefix whose true count reaches the threshold listed in that window, by the header that reaches it | 0 misses of 110 crossings on each of seeds 1 to 5, fresh detections in all 10 windows (60 per seed, 40 of them again after a scanner release) | `make vol-accuracy` |
+| Light prefixes listed | at most 0.1% | 0 of 22,383 to 22,484 on every seed, highest light estimate 34 against a threshold of 50 | `make vol-accuracy` |
+| Nonzero counters per window | at least half | 62% to 77% in every row and window | `make vol-accuracy` |
 | Policing bound at 2 and 10 times the rate | at most rate x t plus the tolerance over every interval | met, worst excess 0 bytes | `make vol-accuracy` |
 | Policing share over 100 ms | at least 99% of rate x 100 ms | 100.01% at both rates, RTL bit-exact to the model | `make vol-accuracy`, `policing_accuracy_2x` and `_10x` |
-| Low power | listed prefixes make no sketch access, exceeding headers write no bucket, only scan ops touch the RAMs when idle | held in every scenario | assertions of `shm_vol_top` and `tb_vol_power` in `make vol-coverage`, `quiet_scan` |
+| Low power | listed prefixes make no sketch access, exceeding headers write no bucket, only scan ops touch the RAMs when idle | held in every scenario, and no sketch or policer memory is enabled without an item that needs it, nor written by a scan op that leaves its row unchanged | assertions of `shm_vol_top`, `shm_vol_cms`, `shm_vol_pol` and `tb_vol_power` in `make vol-coverage`, `quiet_scan` |
 | Line and branch coverage | 90% | 100% of 301 line points and 346 branch points, all 53 cover points hit | `make vol-coverage` |
-| Proofs | all properties | nine groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles), sketch rules (12), skipped reads listed (15), expiry (20), release bound (21), verdicts in order (28), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
+| Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | 28 of 30 killed, V11 and V17 waived as equivalent without an eqy proof (see Known issues) | `make vol-mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +407.1 ps, 277,627 cells, 22 macros, 107,008.7 µm² | `make vol-synth` |
 | Layout | every net routed, no DRC violation, no negative slack | not run for the meter (see Known issues) | |
@@ -283,39 +289,37 @@ units are timed by `make synth` only. The figures per unit and corner are in
   units only, and the meter is synthesized and timed before placement by
   `make vol-synth`.
 - The meter's formal groups keep narrow data (3-bit keys, TAT and bucket
-  figures below 2^16, millisecond time below 64), and at the formal size
-  every item uses the one policer set, so the policer's set compares are not
-  exercised by a proof. The skipped-read group reaches 15 cycles, the release
-  bound cannot fail within its 21 cycles (only the lag form can, at scan
-  intervals 4 to 6), and the policer's bucket update, insert order, records
-  and software results are not proved. The unit testbench, the model and the
-  scenarios check them (Volumetric meter formal verification).
+  figures below 2^16, millisecond time below 64). The formal size has two
+  policer sets, and `vol_pol` proves the forwarding with both, but the
+  skipped-read group (`vol_skip`) runs with every header and software op in
+  one set and reaches 15 cycles, because with both sets it did not finish
+  within its time limit. The release bound cannot fail within 21 cycles (only
+  its lag form can, at interval 4). The policer decision is proved against a
+  reference written from the specification to 12 cycles (`vol_decide`), with
+  assumptions on the cut cost figures, and insert and release records pair up
+  to 16 cycles (`vol_records`); both also run as assertions in every meter
+  scenario (`make vol-formal`, `make vol-test`).
 - The meter's release bound holds under the scan detector's free-cycle
   premise, as design review DR-05 accepts. Policing itself needs no free
   cycle.
-- On the meter's detection trace the heavy prefixes are listed in the first
-  window and stay listed for the 1,000 ms hold, so windows 1 to 9 test their
-  listing only trivially, and light prefixes never exceed 24 packets against a
-  threshold of 50. Both follow from the trace as the specification defines
-  it.
-- Each row of the meter's sketch keeps its 4,096-bit live table in flops,
-  which the RAM wrapper chooses at that size, so the sketch unit comes to
-  about 132,000 cells at full size. The sketch also looks up its live table
-  for every software op, not only for sketch reads.
-- No assertion checks that the meter's RAMs are read only by items, and the
-  rule that a scan op leaves an unchanged row unwritten is checked on the
-  model only (`quiet_scan`).
-- The meter's scenario runner runs its own process pool of `nproc` jobs and
-  takes no slots from the make jobserver, so under `make ci` it can run more
-  jobs than cores. The meter's unit testbenches are built with `-O2` also in
-  mutant runs.
-- The meter's mutant table marks its rows control or data by the draw
-  script's keyword rule. Read by hand, V20, V25 and V28 (reset branches) and
-  V21 and V22 (error defaults) are control lines marked as data.
-- Some logic of the meter repeats the scan detector's instead of sharing one
-  module: the scan timer, due counter, scan spacing and event room rule of
-  `shm_vol_age` follow `shm_age` line for line, the verdict FIFO, hold flag
-  and input credit of `shm_vol_top` follow `shm_top`, and the meter's
-  file-driven testbench (`dv/vol/tb`) is the scan detector's with its own
-  package and top. Each should become one shared module or testbench taking
-  the block as a parameter.
+- On the meter's detection trace the scanner releases every expired heavy
+  entry before its prefix reaches the threshold again, so reuse of the key's
+  own expired entry does not occur there (`make vol-accuracy`). It is tested
+  by the scenario `expired_beside_free` and the `vol_decide` proof.
+- Light-prefix estimates on the detection trace peak at 30 to 34 against a
+  threshold of 50, so the light-prefix figure is far from its limit.
+- Some logic still repeats between the blocks: the configuration bank
+  commit and window-salt staging of `shm_cfg` and `shm_vol_cfg` (about 90
+  lines) and their salt generation counter, the table forwarding of `shm_bl`
+  and `shm_vol_pol` and of `shm_sketch` and `shm_vol_cms` (one scheme on
+  different row types and rules), and the pipeline skeleton of the two tops
+  (stage registers, in-flight counts, sequence counter), which is built on
+  each block's own item type. A shared bank commit and salt stage module
+  was not built because both blocks' suites and commit proofs would have to
+  run again.
+- At full size the release-bound checkers of both blocks
+  (`formal/shm_shadow.sv`, `formal/vol/shm_vol_shadow.sv`) visit 16 sets a
+  cycle, so a late release is reported up to 63 cycles (meter 15) after the
+  bound is passed, and one in the last such cycles before a reset in
+  mid-scenario is not reported. At the formal size every set is visited in
+  every cycle and the report is on time.
