@@ -136,7 +136,7 @@ Features of the meter:
 | Line and branch coverage | 90% | 100% of 301 line points and 346 branch points, all 53 cover points hit | `make vol-coverage` |
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | 28 of 30 killed, V11 and V17 waived as equivalent without an eqy proof (see Known issues) | `make vol-mutants` |
-| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +407.1 ps, 277,627 cells, 22 macros, 107,008.7 µm² | `make vol-synth` |
+| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +328.7 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), 152,825 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,826.7 µm² | `make vol-synth` |
 | Layout | every net routed, no DRC violation, no negative slack | not run for the meter (see Known issues) | |
 
 
