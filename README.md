@@ -313,8 +313,9 @@ units are timed by `make synth` only. The figures per unit and corner are in
   lines) and their salt generation counter, the table forwarding of `shm_bl`
   and `shm_vol_pol` and of `shm_sketch` and `shm_vol_cms` (one scheme on
   different row types and rules), and the pipeline skeleton of the two tops
-  (stage registers, in-flight counts, sequence counter), which is built on
-  each block's own item type. A shared bank commit and salt stage module
+  (stage registers, in-flight counts, sequence counter) with its
+  simulation-only verdict order and latency checks, which is built on each
+  block's own item type. A shared bank commit and salt stage module
   was not built because both blocks' suites and commit proofs would have to
   run again.
 - At full size the release-bound checkers of both blocks
