@@ -917,23 +917,46 @@ the unit rows, whose builds take longest. The mutant builds use ``-O1``
 instead of ``-O2``. Rows run in parallel, each in its own copy, within the
 job slots of make.
 
-The last run of ``make mutants``, on the RTL with the shared modules, killed
-all 28 rows that are not waived. It ran in two parts on the same tree, one
-over the whole table and one over the top-level rows in reverse order, which
-were stopped once they had covered every row between them. Each of the nine
-unit rows failed its unit testbench at the full size. Each of the 19
-top-level rows failed a formal-size scenario (``bsalt_store_formal``,
-``counter_reads_formal``, ``collector_stall_sweep`` or
-``random_formal_2``), most of them on an assertion, so none needed the
-full-size build.
+After the scan schedule, sweep and verdict output became shared modules,
+the table was committed and then run with ``run.py --only`` in two parts on
+the same tree, two rows at a time. The 25 new and moved rows (M05, M06, M28
+and M33 to M54) ran first, in 875 s, and the 24 other rows that are not
+waived followed, in 898 s. All 49 were killed. Each top-level row failed a
+formal-size scenario, so none needed the full-size build, and each unit row
+failed its unit testbench at the full size. The table below names the first
+test that failed for each row.
 
-Two rows are waived as equivalent, each with an assertion that states the
-invariant it relies on: M04 (the credit term of the descriptor ready counts
-other items, and the hold flag already closes the input whenever the
-verdict FIFO holds a verdict, ``backlog_holds_input``) and M14 (the
-current-pass term of the overdue flag, which never decides because the
-previous pass is always at least as old, ``a_prev_pass_older``). In the last
-run both survived every scenario, in a third part on the same tree.
+.. list-table::
+   :header-rows: 1
+
+   * - Killed by
+     - Rows
+   * - ``bsalt_store_formal``
+     - M01, M03, M07, M17, M21, M22, M25, M26, M27, M32, M35, M38, M42,
+       M44, M48, M53, M54
+   * - ``collector_stall_sweep``
+     - M19, M33, M36, M37, M43, M50, M52
+   * - ``release_random_formal_1``
+     - M29, M39, M40, M46, M49
+   * - ``counter_reads_formal``
+     - M15, M18, M24
+   * - ``starve_formal``
+     - M05, M34
+   * - ``random_formal_2``
+     - M06, M28
+   * - Sketch unit testbench
+     - M02, M11, M16, M20, M23, M41, M47, M51
+   * - Blacklist unit testbench
+     - M12, M30, M31, M45
+   * - RAM wrapper unit testbench
+     - M08
+
+One row is waived as equivalent: M04, the credit term of the descriptor
+ready, which counts other items. The hold flag already closes the input
+whenever the verdict FIFO holds a verdict (``backlog_holds_input``, now in
+``shm_verdict_out``), so the term is true whatever it counts. The waiver of
+M14 left with its row. M04 runs every scenario at the full size, which takes
+longest, and it was not run again after the shared modules.
 
 Continuous integration
 ----------------------
