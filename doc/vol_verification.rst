@@ -797,30 +797,58 @@ wall-clock time-out is no kill. ``dv/vol/mutant_waivers.txt`` holds at most
 two rows shown to be equivalent, and ``VOL_MUTANT_ARGS="--only V01 V02"``
 runs part of the table. ``make ci`` runs the target in its mutants stage.
 
+Before the shared modules and the sketch RAM changes, a complete run of
+the first 30 rows took 3,657 s with three rows at a time on a shared 8-core
+machine. It killed 26 rows, V16 did not build, and V11, V12 and V17
+survived every scenario. V12 and V31 were then killed on their own, V12 by
+the new check described below.
+
+On the current RTL the rows were run in parts with ``run.py --only``, on the
+committed table. The sketch rows V01, V20 and V27 were run after the sketch
+RAM changes. After the shared modules, the 20 new and moved rows ran one at
+a time in 1,645 s, and the 17 top-level rows of the first draw followed in
+823 s. V15, V23 and V24 survived the formal-size scenarios and were killed
+at the full size. The six policer unit rows of the first draw were not run
+on the current RTL, for lack of time.
+
 .. list-table::
    :header-rows: 1
 
    * - Outcome
      - Rows
    * - Killed by the sketch unit testbench
-     - V01, V20, V27
+     - V01, V20, V27, V40
    * - Killed by the policer unit testbench
-     - V02, V06, V07, V08, V09, V30
-   * - Killed by a top-level scenario
-     - V03, V04, V05, V10, V13, V14, V15, V18, V19, V21, V22, V23, V24,
-       V25, V26, V28, V29, V31
-   * - Survived, then killed by a new check
-     - V12
-   * - Survived, waived as equivalent
+     - V45
+   * - Killed by ``count_saturation``
+     - V10, V13, V18, V19, V21, V25, V28, V29, V31, V32, V34, V35, V37,
+       V41, V42, V46, V48, V49
+   * - Killed by ``random_churn_formal``
+     - V12, V36, V38, V39, V43, V44, V47
+   * - Killed by ``regmap_formal``
+     - V03, V04, V05, V14, V22, V26
+   * - Killed by ``psalt_stale``
+     - V15
+   * - Killed by ``time_step_forward``
+     - V23, V24
+   * - Survived, proved equivalent, not waived
+     - V33
+   * - Waived as equivalent, not run again
      - V11, V17
-   * - Does not build, left the table
-     - V16
+   * - Not run on the current RTL
+     - V02, V06, V07, V08, V09, V30
 
-The complete run of the drawn table took 3,657 s with three rows at a time
-on a shared 8-core machine. The unit rows take most of it, 15 to 20
-minutes each, because the unit testbenches compile at ``-O2``. It killed 26
-rows, V16 did not build, and V11, V12 and V17 survived every scenario. V12
-and V31 were then run on their own and were both killed in 146 s.
+V33 changes the compare of the last pair in the minimum of the four sketch
+rows from ``<`` to ``<=``. When the two counts are equal, either one is the
+minimum, so the estimate never changes and no test can kill the row. Its
+equivalence was proved with the Yosys equivalence commands (``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status -assert``) on
+``shm_vol_cms`` at the full and the formal size, with the RAM macros as
+black boxes, and the same script fails on a fault that swaps the minimum.
+An eqy run of the same module at the full size made about 18,500
+partitions and was stopped, and a run told to merge them crashed in its
+partitioning step, so the proof is not an eqy proof. The table already holds two
+waivers, so V33 stays a survivor and ``make vol-mutants`` fails on it.
 
 V12 makes every header in flight count as a software policer op, so a
 listed header reads the sketch whenever the last software op was an insert
