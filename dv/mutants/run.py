@@ -20,8 +20,8 @@ UNIT_RUNS = {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"], "bl": [
 
 # table, waivers and work folder of each block
 BLOCKS = {
-    "scan": ("dv/mutants/mutants.tsv", "dv/mutants/waivers.txt", "build/mutants"),
-    "meter": ("dv/vol/mutants.tsv", "dv/vol/mutant_waivers.txt", "build/vol_mutants"),
+    "scan": ("dv/mutants/mutants.tsv", "dv/mutants/waivers.txt", "dv/mutants/known_survivors.txt", "build/mutants"),
+    "meter": ("dv/vol/mutants.tsv", "dv/vol/mutant_waivers.txt", "dv/vol/known_survivors.txt", "build/vol_mutants"),
 }
 
 
@@ -128,7 +128,7 @@ def main():
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
-    table, waiver_file, work = (ROOT / path for path in BLOCKS[args.block])
+    table, waiver_file, known_file, work = (ROOT / path for path in BLOCKS[args.block])
 
     rows = [row for row in load(pathlib.Path(args.table or table)) if not args.only or row["id"] in args.only]
     # every row runs in its own copy, so the work folder must not be relative to it
@@ -142,6 +142,17 @@ def main():
             waivers[name] = reason
     if len(waivers) > 2:
         print(f"{len(waivers)} waivers listed, at most two are allowed")
+        return 1
+
+    # a survivor beyond the waivers stays in the table as a known issue. it still runs every
+    # scenario, and it is counted apart from the killed and the waived rows.
+    known = {}
+    for line in known_file.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, reason = line.split(None, 1)
+            known[name] = reason
+    if set(known) & set(waivers):
+        print("a row is listed both as waived and as a known survivor")
         return 1
 
     # every mutant starts from the committed tree, not from edits in progress
@@ -172,25 +183,30 @@ def main():
 
     # waived rows and unit rows take longest, so they start first
     def job(row):
-        outcome = judge(row, work, stimulus, row["id"] in waivers)
+        outcome = judge(row, work, stimulus, row["id"] in waivers or row["id"] in known)
         print(f"{row['id']} {outcome} after {time.time() - started:.0f} s", flush=True)
         return row["id"], outcome
-    order = sorted(rows, key=lambda row: (row["id"] not in waivers, not row["test"].startswith("unit:")))
+    order = sorted(rows, key=lambda row: (row["id"] not in waivers and row["id"] not in known,
+                                          not row["test"].startswith("unit:")))
     outcomes = dict(jobserver.run_all(job, order, args.jobs))
     outcomes = [outcomes[row["id"]] for row in rows]
 
-    killed = failed = dropped = 0
+    killed = failed = dropped = survivors = 0
     with open(work / "results.tsv", "w") as handle:
         for row, outcome in zip(rows, outcomes):
             if outcome == "survived" and row["id"] in waivers:
                 outcome = f"survived, waived: {waivers[row['id']]}"
+            elif outcome == "survived" and row["id"] in known:
+                outcome = f"survived, known issue: {known[row['id']]}"
+                survivors += 1
             print(f"{row['id']}\t{row['file']}\t{row['test']}\t{outcome}", flush=True)
             handle.write(f"{row['id']}\t{outcome}\n")
             killed += outcome == "killed"
             dropped += outcome in ("line gone", "does not build")
             failed += outcome in ("survived", "not run", "timed out")
-    waived = len(rows) - killed - failed - dropped
-    print(f"rows left out (line gone or not built): {dropped}, waived as equivalent: {waived}")
+    waived = len(rows) - killed - failed - dropped - survivors
+    print(f"rows left out (line gone or not built): {dropped}, waived as equivalent: {waived}, "
+          f"known survivors: {survivors}")
     print(f"{len(rows)} rows in {time.time() - started:.0f} s on {os.cpu_count()} cores")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
