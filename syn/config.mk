@@ -1,21 +1,37 @@
 SHM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SHM_MACRO_DIR = $(FLOW_HOME)/platforms/asap7
-SHM_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
+SHM_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
 
 UNIT ?= shm_sketch
+BLOCK ?= shm
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-# sources at the layout size
-export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(addprefix $(SHM_ROOT)/,$(shell cat $(SHM_ROOT)/rtl/shm.f))
+# sources of the block
+# The scan detector is laid out at its layout size. The meter is laid out at full size.
+ifeq ($(BLOCK),vol)
+SHM_FILE_LIST = rtl/shm_vol.f
+SHM_PKG = shm_vol_pkg
+else
+SHM_FILE_LIST = rtl/shm.f
+SHM_PKG = shm_pkg
 export VERILOG_DEFINES = -D SHM_SIZE_LAYOUT
+endif
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(addprefix $(SHM_ROOT)/,$(shell cat $(SHM_ROOT)/$(SHM_FILE_LIST)))
 export SDC_FILE = $(SHM_ROOT)/syn/pnr.sdc
 export SHM_PNR_BUDGETS = $(SHM_ROOT)/syn/pnr_budgets.tcl
+export SHM_BLOCK = $(BLOCK)
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+
+# The event FIFO takes the parameters that its block's top gives it.
+ifeq ($(UNIT),shm_evt)
+export VERILOG_TOP_PARAMS = WIDTH $(SHM_PKG)::EVENT_W DEPTH $(SHM_PKG)::EFIFO_DEPTH \
+  LANES $(SHM_PKG)::RECS_PER_ITEM
+endif
 
 # memory macros
 export ADDITIONAL_LEFS = $(foreach macro,$(SHM_MACROS),$(SHM_MACRO_DIR)/lef/$(macro).lef)

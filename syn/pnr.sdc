@@ -42,7 +42,7 @@ set_output_delay -max [expr {$io_max + $skew}] -clock core_clk {*}$reference [al
 set_output_delay -min [expr {$output_min - $skew}] -clock core_clk {*}$reference [all_outputs]
 
 # budgets of the paths that cross units within one cycle
-foreach {direction port budget} [shm_port_budgets $::env(DESIGN_NAME)] {
+foreach {direction port budget} [shm_port_budgets $::env(SHM_BLOCK) $::env(DESIGN_NAME)] {
   if {[llength [get_ports -quiet $port]] == 0} {
     error "budget port $port not found in $::env(DESIGN_NAME)"
   }
