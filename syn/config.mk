@@ -57,12 +57,20 @@ DIE_shm_hash   = 60 60
 DIE_shm_key    = 60 60
 DIE_shm_age    = 50 50
 
+DIE_shm_vol_cms  = 340 400
+DIE_shm_vol_pol  = 220 240
+DIE_shm_vol_cost = 120 120
+DIE_shm_vol_cfg  = 90 90
+DIE_shm_vol_hash = 60 60
+DIE_shm_vol_age  = 60 60
+DIE_shm_vol_key  = 50 50
+
 SHM_DIE := $(DIE_$(UNIT))
 export DIE_AREA = 0 0 $(SHM_DIE)
 export CORE_AREA = 2 2 $(foreach size,$(SHM_DIE),$(shell echo $$(( $(size) - 2 ))))
 export PLACE_DENSITY ?= 0.60
 
-ifneq ($(filter $(UNIT),shm_sketch shm_bl),)
+ifneq ($(filter $(UNIT),shm_sketch shm_bl shm_vol_cms shm_vol_pol),)
 export MACRO_PLACEMENT_TCL = $(SHM_ROOT)/syn/pnr_macros.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 endif

@@ -36,14 +36,14 @@ define pnr_cells
 	done; exit $$status
 endef
 
-# Paths between the units of top $(3) of block $(1), from the flow's synthesis with every unit
-# kept as its own module, into folder $(2). Ports $(4) take budgets whatever their figures. The
-# size threshold keeps the smallest unit and merges the small shared modules into their units.
+# Paths between units $(5) of top $(3) of block $(1), from the flow's synthesis with every
+# unit kept as its own module, into folder $(2). Ports $(4) take budgets whatever their figures.
+# The size threshold keeps the units whole and merges the shared modules into them.
 define pnr_paths
 	mkdir -p $(2)
 	cd $(2) && $(PNR_FLOW) BLOCK=$(1) UNIT=$(3) SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000 \
 	  synth > synth.log 2>&1
-	SHM_PATHS_TOP=$(3) SHM_PATHS_BLOCK=$(1) SHM_PATHS_NAMED="$(4)" \
+	SHM_PATHS_TOP=$(3) SHM_PATHS_BLOCK=$(1) SHM_PATHS_NAMED="$(4)" SHM_PATHS_UNITS="$(5)" \
 	  SHM_PATHS_NETLIST=$(2)/results/asap7/$(3)/base/1_2_yosys.v \
 	  SHM_PATHS_REPORT=$(2)/paths.txt SHM_PATHS_BUDGETS=$(2)/budgets.txt \
 	  SHM_PATHS_LIBS="$$(ls $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib* | sort) \
@@ -51,6 +51,10 @@ define pnr_paths
 	  sta -no_splash -exit syn/pnr_paths.tcl > $(2)/paths.log 2>&1
 	cat $(2)/paths.txt
 endef
+
+# instances of the units in their tops
+PNR_INSTANCES     := u_sketch u_bl u_evt u_cfg u_hash u_key u_age
+VOL_PNR_INSTANCES := u_cms u_pol u_evt u_cost u_cfg u_hash u_key u_age
 
 # the S4 lookup and the S8 decision of the scan detector, the cross and listed flags of the meter
 PNR_NAMED     := u_bl.i_s4 u_bl.o_s4_listed u_sketch.o_s8_insert_req u_bl.i_s8_insert_req
@@ -70,7 +74,7 @@ pnr-cells:
 	$(call pnr_cells,shm,$(PNR_OUT),shm_top,$(PNR_UNITS))
 
 pnr-paths:
-	$(call pnr_paths,shm,$(PNR_OUT)/paths,shm_top,$(PNR_NAMED))
+	$(call pnr_paths,shm,$(PNR_OUT)/paths,shm_top,$(PNR_NAMED),$(PNR_INSTANCES))
 
 vol-pnr:
 	$(call pnr_run,vol,$(VOL_PNR_OUT),$(VOL_PNR_LIST))
@@ -83,4 +87,4 @@ vol-pnr-cells:
 	$(call pnr_cells,vol,$(VOL_PNR_OUT),shm_vol_top,$(VOL_PNR_UNITS))
 
 vol-pnr-paths:
-	$(call pnr_paths,vol,$(VOL_PNR_OUT)/paths,shm_vol_top,$(VOL_PNR_NAMED))
+	$(call pnr_paths,vol,$(VOL_PNR_OUT)/paths,shm_vol_top,$(VOL_PNR_NAMED),$(VOL_PNR_INSTANCES))

@@ -19,11 +19,16 @@ set_output_delay [expr {0.2 * $period}] -clock core_clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_false_path -from [get_ports i_rst_n]
 
-# units are the hierarchical instances of the top
+# The laid-out units that synthesis kept as modules. Any other module belongs to the glue, and
+# so does a unit below the size threshold, which the report names.
 set units {}
-foreach cell [get_cells *] {
-  if {[get_property $cell is_hierarchical]} {
-    lappend units [get_name $cell]
+set merged {}
+foreach unit $::env(SHM_PATHS_UNITS) {
+  set cell [get_cells -quiet $unit]
+  if {[llength $cell] == 1 && [get_property $cell is_hierarchical]} {
+    lappend units $unit
+  } else {
+    lappend merged $unit
   }
 }
 
@@ -42,19 +47,23 @@ proc bus {name} {
   return $name
 }
 
-# the port of a unit that a leaf pin inside it connects to
+# the port of a unit that a leaf pin inside it connects to, found by the name of its net and,
+# inside a module kept within the unit, by the net outside each port of that module
 proc port_of {pin unit} {
-  set net [get_full_name [get_nets -of_objects $pin]]
-  if {[regexp "^$unit/(\[^/\]+)\$" $net -> local]
-      && [llength [get_pins -quiet "$unit/$local"]] == 1} {
-    return [bus $local]
-  }
-  foreach hpin [get_pins -quiet -of_objects [get_nets -of_objects $pin] -hierarchical] {
-    if {[regexp "^$unit/(\[^/\]+)\$" [get_full_name $hpin] -> local]} {
+  set net [get_nets -of_objects $pin]
+  for {set depth 0} {$depth < 8} {incr depth} {
+    set name [get_full_name $net]
+    if {[regexp "^$unit/(\[^/\]+)\$" $name -> local]
+        && [llength [get_pins -quiet "$unit/$local"]] == 1} {
       return [bus $local]
     }
+    set hpin [get_pins -quiet $name]
+    if {[llength $hpin] != 1 || ![get_property $hpin is_hierarchical]} {
+      break
+    }
+    set net [get_nets -of_objects $hpin]
   }
-  return ?
+  error "no port of $unit found for [get_full_name $pin]"
 }
 
 # A path is cut into parts by owner, a unit or the glue of the top. The arrival at the end of a
@@ -103,25 +112,43 @@ proc is_port {pin} {
   return [expr {[string first / $name] < 0 && [llength [get_ports -quiet $name]] == 1}]
 }
 
-# the latest arrival at a port, the longest time after it, and the share of the parts before it
-# on its worst path
-proc port_path {port before after total share} {
-  global port_before port_after port_total port_share
-  keep port_before $port $before
-  keep port_after $port $after
-  if {![info exists port_total($port)] || $total > $port_total($port)} {
-    set port_total($port) $total
-    set port_share($port) $share
-  }
-}
-
+# Each part of a path also becomes a constraint between the points that bound it: the launch,
+# the capture, or the allotted arrival at a unit port. The longest delay of each part is kept.
 proc record {path_end} {
-  global threshold named crossing
+  global threshold named crossing signature
   set parts [parts $path_end]
   set count [llength $parts]
   set total [lindex $parts end 3]
   set from_chip [is_port [lindex $parts 0 1]]
   set to_chip [is_port [lindex $parts end 2]]
+
+  set parts_seen {}
+  set previous 0.0
+  for {set k 0} {$k < $count} {incr k} {
+    lassign [lindex $parts $k] owner entry_pin exit_pin arrival
+    if {$owner eq "top"} {
+      set entry [expr {$k == 0 ? ($from_chip ? "chip" : "launch") : [lindex $parts_seen end 2]}]
+      set exit [expr {$k == $count - 1 ? ($to_chip ? "chip" : "capture") : ""}]
+    } else {
+      set entry [expr {$k == 0 ? "launch" : "$owner.[port_of $entry_pin $owner]"}]
+      set exit [expr {$k == $count - 1 ? "capture" : "$owner.[port_of $exit_pin $owner]"}]
+    }
+    lappend parts_seen [list $owner $entry $exit [expr {$arrival - $previous}]]
+    set previous $arrival
+  }
+  # glue between two units ends at the next unit's port
+  for {set k 0} {$k < $count} {incr k} {
+    lassign [lindex $parts_seen $k] owner entry exit delay
+    if {$exit eq "" && $k < $count - 1} {
+      set exit [lindex $parts_seen [expr {$k + 1}] 1]
+    }
+    if {$owner ne "top" && $k > 0 && [lindex $parts_seen [expr {$k - 1}] 0] ne "top"} {
+      keep part [list net [lindex $parts_seen [expr {$k - 1}] 2] $entry] 0.0
+    }
+    if {"chip" ni [list $entry $exit] && !($entry eq "launch" && $exit eq "capture")} {
+      keep part [list $owner $entry $exit] $delay
+    }
+  }
 
   for {set i 0} {$i < $count - 1} {incr i} {
     set driver [lindex $parts $i 0]
@@ -145,12 +172,6 @@ proc record {path_end} {
     keep glue $key [expr {$entry - $exit}]
     keep after $key [expr {$total - $entry}]
     keep loss $key $total
-    if {$driver ne "top"} {
-      port_path $from $exit [expr {$total - $exit}] $total [expr {($i + 1.0) / $count}]
-    }
-    if {$receiver ne "top"} {
-      port_path $to $entry [expr {$total - $entry}] $total [expr {double($j) / $count}]
-    }
 
     if {$driver eq "top"} {
       set budgeted [expr {$entry > $threshold}]
@@ -162,6 +183,10 @@ proc record {path_end} {
     if {$budgeted || $from in $named || $to in $named} {
       set crossing($key) 1
     }
+    lappend keys $key
+  }
+  if {[info exists keys]} {
+    set signature($keys) 1
   }
 }
 
@@ -170,11 +195,9 @@ array set before {}
 array set glue {}
 array set after {}
 array set loss {}
-array set port_before {}
-array set port_after {}
-array set port_total {}
-array set port_share {}
 array set crossing {}
+array set signature {}
+array set part {}
 foreach unit $units {
   set buses {}
   foreach pin [get_pins $unit/*] {
@@ -191,16 +214,156 @@ foreach unit $units {
   }
 }
 
-# The slack at a budgeted port, between the latest arrival at it and the longest time after it,
-# is shared equally between the parts of its worst path, the glue included. The port's figure
-# is the arrival at it with the shares of the parts before it. An input takes that figure and
-# an output takes the period less the skew and that figure, so two ports on one net add up to
-# the period less the skew.
+# Budgets
+# A budgeted port gets an allotted arrival A. An input takes A as its maximum delay and an
+# output takes the period less the skew less A, so two ports on one net add up to the period
+# less the skew. A port left to the defaults stands at 600 ps, or at 2,350 ps for an output.
+# Every part must fit its window with a margin m in proportion to its delay before placement
+# and 200 ps more, which stands for the ports and wires of a short part. With n = (1 + m) (d +
+# 200) - 200 for a part of delay d:
+#   launch to output         A(out) >= n
+#   input to capture         2950 - A(in) >= n
+#   input to output          A(out) - A(in) >= n + 50, because a clocked unit adds the skew at
+#                            both ports, and n - 50 for a unit without a clock
+#   glue between two ports   A(in) - A(out) >= n
+# A part between two ports left to the defaults is not a constraint here. A net from a budgeted
+# port to one left to the defaults only keeps the arrival at or before the default.
+# The largest margin m that all parts meet is found by bisection, each step a check of the
+# difference constraints by Bellman-Ford. The budgets are the middle of the earliest and the
+# latest solution at a tenth less than that margin.
+# Every unit port on a path with a budgeted crossing takes a budget, so that the default of a
+# port nearby does not take the time of the units on the path.
+set budget_ports {}
+foreach keys [array names signature] {
+  set budgeted 0
+  foreach key $keys {
+    if {[info exists crossing($key)]} {
+      set budgeted 1
+    }
+  }
+  if {!$budgeted} {
+    continue
+  }
+  foreach key $keys {
+    foreach port $key {
+      if {$port ne "top" && $port ni $budget_ports} {
+        lappend budget_ports $port
+      }
+    }
+  }
+}
+set clockless {}
+foreach unit $units {
+  if {[llength [get_pins -quiet $unit/i_clk]] == 0} {
+    lappend clockless $unit
+  }
+}
+
+# An output left to the defaults closes its own unit's part at 2,350 ps. As the start of the
+# glue or unit after it, it stands at 600 ps like an input, because the default of the receiver
+# assumes a path that arrives by then.
+proc anchor_value {node} {
+  global period unit_skew
+  lassign [split $node .] unit name
+  return [expr {[string match o_* $name] ? $period - $unit_skew - 600 : 600}]
+}
+
+# edges u -> v with weight w stand for x(v) - x(u) <= w
+proc constraints {margin} {
+  global part budget_ports clockless period unit_skew
+  set end [expr {$period - $unit_skew}]
+  set edges {}
+  foreach key [array names part] {
+    lassign $key owner entry exit
+    set need [expr {(1.0 + $margin) * ($part($key) + 200.0) - 200.0}]
+    if {$owner eq "net"} {
+      set need 0.0
+    } elseif {$owner ne "top" && $entry ne "launch" && $exit ne "capture"} {
+      set need [expr {$need + ($owner in $clockless ? -$unit_skew : $unit_skew)}]
+    }
+    set from [expr {$entry eq "launch" ? "zero" : $entry}]
+    set to [expr {$exit eq "capture" ? "end" : $exit}]
+    set free [expr {($from in $budget_ports) + ($to in $budget_ports)}]
+    if {$from ni $budget_ports && $owner in {top net} && [string match *.o_* $from]} {
+      set from [string map {.o_ .start_o_} $from]
+    }
+    if {$free == 0} {
+      continue
+    }
+    lappend edges [list $to $from [expr {-$need}]]
+    if {$owner eq "net" && $free == 2} {
+      lappend edges [list $from $to 0.0]
+    }
+  }
+  set nodes [list zero end]
+  foreach edge $edges {
+    foreach node [lrange $edge 0 1] {
+      if {$node ni $nodes} {
+        lappend nodes $node
+      }
+    }
+  }
+  lappend edges [list zero end $end] [list end zero [expr {-$end}]]
+  foreach node [lrange $nodes 2 end] {
+    if {$node in $budget_ports} {
+      lappend edges [list zero $node $end] [list $node zero 0.0]
+    } else {
+      set value [expr {[string match *.start_o_* $node] ? 600 : [anchor_value $node]}]
+      lappend edges [list zero $node $value] [list $node zero [expr {-$value}]]
+    }
+  }
+  return [list $nodes $edges]
+}
+
+# shortest distances from the zero node, or nothing when a cycle is negative
+proc bellman_ford {nodes edges} {
+  foreach node $nodes {
+    set dist($node) inf
+  }
+  set dist(zero) 0.0
+  for {set round 0} {$round <= [llength $nodes]} {incr round} {
+    set changed 0
+    foreach edge $edges {
+      lassign $edge u v w
+      if {$dist($u) ne "inf" && ($dist($v) eq "inf" || $dist($u) + $w < $dist($v) - 1e-6)} {
+        set dist($v) [expr {$dist($u) + $w}]
+        set changed 1
+      }
+    }
+    if {!$changed} {
+      return [array get dist]
+    }
+  }
+  return {}
+}
+
+set low -1.0
+set high 4.0
+if {[llength [bellman_ford {*}[constraints $low]]] == 0} {
+  error "the budgets have no solution even with negative margin"
+}
+for {set step 0} {$step < 30} {incr step} {
+  set middle [expr {($low + $high) / 2}]
+  if {[llength [bellman_ford {*}[constraints $middle]]] > 0} {
+    set low $middle
+  } else {
+    set high $middle
+  }
+}
+set margin $low
+lassign [constraints [expr {$margin - 0.1 * abs($margin)}]] nodes edges
+array set latest [bellman_ford $nodes $edges]
+set reversed {}
+foreach edge $edges {
+  lassign $edge u v w
+  lappend reversed [list $v $u $w]
+}
+array set backward [bellman_ford $nodes $reversed]
+
 array set budget {}
-proc port_budget {port} {
-  global period unit_skew port_before port_after port_share budget
-  set slack [expr {$period - $unit_skew - $port_before($port) - $port_after($port)}]
-  set arrival [expr {round(($port_before($port) + $slack * $port_share($port)) / 10.0) * 10}]
+foreach port $budget_ports {
+  set earliest [expr {-$backward($port)}]
+  set arrival [expr {round(($earliest + $latest($port)) / 20.0) * 10}]
   lassign [split $port .] unit name
   if {[string match o_* $name]} {
     set budget([list $unit out $name]) [expr {$period - $unit_skew - $arrival}]
@@ -208,17 +371,10 @@ proc port_budget {port} {
     set budget([list $unit in $name]) $arrival
   }
 }
-foreach key [array names crossing] {
-  lassign $key from to
-  foreach port [list $from $to] {
-    if {$port ne "top"} {
-      port_budget $port
-    }
-  }
-}
 
 # crossings, worst first, with their budgets
 set report [open $::env(SHM_PATHS_REPORT) w]
+puts $report [format "margin %.2f of the delay before placement and 200 ps" $margin]
 puts $report [format "%-34s %-34s %7s %7s %7s %7s %7s %7s" from to driver glue receiver \
   slack output input]
 set rows {}
@@ -230,12 +386,13 @@ foreach row [lsort -real -index 0 $rows] {
   lassign $key from to
   set out_key [list [lindex [split $from .] 0] out [lindex [split $from .] 1]]
   set in_key [list [lindex [split $to .] 0] in [lindex [split $to .] 1]]
-  set output [expr {[info exists crossing($key)] && [info exists budget($out_key)] ? \
-    [format %.0f $budget($out_key)] : "-"}]
-  set input [expr {[info exists crossing($key)] && [info exists budget($in_key)] ? \
-    [format %.0f $budget($in_key)] : "-"}]
+  set output [expr {[info exists budget($out_key)] ? [format %.0f $budget($out_key)] : "-"}]
+  set input [expr {[info exists budget($in_key)] ? [format %.0f $budget($in_key)] : "-"}]
   puts $report [format "%-34s %-34s %7.1f %7.1f %7.1f %7.1f %7s %7s" $from $to $before($key) \
     $glue($key) $after($key) $slack $output $input]
+}
+if {[llength $merged] > 0} {
+  puts $report "merged into the glue: $merged"
 }
 close $report
 
