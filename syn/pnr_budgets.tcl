@@ -12,7 +12,9 @@ proc shm_port_budgets {block unit} {
         in  i_evt_count               840
         in  i_hdr_accept             1250
         in  i_mode_flip              2040
+        in  i_scan_interval          1170
         in  i_sw_pending             1080
+        in  i_window_ms              1070
         out o_ctx                     960
         out o_init_done              2120
         out o_inject                 1170
@@ -28,16 +30,18 @@ proc shm_port_budgets {block unit} {
         in  i_bsalt_gen              1090
         in  i_s4                      650
         in  i_s8                      230
+        in  i_s8_block_ms            1040
         in  i_s8_insert_req          2060
         in  i_s8_retry               2230
-        in  i_sw_cmd                  870
+        in  i_sw_cmd                  860
         out o_s4_listed               690
         out o_s8_can_insert           940
         out o_s8_insert_done          460
         out o_s8_listed              1200
         out o_s8_store                600
         out o_s9_rec_valid           1940
-        out o_s9_sw_done             2670
+        out o_s9_sw_done             1700
+        out o_s9_sw_resp             1550
       }
     }
     shm/shm_cfg {
@@ -46,17 +50,22 @@ proc shm_port_budgets {block unit} {
         in  i_bl_store               2350
         in  i_evt_lost               1550
         in  i_hdr_accept             1450
+        in  i_init_done               830
         in  i_ms_tick                1860
+        in  i_rec_valid              1010
         in  i_scan_wait              1590
-        in  i_sw_resp                1750
+        in  i_sw_done                1470
+        in  i_sw_resp                1640
         in  i_sw_take                1840
         in  i_time_step              1940
         in  i_window_end             2380
-        out o_bank_cfg               2620
+        out o_bank                   2180
+        out o_bank_cfg               2130
         out o_bsalt_gen              1860
         out o_mode_flip               910
-        out o_sw_cmd                 2080
+        out o_sw_cmd                 2090
         out o_sw_pending             1870
+        out o_wsalt                  2090
       }
     }
     shm/shm_evt {
@@ -68,8 +77,8 @@ proc shm_port_budgets {block unit} {
     }
     shm/shm_hash {
       return {
-        in  i_wsalt                  1220
-        out o_hash                    690
+        in  i_wsalt                  1060
+        out o_hash                    780
       }
     }
     shm/shm_sketch {
@@ -77,9 +86,80 @@ proc shm_port_budgets {block unit} {
         in  i_s8_can_insert          2010
         in  i_s8_listed              1750
         in  i_s8_threshold            970
+        in  i_sw_cmd                  860
         out o_s8_insert_req           890
         out o_s8_outcome              480
         out o_s8_retry                720
+        out o_s9_sw_done             1640
+        out o_s9_sw_resp             1520
+      }
+    }
+    vol/shm_evt {
+      return {
+        in  i_rec                    1870
+        in  i_rec_valid               960
+        out o_count                  2210
+        out o_lost                   1440
+      }
+    }
+    vol/shm_vol_age {
+      return {
+        in  i_evt_count               740
+        in  i_hdr_accept             1260
+        in  i_mode_flip              2150
+        in  i_sw_pending             1000
+        out o_ctx                    1000
+        out o_init_done              2180
+        out o_inject                 1110
+        out o_ms_tick                 990
+        out o_scan_wait              1290
+        out o_sw_take                1050
+        out o_time_step               920
+        out o_window_end              510
+      }
+    }
+    vol/shm_vol_cfg {
+      return {
+        in  i_bank_inflight          1250
+        in  i_evt_lost               1510
+        in  i_hdr_accept             1440
+        in  i_init_done               770
+        in  i_ms_tick                1960
+        in  i_rec                    1870
+        in  i_rec_valid               960
+        in  i_scan_wait              1660
+        in  i_sw_take                1900
+        in  i_time_step              2030
+        in  i_verdict_action         1440
+        in  i_window_end             2440
+        out o_mode_flip               800
+        out o_sw_pending             1950
+      }
+    }
+    vol/shm_vol_cms {
+      return {
+        in  i_s8                      550
+        in  i_s8_listed              2340
+        out o_s8_cross               1690
+        out o_s9_estimate            1280
+      }
+    }
+    vol/shm_vol_cost {
+      return {
+        in  i_s2_profiles            1630
+      }
+    }
+    vol/shm_vol_pol {
+      return {
+        in  i_s8                      240
+        in  i_s8_cross               1260
+        in  i_s8_detect_profile      1160
+        in  i_s9_estimate            1670
+        out o_s8_exceed               260
+        out o_s8_listed               610
+        out o_s8_outcome              260
+        out o_s9_rec                 1080
+        out o_s9_rec_valid           1990
       }
     }
     default {

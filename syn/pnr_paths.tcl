@@ -95,9 +95,12 @@ proc parts {path_end} {
 # between two units takes budgets when the time on both sides of it exceeds the threshold,
 # because otherwise the unit on the long side times the whole path against the default. A
 # crossing from or to the glue takes a budget when the glue side exceeds it, because the glue
-# has no layout. The threshold leaves half of the default for wire and buffers. A crossing
-# from a chip input or to a chip output is left to the defaults.
+# has no layout. The threshold leaves half of the default for wire and buffers. A path also
+# takes budgets when a unit on it would not fit between the defaults of its ports with the
+# target margin of the constraints below. A crossing from a chip input or to a chip output is
+# left to the defaults.
 set threshold 300
+set target 0.3
 set named $::env(SHM_PATHS_NAMED)
 
 proc keep {name key value} {
@@ -115,7 +118,7 @@ proc is_port {pin} {
 # Each part of a path also becomes a constraint between the points that bound it: the launch,
 # the capture, or the allotted arrival at a unit port. The longest delay of each part is kept.
 proc record {path_end} {
-  global threshold named crossing signature
+  global threshold target named crossing signature
   set parts [parts $path_end]
   set count [llength $parts]
   set total [lindex $parts end 3]
@@ -150,6 +153,19 @@ proc record {path_end} {
     }
   }
 
+  # a unit that would not fit between the defaults of its ports with the target margin
+  set crowded 0
+  foreach seen $parts_seen {
+    lassign $seen owner entry exit delay
+    if {$owner eq "top" || ($entry eq "launch" && $exit eq "capture")} {
+      continue
+    }
+    set window [expr {$entry eq "launch" || $exit eq "capture" ? 2350.0 : 1700.0}]
+    if {(1.0 + $target) * ($delay + 200.0) - 200.0 > $window} {
+      set crowded 1
+    }
+  }
+
   for {set i 0} {$i < $count - 1} {incr i} {
     set driver [lindex $parts $i 0]
     if {$driver eq "top" && $i > 0} {
@@ -180,7 +196,7 @@ proc record {path_end} {
     } else {
       set budgeted [expr {$entry > $threshold && $total - $exit > $threshold}]
     }
-    if {$budgeted || $from in $named || $to in $named} {
+    if {$budgeted || $crowded || $from in $named || $to in $named} {
       set crossing($key) 1
     }
     lappend keys $key
@@ -250,6 +266,20 @@ foreach keys [array names signature] {
         lappend budget_ports $port
       }
     }
+  }
+}
+
+# and so does every port that meets a budgeted one
+set grown 1
+while {$grown} {
+  set grown 0
+  foreach key [array names before] {
+    lassign $key from to
+    if {"top" in $key || ($from in $budget_ports) == ($to in $budget_ports)} {
+      continue
+    }
+    lappend budget_ports [expr {$from in $budget_ports ? $to : $from}]
+    set grown 1
   }
 }
 set clockless {}
