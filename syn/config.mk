@@ -39,6 +39,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(SHM_MACROS),$(SHM_MACRO_DIR)/lib/NLDM
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Repair aims 20 ps past zero, so the changes of detailed routing do not undo a repair that
+# only just met.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+
 # corners
 export CORNER = WC
 export CORNERS = WC BC
