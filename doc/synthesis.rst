@@ -305,34 +305,46 @@ Layout
 Flow
 ~~~~
 
-``make pnr`` lays the design out with the stock OpenROAD flow scripts on
-ASAP7 at 3,000 ps. The flow reads ``syn/config.mk`` and ``syn/pnr.sdc`` and
-the files of ``rtl/shm.f`` through its slang front end, with the
-``SHM_SIZE_LAYOUT`` define (2,048 sketch sets and 256 blacklist sets). The
-make variable ``UNIT`` names the module that is laid out. Without it, every
-unit of the table below is laid out in turn, one run at a time on four
-cores, and each run is written to ``build/pnr/<unit>``. ``make pnr-cells``
-runs only the synthesis step of the flow, for the whole block and for each
-unit, and prints the cell counts.
+``make pnr`` lays the scan detector out with the stock OpenROAD flow scripts
+on ASAP7 at 3,000 ps, and ``make vol-pnr`` lays out the meter. Both read
+``syn/config.mk`` and ``syn/pnr.sdc``, and the flow reads the RTL through
+its slang front end. The config variable ``BLOCK`` selects the sources. The
+scan detector takes ``rtl/shm.f`` with the ``SHM_SIZE_LAYOUT`` define (2,048
+sketch sets and 256 blacklist sets), and the meter takes ``rtl/shm_vol.f``
+at full size. The make variable ``UNIT`` names the module that is laid out.
+Without it, every unit of the block is laid out in turn, one run at a time
+on four cores, into ``build/pnr/<unit>`` or ``build/vol_pnr/<unit>``.
+``make pnr-cells`` and ``make vol-pnr-cells`` run only the synthesis step of
+the flow, for the whole block and for each unit, and print the cell counts.
+
+The event FIFO ``shm_evt`` is laid out with the parameters that the top of
+its block gives it. The config passes them to the slang front end through
+the flow's ``VERILOG_TOP_PARAMS`` as references to the block's package
+(``EVENT_W``, ``EFIFO_DEPTH`` and ``RECS_PER_ITEM``), so no wrapper is
+needed.
 
 The macros are the platform's LEF and Liberty views of ``fakeram7_2048x39``,
-``fakeram7_256x256`` and ``fakeregfile_128x64``. In ``shm_sketch`` and
-``shm_bl`` they are placed by ``syn/pnr_macros.tcl`` instead of the macro
-placer, which found no legal tiling for the 18 sketch macros. Half of the
-macros are placed in a row along the bottom of the core and half, mirrored,
-along the top. The pins of these macros are all on their left edge, so every
-macro has a routing channel of equal width on that side. The standard cells
-fill the band between the rows and the channels. The ports of these two
-units are kept to the left and right edges.
+``fakeram7_256x256``, ``fakeregfile_128x64`` and ``fakeregfile_64x64``. In
+``shm_sketch``, ``shm_bl``, ``shm_vol_cms`` and ``shm_vol_pol`` they are
+placed by ``syn/pnr_macros.tcl`` instead of the macro placer, which found no
+legal tiling for the 18 sketch macros. Half of the macros are placed in a
+row along the bottom of the core and half, mirrored, along the top. The pins
+of these macros are all on their left edge, so every macro has a routing
+channel of equal width on that side. The standard cells fill the band
+between the rows and the channels. The ports of these units are kept to the
+left and right edges.
 
 Timing is analysed at two corners, WC (SS libraries, 0.63 V, 100 °C) and BC
 (FF libraries, 0.77 V, 25 °C). The flow optimizes setup at WC and repairs
 hold across both. After the flow, ``syn/pnr_corners.tcl`` loads the final
-database with its extracted parasitics and writes ``7_corners.rpt`` with the
-worst and total negative slack of setup and hold at each corner and the
-number of signal nets that have pins but no wire. It also writes the worst
-setup and hold path of each corner to ``7_<corner>_max.rpt`` and
-``7_<corner>_min.rpt``. ``syn/pnr_check.py`` then reads, for each unit,
+database with its extracted parasitics and times it against
+``syn/pnr.sdc`` as committed, not against the copy that the flow wrote, so
+a budget changed after a layout is checked on that layout as well. It
+writes ``7_corners.rpt`` with the worst and total negative slack of setup
+and hold at each corner and the number of signal nets that have pins but no
+wire, the worst setup and hold path of each corner to ``7_<corner>_max.rpt``
+and ``7_<corner>_min.rpt``, and the clock latency of the flops to
+``7_clock_latency.rpt``. ``syn/pnr_check.py`` then reads, for each unit,
 that report, the router's DRC report ``5_route_drc.rpt`` and the flow's final
 metrics, and prints one line per unit.
 
@@ -414,6 +426,65 @@ entry bit (18,028 cells). It is now an and-or of the entries under one-hot
 row and bank selects that are kept beside the read pointer, which takes
 6,278 cells and took the unit from 48,103 to 36,883 cells.
 
+The meter is laid out at full size, unit by unit, with the same config and
+SDC (``make vol-pnr``). The cell counts below are those of each unit in the
+synthesis of ``make vol-pnr-paths``, which keeps the units whole inside the
+full meter, without the macros. ``make vol-pnr-cells`` synthesizes each unit
+on its own and has not been run on the present RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Die (µm)
+   * - ``shm_vol_cms``
+     - 129,171 (8,495 and four row tables of about 30,000)
+     - 16 ``fakeram7_2048x39``
+     - 340 × 400
+   * - ``shm_vol_pol`` with ``shm_vol_pol_decide``
+     - 46,268 (27,484 and 18,784)
+     - 6 ``fakeram7_256x256``
+     - 220 × 240
+   * - ``shm_evt``
+     - 36,258
+     - none
+     - 130 × 130
+   * - ``shm_vol_cost``
+     - 33,723
+     - none
+     - 120 × 120
+   * - ``shm_vol_cfg`` with ``shm_vol_cfg_regs``
+     - 16,397
+     - none
+     - 90 × 90
+   * - ``shm_vol_hash``
+     - 6,481
+     - none
+     - 60 × 60
+   * - ``shm_vol_age``
+     - 4,873
+     - none
+     - 60 × 60
+   * - ``shm_vol_key``
+     - below the keep size, counted with the glue
+     - none
+     - 50 × 50
+
+Each row of ``shm_vol_cms`` keeps its 4,096-bit live table in flops, because
+the RAM wrapper keeps tables of up to 4,096 bits in flops, and so the unit
+is far above what one layout holds. Its die and macro list already provide
+for the live tables in ``fakeregfile_64x64`` macros, and ``shm_vol_cms`` and
+``shm_vol_cost`` are laid out only once the live tables are in those macros
+and the cost unit carries only its computed figures.
+
+The event FIFO of the meter has the same parameters as that of the scan
+detector. The flow's synthesis of ``shm_evt`` with ``BLOCK=vol`` gives a
+netlist that differs from the one of the scan detector only in its source
+line attributes, so the layout of ``shm_evt`` stands for both, and its final
+database is timed once with the budgets of each block.
+
 Constraints
 ~~~~~~~~~~~
 
@@ -421,12 +492,18 @@ Every number in ``syn/pnr.sdc`` is in picoseconds. Every input and output
 has its own minimum and maximum delay. The reset input is timed like any
 other input, because placement has buffered its net.
 
-A unit with a clock port times its inputs and outputs against the virtual
-clock ``io_clk``, which stands for the flops of the neighbouring units. Each
-unit is laid out with its own clock tree, so a neighbouring flop can see the
-clock as early as the earliest flop of any unit tree and as late as the
-latest. The latency of ``io_clk`` is therefore the spread of the unit trees
-measured so far, and it is the same for every unit.
+A unit with a clock port refers every input and output delay to one of its
+own register clock pins with OpenSTA's ``-reference_pin``. Each unit is
+laid out with its own clock tree, and an integration balances the trees of
+the units against each other, so a register of a neighbouring unit is
+clocked within a small skew of the registers of this unit. A delay referred
+to a register clock pin starts at the clock arrival at that pin and follows
+the unit's tree at every stage of the flow: ideal before the tree is built,
+and propagated after. The skew that an integration leaves between two unit
+trees is taken as 50 ps. OpenSTA applies clock uncertainty only between two
+clocks, and a reference pin has to be clocked by the unit's own clock, so
+the skew is added to every maximum delay and taken from every minimum delay
+instead.
 
 .. list-table::
    :header-rows: 1
@@ -437,49 +514,939 @@ measured so far, and it is the same for every unit.
    * - clock ``core_clk`` on ``i_clk``
      - 3,000 ps (333 MHz)
      - the stated clock, propagated after clock tree synthesis
-   * - virtual clock ``io_clk``
-     - 3,000 ps
-     - reference of every input and output delay of a unit with a clock port
-   * - early source latency of ``io_clk``
-     - 61.8 ps
-     - the earliest flop of the ``shm_age`` tree after clock tree synthesis
-       (``report_clock_latency`` on ``4_cts.odb`` of ``make pnr
-       UNIT=shm_age``)
-   * - late source latency of ``io_clk``
-     - 587 ps
-     - the capturing flop of the worst hold path of ``shm_sketch`` after clock
-       tree synthesis (``4_cts_final.rpt`` of ``make pnr UNIT=shm_sketch``,
-       from the layout of the RTL before the admission change)
-   * - maximum input delay, every input including ``i_rst_n``
-     - 600 ps after ``io_clk``
+   * - reference pin of every port delay
+     - the first edge-triggered register clock pin of the unit in sorted
+       order
+     - the unit's own clock insertion delay
+   * - maximum input delay
+     - 650 ps (600 ps and the skew), or the budget of the port and the skew
      - 20% of the period for the launching flop and the wire of the
-       neighbouring unit
-   * - minimum input delay, every input including ``i_rst_n``
-     - 50 ps after ``io_clk``
-     - the earliest change of a neighbouring flop, so hold is checked at
-       every input
-   * - maximum output delay, every output
-     - 600 ps before ``io_clk``
+       neighbouring unit, or the time allotted to the path before the port
+   * - minimum input delay
+     - 0 ps (50 ps less the skew)
+     - the earliest change of a neighbouring flop
+   * - maximum output delay
+     - 650 ps (600 ps and the skew), or the budget of the port and the skew
      - 20% of the period for the wire and the capturing flop of the
-       neighbouring unit
-   * - minimum output delay, every output
-     - 0 ps
+       neighbouring unit, or the time allotted to the path after the port
+   * - minimum output delay
+     - −50 ps (0 ps less the skew)
      - a capturing flop with no hold margin of its own
    * - driving cell on every input
      - ``BUFx2_ASAP7_75t_R``
      - a realistic input slew
 
-The latency is set as source latency with ``-early`` and ``-late``, because
-the flow propagates every clock after the tree is built and drops the network
-latency of a virtual clock. The spread of 525.2 ps applies to every boundary
-check. An input must still be held for 50 ps after the early latency, and an
-output must not change before the late latency. A path from an input straight
-to an output of the same unit is launched at the late latency and captured at
-the early latency, so it has 1,274.8 ps. No timing exception is set.
+No timing exception is set. ``shm_key``, ``shm_hash``, ``shm_vol_key`` and
+``shm_vol_hash`` have no clock port. They are timed port to port against a
+virtual clock ``core_clk`` of the same period with no skew, so a path
+through them has 1,800 ps, or less where a port has a budget.
 
-``shm_key`` and ``shm_hash`` have no clock port. They are timed port to
-port against a virtual clock ``core_clk`` of the same period with no latency,
-so a path through them has 1,800 ps.
+The reference pin is used instead of a fixed latency per unit, taken from a
+first run, because it needs no first run and follows the tree through
+repair and routing. The pin is the first by name and not the median of the
+tree, because the tree does not exist when the constraint is first read.
+``7_clock_latency.rpt`` gives its latency beside the earliest, median and
+latest flop of the unit, and the results below list the difference from the
+median.
+
+The constraint replaces one that referred every port of every unit to a
+single virtual clock with an early latency of 61.8 ps and a late latency of
+587 ps, the spread of all unit trees measured. STA launched every input at
+the late latency and captured every output at the early latency, so every
+unit with a clock port missed hold by hundreds of picoseconds (−340.8 ps in
+``shm_sketch`` and −340.6 ps in ``shm_cfg``) and ``shm_bl`` missed setup by
+267.8 ps at global placement. A neighbour is never that far from a unit
+once the trees are balanced, so the spread described no real path.
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+Several paths leave one unit and end in another within the same cycle. The
+S8 loop is the main case. ``shm_bl`` gives the exact blacklist state to the
+sketch decision, ``shm_sketch`` returns its insert request, and that request
+decides the blacklist write, the records and the store count of
+``shm_cfg``. Each unit layout times its own part of such a path against the
+maximum delays at its ports, so those delays are budgets that add up. The
+driving unit times its part against the output budget and the receiving
+unit times its part against the input budget, so the two layouts time the
+whole path together.
+
+``make pnr-paths`` and ``make vol-pnr-paths`` derive the budgets. Each runs
+the flow's synthesis step on the top of the block with every unit kept as a
+module of its own (``SYNTH_HIERARCHICAL`` with a keep size of 5,000 gate
+equivalents, which keeps the units whole) and times the netlist with
+OpenSTA at the slow corner and an ideal clock (``syn/pnr_paths.tcl``). The
+worst path to each endpoint through every port of every unit is cut into
+parts: the units and the glue of the top between them. A crossing from one
+unit to the next takes budgets when the time on both sides of it is above
+300 ps, half the default, because otherwise the unit on the long side
+already times the whole path against the 600 ps default of the other. A
+crossing between a unit and the glue takes a budget when the glue side is
+above 300 ps, because the glue has no layout. The S4 lookup of ``shm_bl``
+(``i_s4`` and ``o_s4_listed``), the S8 decision of ``shm_sketch``
+(``o_s8_insert_req`` and ``i_s8_insert_req`` of ``shm_bl``), the cross
+flag of ``shm_vol_cms`` and the listed flag of ``shm_vol_pol`` take budgets
+whatever their figures. A path also takes budgets when a unit on it would
+not fit between the defaults of its ports with the margin below (a window
+of 1.3 (d + 200 ps) − 200 ps). Every other unit port on a path with a
+budgeted crossing is budgeted as well, and so is every port that meets a
+budgeted port, so that no default nearby takes the time of the units on
+the path. Paths from chip inputs and to chip outputs keep the defaults.
+
+Each budgeted port gets an allotted arrival. An input takes it as its
+maximum delay, and an output takes 2,950 ps less it, so two ports on one
+net add up to the period less the skew. The allotted arrivals are chosen so
+that every part fits between its ports with the largest common margin over
+its delay before placement. A part of delay d must have a window of
+(1 + m)(d + 200 ps) − 200 ps, where the 200 ps stands for the ports and
+wires of a short part, and a clocked unit between two ports needs 50 ps
+more, because its layout adds the skew at both of them. The largest margin
+m is found by bisection over the difference constraints, and the budgets are
+the middle of the earliest and the latest solution at a tenth less than
+that margin. Glue between two ports is timed only here, before placement.
+
+The table below lists, for the scan detector, every crossing between two
+units and every crossing with the glue that has a budget, from ``make
+pnr-paths``. Before is the latest arrival at the driving port from the
+launching register, glue is the delay of the top-level logic between the
+two ports, and after is the longest time from the receiving port to the
+capturing register with its setup time. Slack is the period less the skew
+less the longest path through the crossing, before placement. A port left
+to the defaults is marked default. The largest common margin is 0.30, and
+the budgets give every part a window of at least 1.27 (d + 200 ps) − 200 ps,
+within the 5 ps of rounding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Before (ps)
+     - Glue (ps)
+     - After (ps)
+     - Slack (ps)
+     - Output budget (ps)
+     - Input budget (ps)
+   * - glue
+     - ``shm_bl`` ``i_s8``
+     - 0.0
+     - 100.8
+     - 1,827.6
+     - 1,021.6
+     - 
+     - 230
+   * - ``shm_bl`` ``o_s8_listed``
+     - ``shm_sketch`` ``i_s8_listed``
+     - 1,213.4
+     - 0.0
+     - 715.0
+     - 1,021.6
+     - 1,200
+     - 1,750
+   * - ``shm_sketch`` ``o_s8_insert_req``
+     - ``shm_bl`` ``i_s8_insert_req``
+     - 1,379.7
+     - 0.0
+     - 548.7
+     - 1,021.6
+     - 890
+     - 2,060
+   * - ``shm_bl`` ``o_s8_store``
+     - ``shm_cfg`` ``i_bl_store``
+     - 1,525.0
+     - 0.0
+     - 391.6
+     - 1,033.4
+     - 600
+     - 2,350
+   * - ``shm_age`` ``o_time_step``
+     - ``shm_cfg`` ``i_time_step``
+     - 1,339.2
+     - 0.0
+     - 519.3
+     - 1,115.2
+     - 1,010
+     - 1,940
+   * - ``shm_age`` ``o_ms_tick``
+     - ``shm_cfg`` ``i_ms_tick``
+     - 1,347.6
+     - 0.0
+     - 496.6
+     - 1,116.9
+     - 1,090
+     - 1,860
+   * - ``shm_cfg`` ``o_mode_flip``
+     - ``shm_age`` ``i_mode_flip``
+     - 1,401.1
+     - 0.0
+     - 432.0
+     - 1,116.9
+     - 910
+     - 2,040
+   * - ``shm_age`` ``o_window_end``
+     - ``shm_cfg`` ``i_window_end``
+     - 1,583.6
+     - 0.0
+     - 249.5
+     - 1,116.9
+     - 570
+     - 2,380
+   * - ``shm_sketch`` ``o_s8_retry``
+     - ``shm_bl`` ``i_s8_retry``
+     - 1,385.4
+     - 0.0
+     - 365.4
+     - 1,199.2
+     - 720
+     - 2,230
+   * - ``shm_sketch`` ``o_s8_outcome``
+     - glue
+     - 1,480.8
+     - 0.0
+     - 76.0
+     - 1,402.5
+     - 480
+     - 
+   * - ``shm_age`` ``o_scan_wait``
+     - ``shm_cfg`` ``i_scan_wait``
+     - 1,004.7
+     - 0.0
+     - 521.3
+     - 1,426.8
+     - 1,360
+     - 1,590
+   * - ``shm_bl`` ``o_s8_insert_done``
+     - glue
+     - 1,417.4
+     - 0.0
+     - 71.3
+     - 1,461.3
+     - 460
+     - 
+   * - ``shm_bl`` ``o_s8_can_insert``
+     - ``shm_sketch`` ``i_s8_can_insert``
+     - 1,152.0
+     - 0.0
+     - 307.5
+     - 1,490.6
+     - 940
+     - 2,010
+   * - ``shm_bl`` ``o_s4_listed``
+     - glue
+     - 1,306.6
+     - 0.0
+     - 137.1
+     - 1,506.3
+     - 690
+     - 
+   * - glue
+     - ``shm_bl`` ``i_s4``
+     - 0.0
+     - 108.7
+     - 1,320.1
+     - 1,521.3
+     - 
+     - 650
+   * - ``shm_age`` ``o_ctx``
+     - glue
+     - 1,188.8
+     - 0.0
+     - 81.7
+     - 1,696.6
+     - 960
+     - 
+   * - ``shm_cfg`` ``o_sw_cmd``
+     - ``shm_sketch`` ``i_sw_cmd``
+     - 145.5
+     - 0.0
+     - 1,113.3
+     - 1,736.0
+     - 2,090
+     - 860
+   * - ``shm_age`` ``o_inject``
+     - glue
+     - 996.4
+     - 0.0
+     - 213.2
+     - 1,740.4
+     - 1,170
+     - 
+   * - ``shm_cfg`` ``o_sw_cmd``
+     - ``shm_bl`` ``i_sw_cmd``
+     - 123.2
+     - 0.0
+     - 1,103.2
+     - 1,755.7
+     - 2,090
+     - 860
+   * - ``shm_cfg`` ``o_bank``
+     - ``shm_age`` ``i_window_ms``
+     - 105.8
+     - 192.3
+     - 897.6
+     - 1,765.9
+     - 2,180
+     - 1,070
+   * - ``shm_hash`` ``o_hash``
+     - glue
+     - 1,118.3
+     - 0.0
+     - 129.4
+     - 1,768.1
+     - 780
+     - 
+   * - glue
+     - ``shm_hash`` ``i_wsalt``
+     - 0.0
+     - 302.5
+     - 881.5
+     - 1,768.1
+     - 
+     - 1,060
+   * - ``shm_evt`` ``o_count``
+     - ``shm_age`` ``i_evt_count``
+     - 112.5
+     - 0.0
+     - 1,030.2
+     - 1,807.3
+     - 2,110
+     - 840
+   * - glue
+     - ``shm_bl`` ``i_s8_block_ms``
+     - 0.0
+     - 213.2
+     - 901.2
+     - 1,835.6
+     - 
+     - 1,040
+   * - glue
+     - ``shm_sketch`` ``i_s8_threshold``
+     - 0.0
+     - 224.3
+     - 858.0
+     - 1,867.8
+     - 
+     - 970
+   * - ``shm_age`` ``o_init_done``
+     - ``shm_age`` ``i_hdr_accept``
+     - 105.4
+     - 287.7
+     - 683.9
+     - 1,873.0
+     - 2,120
+     - 1,250
+   * - ``shm_cfg`` ``o_bank_cfg``
+     - ``shm_age`` ``i_window_ms``
+     - 101.9
+     - 61.9
+     - 897.6
+     - 1,888.6
+     - 2,130
+     - 1,070
+   * - ``shm_cfg`` ``o_wsalt``
+     - ``shm_hash`` ``i_wsalt``
+     - 100.5
+     - 77.5
+     - 881.5
+     - 1,890.4
+     - 2,090
+     - 1,060
+   * - ``shm_cfg`` ``o_bsalt``
+     - ``shm_hash`` ``i_bsalt``
+     - 138.0
+     - 0.0
+     - 921.8
+     - 1,896.6
+     - default
+     - default
+   * - ``shm_cfg`` ``o_bank_cfg``
+     - ``shm_bl`` ``i_s8_block_ms``
+     - 90.8
+     - 60.1
+     - 901.2
+     - 1,898.0
+     - 2,130
+     - 1,040
+   * - ``shm_age`` ``o_sw_take``
+     - ``shm_cfg`` ``i_sw_take``
+     - 956.9
+     - 0.0
+     - 86.5
+     - 1,906.6
+     - 1,110
+     - 1,840
+   * - ``shm_cfg`` ``o_bank_cfg``
+     - ``shm_sketch`` ``i_s8_threshold``
+     - 90.8
+     - 71.1
+     - 858.0
+     - 1,930.2
+     - 2,130
+     - 970
+   * - ``shm_cfg`` ``o_bank``
+     - ``shm_age`` ``i_scan_interval``
+     - 105.8
+     - 132.8
+     - 763.9
+     - 1,948.0
+     - 2,180
+     - 1,170
+   * - glue
+     - ``shm_cfg`` ``i_bank_inflight``
+     - 0.0
+     - 356.7
+     - 512.7
+     - 2,080.5
+     - 
+     - 1,260
+   * - ``shm_age`` ``o_init_done``
+     - ``shm_cfg`` ``i_hdr_accept``
+     - 105.4
+     - 287.7
+     - 474.4
+     - 2,082.5
+     - 2,120
+     - 1,450
+   * - ``shm_evt`` ``o_lost``
+     - ``shm_cfg`` ``i_evt_lost``
+     - 451.3
+     - 0.0
+     - 413.7
+     - 2,106.5
+     - 1,400
+     - 1,550
+   * - ``shm_bl`` ``o_s9_rec_valid``
+     - ``shm_evt`` ``i_rec_valid``
+     - 106.9
+     - 0.0
+     - 736.5
+     - 2,106.8
+     - 1,940
+     - 1,010
+   * - ``shm_cfg`` ``o_bsalt_gen``
+     - ``shm_bl`` ``i_bsalt_gen``
+     - 135.1
+     - 0.0
+     - 663.1
+     - 2,151.9
+     - 1,860
+     - 1,090
+   * - ``shm_cfg`` ``o_sw_pending``
+     - ``shm_age`` ``i_sw_pending``
+     - 103.8
+     - 0.0
+     - 645.8
+     - 2,200.4
+     - 1,870
+     - 1,080
+   * - ``shm_bl`` ``o_occupancy``
+     - ``shm_cfg`` ``i_bl_occupancy``
+     - 96.8
+     - 0.0
+     - 495.0
+     - 2,358.2
+     - default
+     - default
+   * - ``shm_bl`` ``o_s9_rec``
+     - ``shm_cfg`` ``i_rec``
+     - 107.6
+     - 0.0
+     - 484.1
+     - 2,359.0
+     - default
+     - default
+   * - ``shm_bl`` ``o_s9_rec_valid``
+     - ``shm_cfg`` ``i_rec_valid``
+     - 106.9
+     - 0.0
+     - 471.3
+     - 2,383.7
+     - 1,940
+     - 1,010
+   * - ``shm_bl`` ``o_s9_sw_done``
+     - ``shm_cfg`` ``i_sw_done``
+     - 100.6
+     - 127.6
+     - 277.8
+     - 2,454.7
+     - 1,700
+     - 1,470
+   * - ``shm_age`` ``o_init_done``
+     - glue
+     - 105.4
+     - 0.0
+     - 339.3
+     - 2,505.3
+     - 2,120
+     - 
+   * - ``shm_age`` ``o_ms``
+     - ``shm_cfg`` ``i_ms``
+     - 127.2
+     - 0.0
+     - 317.0
+     - 2,509.9
+     - default
+     - default
+   * - ``shm_age`` ``o_epoch``
+     - ``shm_cfg`` ``i_epoch``
+     - 125.4
+     - 0.0
+     - 295.3
+     - 2,531.6
+     - default
+     - default
+   * - ``shm_bl`` ``o_s9_sw_done``
+     - ``shm_cfg`` ``i_sw_resp``
+     - 100.6
+     - 220.6
+     - 96.9
+     - 2,532.3
+     - 1,700
+     - 1,640
+   * - ``shm_sketch`` ``o_s9_sw_done``
+     - ``shm_cfg`` ``i_sw_done``
+     - 99.2
+     - 34.8
+     - 277.8
+     - 2,548.6
+     - 1,640
+     - 1,470
+   * - ``shm_age`` ``o_init_done``
+     - ``shm_cfg`` ``i_init_done``
+     - 93.8
+     - 0.0
+     - 251.5
+     - 2,604.7
+     - 2,120
+     - 830
+   * - ``shm_age`` ``o_overdue``
+     - ``shm_cfg`` ``i_overdue``
+     - 256.5
+     - 0.0
+     - 43.4
+     - 2,650.2
+     - default
+     - default
+   * - ``shm_bl`` ``o_s9_sw_resp``
+     - ``shm_cfg`` ``i_sw_resp``
+     - 90.0
+     - 60.6
+     - 96.0
+     - 2,703.7
+     - 1,550
+     - 1,640
+   * - ``shm_sketch`` ``o_s9_sw_resp``
+     - ``shm_cfg`` ``i_sw_resp``
+     - 100.6
+     - 26.4
+     - 95.1
+     - 2,727.8
+     - 1,520
+     - 1,640
+
+The longest path between units is the S8 decision that ends in the store
+count of ``shm_cfg``. It runs from the S8 pipeline register through
+``shm_bl``, ``shm_sketch`` and ``shm_bl`` again into ``shm_cfg``, so five
+parts share its 1,033.4 ps of slack, and it sets the common margin.
+
+The table below lists the crossings of the meter from ``make
+vol-pnr-paths``, in the same form. The largest common margin is 0.36, and
+the budgets give every part a window of at least 1.32 (d + 200 ps) − 200 ps.
+``shm_vol_key`` is below the keep size of the synthesis, so its paths are
+counted with the glue and its ports keep the defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Before (ps)
+     - Glue (ps)
+     - After (ps)
+     - Slack (ps)
+     - Output budget (ps)
+     - Input budget (ps)
+   * - glue
+     - ``shm_vol_pol`` ``i_s8``
+     - 0.0
+     - 101.8
+     - 1,966.9
+     - 881.4
+     - 
+     - 240
+   * - ``shm_vol_pol`` ``o_s8_outcome``
+     - glue
+     - 1,917.9
+     - 0.0
+     - 77.1
+     - 960.3
+     - 260
+     - 
+   * - ``shm_vol_pol`` ``o_s8_exceed``
+     - glue
+     - 1,917.0
+     - 0.0
+     - 71.8
+     - 961.2
+     - 260
+     - 
+   * - ``shm_vol_age`` ``o_time_step``
+     - ``shm_vol_cfg`` ``i_time_step``
+     - 1,487.7
+     - 0.0
+     - 533.1
+     - 990.1
+     - 920
+     - 2,030
+   * - ``shm_vol_age`` ``o_ms_tick``
+     - ``shm_vol_cfg`` ``i_ms_tick``
+     - 1,453.4
+     - 0.0
+     - 481.7
+     - 1,014.9
+     - 990
+     - 1,960
+   * - ``shm_vol_cfg`` ``o_mode_flip``
+     - ``shm_vol_age`` ``i_mode_flip``
+     - 1,502.7
+     - 0.0
+     - 432.4
+     - 1,014.9
+     - 800
+     - 2,150
+   * - ``shm_vol_age`` ``o_window_end``
+     - ``shm_vol_cfg`` ``i_window_end``
+     - 1,633.1
+     - 0.0
+     - 247.4
+     - 1,069.5
+     - 510
+     - 2,440
+   * - ``shm_vol_cfg`` ``o_bank_cfg``
+     - ``shm_vol_pol`` ``i_s8_hold_ms``
+     - 90.7
+     - 78.9
+     - 1,538.1
+     - 1,242.3
+     - default
+     - default
+   * - ``shm_vol_pol`` ``o_s8_store``
+     - ``shm_vol_cfg`` ``i_pol_store``
+     - 1,424.9
+     - 0.0
+     - 283.4
+     - 1,242.9
+     - default
+     - default
+   * - ``shm_vol_cms`` ``o_s8_cross``
+     - ``shm_vol_pol`` ``i_s8_cross``
+     - 700.4
+     - 0.0
+     - 1,026.9
+     - 1,244.1
+     - 1,690
+     - 1,260
+   * - ``shm_vol_pol`` ``o_s8_listed``
+     - ``shm_vol_cms`` ``i_s8_listed``
+     - 1,446.9
+     - 0.0
+     - 134.4
+     - 1,368.6
+     - 610
+     - 2,340
+   * - ``shm_vol_cfg`` ``o_sw_cmd``
+     - ``shm_vol_pol`` ``i_sw_cmd``
+     - 106.3
+     - 0.0
+     - 1,458.3
+     - 1,385.4
+     - default
+     - default
+   * - ``shm_vol_age`` ``o_scan_wait``
+     - ``shm_vol_cfg`` ``i_scan_wait``
+     - 1,030.9
+     - 0.0
+     - 514.1
+     - 1,405.0
+     - 1,290
+     - 1,660
+   * - glue
+     - ``shm_vol_cms`` ``i_s8``
+     - 0.0
+     - 113.4
+     - 1,423.1
+     - 1,426.7
+     - 
+     - 550
+   * - ``shm_vol_cfg`` ``o_psalt_gen``
+     - ``shm_vol_pol`` ``i_psalt_gen``
+     - 108.2
+     - 0.0
+     - 1,147.2
+     - 1,694.5
+     - default
+     - default
+   * - ``shm_vol_pol`` ``o_s9_rec``
+     - ``shm_evt`` ``i_rec``
+     - 999.7
+     - 0.0
+     - 239.5
+     - 1,711.2
+     - 1,080
+     - 1,870
+   * - ``shm_vol_cms`` ``o_s9_estimate``
+     - ``shm_vol_pol`` ``i_s9_estimate``
+     - 933.3
+     - 0.0
+     - 305.4
+     - 1,711.2
+     - 1,280
+     - 1,670
+   * - ``shm_vol_age`` ``o_inject``
+     - glue
+     - 1,030.2
+     - 0.0
+     - 221.7
+     - 1,711.4
+     - 1,110
+     - 
+   * - ``shm_evt`` ``o_count``
+     - ``shm_vol_age`` ``i_evt_count``
+     - 103.2
+     - 0.0
+     - 1,122.7
+     - 1,724.1
+     - 2,210
+     - 740
+   * - ``shm_vol_age`` ``o_ctx``
+     - glue
+     - 1,136.2
+     - 0.0
+     - 189.3
+     - 1,747.0
+     - 1,000
+     - 
+   * - ``shm_vol_cost`` ``o_s8_cost``
+     - ``shm_vol_pol`` ``i_s8_costs``
+     - 89.9
+     - 0.0
+     - 1,088.9
+     - 1,771.2
+     - default
+     - default
+   * - ``shm_vol_age`` ``o_init_done``
+     - ``shm_vol_age`` ``i_hdr_accept``
+     - 109.7
+     - 317.3
+     - 688.0
+     - 1,835.1
+     - 2,180
+     - 1,260
+   * - ``shm_vol_cfg`` ``o_bank``
+     - ``shm_vol_age`` ``i_window_ms``
+     - 107.7
+     - 121.8
+     - 859.0
+     - 1,861.5
+     - default
+     - default
+   * - ``shm_vol_age`` ``o_sw_take``
+     - ``shm_vol_cfg`` ``i_sw_take``
+     - 960.9
+     - 0.0
+     - 87.7
+     - 1,907.2
+     - 1,050
+     - 1,900
+   * - ``shm_vol_cms`` ``o_s9_sw_resp``
+     - ``shm_vol_cfg`` ``i_cms_sw_resp``
+     - 970.0
+     - 0.0
+     - 72.2
+     - 1,908.4
+     - default
+     - default
+   * - ``shm_vol_age`` ``o_init_done``
+     - ``shm_vol_cfg`` ``i_hdr_accept``
+     - 109.7
+     - 317.3
+     - 523.5
+     - 1,999.6
+     - 2,180
+     - 1,440
+   * - ``shm_vol_cfg`` ``o_wsalt``
+     - ``shm_vol_hash`` ``i_wsalt``
+     - 100.5
+     - 53.3
+     - 782.0
+     - 2,014.1
+     - default
+     - default
+   * - glue
+     - ``shm_vol_pol`` ``i_s8_detect_profile``
+     - 0.0
+     - 254.7
+     - 680.0
+     - 2,015.4
+     - 
+     - 1,160
+   * - ``shm_vol_cfg`` ``o_bank``
+     - ``shm_vol_age`` ``i_scan_interval``
+     - 107.7
+     - 109.8
+     - 713.4
+     - 2,019.2
+     - default
+     - default
+   * - glue
+     - ``shm_vol_cfg`` ``i_bank_inflight``
+     - 0.0
+     - 352.6
+     - 577.0
+     - 2,020.5
+     - 
+     - 1,250
+   * - ``shm_evt`` ``o_lost``
+     - ``shm_vol_cfg`` ``i_evt_lost``
+     - 446.2
+     - 0.0
+     - 474.5
+     - 2,036.0
+     - 1,440
+     - 1,510
+   * - ``shm_vol_pol`` ``o_s9_rec_valid``
+     - ``shm_evt`` ``i_rec_valid``
+     - 110.4
+     - 0.0
+     - 803.2
+     - 2,036.4
+     - 1,990
+     - 960
+   * - ``shm_vol_cfg`` ``o_psalt``
+     - ``shm_vol_hash`` ``i_psalt``
+     - 101.6
+     - 0.0
+     - 789.7
+     - 2,058.7
+     - default
+     - default
+   * - ``shm_vol_cfg`` ``o_sw_pending``
+     - ``shm_vol_age`` ``i_sw_pending``
+     - 100.8
+     - 0.0
+     - 732.9
+     - 2,116.3
+     - 1,950
+     - 1,000
+   * - glue
+     - ``shm_vol_cfg`` ``i_verdict_action``
+     - 0.0
+     - 373.3
+     - 429.9
+     - 2,146.9
+     - 
+     - 1,440
+   * - ``shm_vol_pol`` ``o_occupancy``
+     - ``shm_vol_cfg`` ``i_occupancy``
+     - 95.5
+     - 0.0
+     - 520.2
+     - 2,334.3
+     - default
+     - default
+   * - ``shm_vol_pol`` ``o_s9_rec``
+     - ``shm_vol_cfg`` ``i_rec``
+     - 133.5
+     - 0.0
+     - 482.1
+     - 2,334.4
+     - 1,080
+     - 1,870
+   * - ``shm_vol_pol`` ``o_s9_refuse``
+     - ``shm_vol_cfg`` ``i_refuse``
+     - 105.0
+     - 0.0
+     - 485.9
+     - 2,359.1
+     - default
+     - default
+   * - ``shm_vol_pol`` ``o_s9_rec_valid``
+     - ``shm_vol_cfg`` ``i_rec_valid``
+     - 111.1
+     - 0.0
+     - 479.0
+     - 2,360.7
+     - 1,990
+     - 960
+   * - ``shm_vol_age`` ``o_init_done``
+     - glue
+     - 109.7
+     - 0.0
+     - 375.9
+     - 2,464.4
+     - 2,180
+     - 
+   * - ``shm_vol_age`` ``o_epoch``
+     - ``shm_vol_cfg`` ``i_epoch``
+     - 126.3
+     - 0.0
+     - 293.7
+     - 2,532.7
+     - default
+     - default
+   * - ``shm_vol_age`` ``o_overdue``
+     - ``shm_vol_cfg`` ``i_overdue``
+     - 329.7
+     - 0.0
+     - 43.4
+     - 2,576.9
+     - default
+     - default
+   * - glue
+     - ``shm_vol_cost`` ``i_s2_profiles``
+     - 0.0
+     - 303.8
+     - 68.5
+     - 2,577.7
+     - 
+     - 1,630
+   * - ``shm_vol_cms`` ``o_s9_sw_done``
+     - ``shm_vol_cfg`` ``i_cms_sw_done``
+     - 99.3
+     - 0.0
+     - 275.0
+     - 2,586.1
+     - default
+     - default
+   * - ``shm_vol_pol`` ``o_s9_sw_done``
+     - ``shm_vol_cfg`` ``i_pol_sw_done``
+     - 106.9
+     - 0.0
+     - 229.7
+     - 2,625.3
+     - default
+     - default
+   * - ``shm_vol_age`` ``o_init_done``
+     - ``shm_vol_cfg`` ``i_init_done``
+     - 97.2
+     - 0.0
+     - 215.8
+     - 2,637.0
+     - 2,180
+     - 770
+   * - ``shm_vol_pol`` ``o_s9_sw_resp``
+     - ``shm_vol_cfg`` ``i_pol_sw_resp``
+     - 100.7
+     - 0.0
+     - 73.0
+     - 2,776.3
+     - default
+     - default
+
+The S8 decision of ``shm_vol_pol`` runs from the S8 pipeline register
+through the unit into the outcome and exceed flags of the top, 1,918 ps
+before placement, so its ports are budgeted even though the glue on either
+side is short. Without budgets the defaults would leave the unit 1,700 ps.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -494,202 +1461,88 @@ Pass criteria
 Results
 ~~~~~~~
 
-The figures were measured by ``make pnr UNIT=<unit>``. ``shm_key`` and
-``shm_hash`` have no clock port, so the boundary constraint is the same for
-them as before, and they have completed the flow and pass on the released
-RTL. Their figures are read by ``syn/pnr_check.py`` from the final reports,
-per corner.
+The figures are read by ``syn/pnr_check.py`` from the final reports of
+``make pnr UNIT=<unit>``, per corner, with the budgets of
+``syn/pnr_budgets.tcl``. Slack is worst / total in picoseconds. The last
+column is the clock latency of the reference pin less the median latency
+of the unit's flops at WC (``7_clock_latency.rpt``).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Result
      - Standard cells
      - Area (µm²)
-     - Setup WNS / TNS, WC (ps)
-     - Hold WNS / TNS, WC (ps)
-     - Setup WNS / TNS, BC (ps)
-     - Hold WNS / TNS, BC (ps)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
      - Router DRC
      - Unrouted nets
-   * - ``shm_key``
-     - 3,583
-     - 406
-     - +1,092.4 / 0
-     - +123.2 / 0
-     - +1,476.7 / 0
-     - +84.6 / 0
-     - 0
-     - 0
-   * - ``shm_hash``
-     - 8,385
-     - 856
-     - +558.5 / 0
-     - +236.2 / 0
-     - +1,192.2 / 0
-     - +138.6 / 0
-     - 0
-     - 0
-
-No unit with a clock port has completed the flow with the present
-constraints. The figures below are read from the flow's report or log of
-the stage named, on the current RTL. Slack is the worst over both corners.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Stage
-     - Setup WNS / TNS (ps)
-     - Hold WNS / TNS (ps)
-     - Worst endpoint
-   * - ``shm_sketch``
-     - global placement (``3_global_place.rpt``)
-     - −72.5 / −108.8
-     - not checked before the tree
-     - ``i_s8[60]`` to ``o_s8_outcome[1]``
-   * - ``shm_sketch``
-     - clock tree synthesis, repair (``4_1_cts.log``), stopped in hold
-       repair
-     - +6.1 / 0
-     - −340.8 / −49,101.6 (−395.8 / −126,084.0 at 1,161 endpoints before
-       repair)
-     - ``o_s8_outcome[1]``
-   * - ``shm_bl``
-     - global placement (``3_global_place.rpt``), stopped there
-     - −267.8 / −305.6
-     - not checked before the tree
-     - ``i_s4[5]`` to ``o_s4_listed``
+     - Reference less median (ps)
    * - ``shm_cfg``
-     - clock tree synthesis (``4_cts_final.rpt``)
-     - +291.0 / 0
-     - −353.8 (−430.9 at 693 endpoints before repair)
-     - outputs, for example ``o_s_axi_cfg_awready``
-   * - ``shm_cfg``
-     - global route, repair (``5_1_grt.log``), stopped by the flow
-     - no violation
-     - −340.6 / −176,763.7 after 2,758 hold buffers (−358.4 / −208,735.7 at
-       614 endpoints before repair)
-     - outputs, for example ``o_bsalt[22]``
-   * - ``shm_evt``
-     - detailed placement (``3_detailed_place.rpt``)
-     - 0 / 0 (worst slack +520.2)
-     - not checked before the tree
-     -
-   * - ``shm_evt``
-     - clock tree synthesis (``4_cts_final.rpt``)
-     - 0 / 0 (worst slack +111.1)
-     - −227.2 (−397.2 / −207,865.3 at 6,731 endpoints before repair)
-     - ``o_count[3]``
-   * - ``shm_evt``
-     - global route, repair (``5_1_grt.log``), stopped after the repair
-     - no violation
-     - −20.0 / −20.0 (−258.8 / −24,966.3 at 139 endpoints before repair)
-     - ``o_lost[2]``, from ``i_rec_valid`` port to port
+     - miss (first attempt)
+     - 10,035
+     - 1,390
+     - −317.9 / −126,558.4
+     - +20.0 / 0
+     - +67.8 / 0
+     - −1.3 / −1.3
+     - 0
+     - 0
+     - +0.4
 
-Global route of ``shm_evt`` routed all 38,678 nets with no overflow, at 15.6%
-of the routing capacity.
-
-The global route of ``shm_cfg`` stopped with an error when hold repair
-reached the flow's limit on inserted buffers (RSZ-0060), so the unit has no
-detailed route.
-
-``shm_age`` was run to clock tree synthesis with the earlier constraints
-only, to measure its clock latency. Its complete layout with the earlier
-constraints passed at both corners, and it has not been laid out with the
-present ones.
+The ``shm_cfg`` layout was made against the reference-pin constraint before
+the budgets existed, and its final database was then timed with them. The
+setup miss is the S8 store flag of ``shm_bl`` (``i_bl_store``, 2,350 ps
+budget). In ``shm_cfg_bus`` it refuses a salt write, and that refusal gates
+the write enable of every configuration register, so after placement the
+flag passes an ``AND5`` and two buffer stages to about 250 flop enables and
+takes 890 ps, where the synthesis of the block gave 392 ps. Without the
+budgets the same database meets setup by 1,219.6 ps. The hold miss at BC is
+the feed-through from ``i_ms_tick`` to ``o_mode_flip``, which has to take 50
+ps because the skew is folded into both of its ports, and hold repair left
+it 1.3 ps short.
 
 Known misses
 ~~~~~~~~~~~~
 
-No unit with a clock port can close hold against the present boundary
-constraint, because the spread of 525.2 ps applies to every boundary check:
-
-- An input must hold for 50 ps after the early latency of 61.8 ps, while the
-  flops of ``shm_sketch`` see the clock about 500 ps later. Every path from
-  an input to a flop still needs about 450 ps of hold buffers.
-- An output must not change before the late latency of 587 ps. The flops of
-  ``shm_cfg`` see the clock 106.8 to 215.6 ps after the edge, so every output
-  needs 350 to 430 ps of buffers. Hold repair reaches the buffer limit of the
-  flow at −340.6 ps.
-- A path from an input straight to an output must take at least 475.2 ps for
-  hold and at most 1,274.8 ps for setup. The longest S8 paths of
-  ``shm_sketch`` to ``o_s8_outcome`` and ``o_s8_insert_req`` take about
-  1,270 ps, so hold buffers cannot be added to them without breaking setup.
-  The S4 lookup of ``shm_bl`` from ``i_s4`` to ``o_s4_listed`` takes about
-  1,540 ps and misses setup at global placement, before any hold buffer.
-
-Each of these is a first attempt with the present constraints. The
-``shm_bl`` and ``shm_sketch`` runs were stopped once the miss was clear, so
-that ``shm_cfg`` and ``shm_evt`` could be laid out within the limit of two
-layouts at a time.
-
-Paths between units
-~~~~~~~~~~~~~~~~~~~
-
-Several paths leave one unit and end in another within the same cycle. The
-S8 loop is the main case. ``shm_bl`` gives the exact blacklist state to the
-sketch decision, and ``shm_sketch`` returns its insert request, which
-decides the blacklist write and the records. A unit layout sees only its own
-half of such a path, against the boundary delays. The whole path is timed
-only before placement, by ``make synth`` on the full-size netlist. The
-worst path between the registers of each pair of units is given below,
-queried with OpenSTA on that netlist. Pairs that are not listed have more
-slack than 1,500 ps.
+The units below have not passed with the present constraint and budgets.
 
 .. list-table::
    :header-rows: 1
 
-   * - From
-     - To
-     - Slack
-     - Path
-   * - ``shm_sketch``
-     - ``shm_bl``
-     - +1,338.3 ps
-     - S9 sketch write register (``wr_r``) through the last-hop forwarding
-       and the S8 decision into the blacklist record register (``rec_r``)
-   * - ``shm_sketch``
-     - ``shm_cfg``
-     - +1,333.0 ps
-     - S9 sketch write register into the result register of a software
-       sketch read (``op_bitmap_r``)
-   * - ``shm_top``
-     - ``shm_cfg``
-     - +1,376.0 ps
-     - S8 pipeline register into ``op_bitmap_r``
-   * - ``shm_top``
-     - ``shm_bl``
-     - +1,381.3 ps
-     - S8 pipeline register through the S8 decision into ``rec_r``
-   * - ``shm_bl``
-     - ``shm_cfg``
-     - +1,371.5 ps
-     - S9 blacklist row register into the salt staging register
-   * - ``shm_bl``
-     - ``shm_top``
-     - +1,419.5 ps
-     - S9 set register into the carried blacklist row of a younger item
-   * - ``shm_top``
-     - ``shm_sketch``
-     - +1,434.4 ps
-     - S8 pipeline register through the S8 decision into ``wr_r``
-   * - ``shm_bl``
-     - ``shm_sketch``
-     - +1,451.2 ps
-     - S9 blacklist row register through the exact S8 blacklist state and
-       the sketch decision into ``wr_r``
-
-No path between units has negative slack before placement. Wire delay,
-clock skew between the unit trees and hold on these paths are not checked
-anywhere, because no layout holds both ends.
+   * - Unit
+     - State
+   * - ``shm_cfg``
+     - first attempt missed (see Results), second attempt not run
+   * - ``shm_sketch``, ``shm_bl``, ``shm_evt``
+     - not completed
+   * - ``shm_key``, ``shm_hash``
+     - their layouts passed on the RTL of the first release with the same
+       boundary, and the shared remainder network has changed both since.
+       They have not been laid out again
+   * - ``shm_age``
+     - not laid out with the present constraint
 
 Limits
 ~~~~~~
 
-The units are timed against fixed boundary delays and not against their
-neighbours, so a path between units is timed in two halves, each against the
-budget at its own ports.
+The glue of the top has no layout. Its logic between two units is timed
+only before placement, by ``make pnr-paths`` and ``make synth``, and the
+budgets give it its delay before placement with the common margin. A chip
+input that passes glue logic before a unit port keeps the 600 ps default
+although it arrives later. The descriptor valid reaches ``i_hdr_accept`` of
+``shm_age`` and ``shm_cfg`` after 235 ps of glue, or 835 ps after the edge.
+
+The budgets rest on delays before placement. A net of high fanout, such as
+the write enables of ``shm_cfg``, is buffered only in the layout, so its
+part can take much more than its share.
+
+A unit on the middle of a path carries the skew at both of its ports, once
+more than the path has. Its budgets make up for it on setup. On hold, a path
+from an input straight to an output must take at least 50 ps.
 
 The macro libraries have a single corner, which is used at both WC and BC.
 At BC, OpenSTA warns (STA-1111) that the arcs of the XOR, XNOR and
