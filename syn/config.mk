@@ -1,27 +1,48 @@
 SHM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SHM_MACRO_DIR = $(FLOW_HOME)/platforms/asap7
-SHM_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
+SHM_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
 
 UNIT ?= shm_sketch
+BLOCK ?= shm
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-# sources at the layout size
-export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(addprefix $(SHM_ROOT)/,$(shell cat $(SHM_ROOT)/rtl/shm.f))
+# sources of the block
+# The scan detector is laid out at its layout size. The meter is laid out at full size.
+ifeq ($(BLOCK),vol)
+SHM_FILE_LIST = rtl/shm_vol.f
+SHM_PKG = shm_vol_pkg
+else
+SHM_FILE_LIST = rtl/shm.f
+SHM_PKG = shm_pkg
 export VERILOG_DEFINES = -D SHM_SIZE_LAYOUT
+endif
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(addprefix $(SHM_ROOT)/,$(shell cat $(SHM_ROOT)/$(SHM_FILE_LIST)))
 export SDC_FILE = $(SHM_ROOT)/syn/pnr.sdc
 export SHM_PNR_BUDGETS = $(SHM_ROOT)/syn/pnr_budgets.tcl
+export SHM_BLOCK = $(BLOCK)
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+
+# The event FIFO takes the parameters that its block's top gives it.
+ifeq ($(UNIT),shm_evt)
+export VERILOG_TOP_PARAMS = WIDTH $(SHM_PKG)::EVENT_W DEPTH $(SHM_PKG)::EFIFO_DEPTH \
+  LANES $(SHM_PKG)::RECS_PER_ITEM
+endif
 
 # memory macros
 export ADDITIONAL_LEFS = $(foreach macro,$(SHM_MACROS),$(SHM_MACRO_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SHM_MACROS),$(SHM_MACRO_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# Repair aims 20 ps past zero, so the changes of detailed routing do not undo a repair that
+# only just met.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
 
 # corners
 export CORNER = WC
@@ -41,12 +62,20 @@ DIE_shm_hash   = 60 60
 DIE_shm_key    = 60 60
 DIE_shm_age    = 50 50
 
+DIE_shm_vol_cms  = 340 400
+DIE_shm_vol_pol  = 220 240
+DIE_shm_vol_cost = 120 120
+DIE_shm_vol_cfg  = 90 90
+DIE_shm_vol_hash = 60 60
+DIE_shm_vol_age  = 60 60
+DIE_shm_vol_key  = 50 50
+
 SHM_DIE := $(DIE_$(UNIT))
 export DIE_AREA = 0 0 $(SHM_DIE)
 export CORE_AREA = 2 2 $(foreach size,$(SHM_DIE),$(shell echo $$(( $(size) - 2 ))))
 export PLACE_DENSITY ?= 0.60
 
-ifneq ($(filter $(UNIT),shm_sketch shm_bl),)
+ifneq ($(filter $(UNIT),shm_sketch shm_bl shm_vol_cms shm_vol_pol),)
 export MACRO_PLACEMENT_TCL = $(SHM_ROOT)/syn/pnr_macros.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 endif
