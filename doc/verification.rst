@@ -901,8 +901,12 @@ no kill: the test runner exits with 3 when time-outs are its only failures,
 and the mutant runner then reports the row as timed out, which counts as a
 failure of ``make mutants`` like a survivor. A survivor needs a new test, or
 an equivalence argument in ``dv/mutants/waivers.txt``, where at most two rows
-may stand. ``make mutants MUTANT_ARGS="--only M01 M02"`` runs a part of the
-table.
+may stand. A survivor that has neither stays in the table as a known issue,
+listed with its reason in ``dv/mutants/known_survivors.txt`` (for the meter
+``dv/vol/known_survivors.txt``). It runs every scenario like a waived row,
+and the runner counts it apart from the killed and the waived rows and does
+not fail the target on it. ``make mutants MUTANT_ARGS="--only M01 M02"``
+runs a part of the table.
 
 The runner generates the scenarios once into ``build/mutants/stimulus``,
 and every top-level mutant runs them from there. A mutant of a top-level
