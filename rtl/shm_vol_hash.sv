@@ -94,7 +94,11 @@ module shm_vol_hash
       .o_remainder(policer_rem)
   );
 
-  assign o_hash.pol_set = (POL_SETS > 1) ? policer_rem[POL_SET_W-1:0] : '0;
+  if (POL_SETS > 1) begin : g_pol_set
+    assign o_hash.pol_set = policer_rem[POL_SET_W-1:0];
+  end else begin : g_one_set
+    assign o_hash.pol_set = '0;
+  end
 
 `ifndef SYNTHESIS
   initial begin
