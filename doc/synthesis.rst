@@ -1492,6 +1492,17 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - 0
      - 0
      - +0.4
+   * - ``shm_key``
+     - pass
+     - 3,599
+     - 407
+     - +1,095.9 / 0
+     - +124.0 / 0
+     - +1,477.4 / 0
+     - +84.6 / 0
+     - 0
+     - 0
+     - no clock
 
 The ``shm_cfg`` layout was made against the reference-pin constraint before
 the budgets existed, and its final database was then timed with them. The
@@ -1519,10 +1530,8 @@ The units below have not passed with the present constraint and budgets.
      - first attempt missed (see Results), second attempt not run
    * - ``shm_sketch``, ``shm_bl``, ``shm_evt``
      - not completed
-   * - ``shm_key``, ``shm_hash``
-     - their layouts passed on the RTL of the first release with the same
-       boundary, and the shared remainder network has changed both since.
-       They have not been laid out again
+   * - ``shm_hash``
+     - not completed
    * - ``shm_age``
      - not laid out with the present constraint
 
