@@ -1503,6 +1503,17 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - 0
      - 0
      - no clock
+   * - ``shm_hash``
+     - pass
+     - 8,324
+     - 844
+     - +148.6 / 0
+     - +245.2 / 0
+     - +654.7 / 0
+     - +143.6 / 0
+     - 0
+     - 0
+     - no clock
 
 The ``shm_cfg`` layout was made against the reference-pin constraint before
 the budgets existed, and its final database was then timed with them. The
@@ -1529,8 +1540,6 @@ The units below have not passed with the present constraint and budgets.
    * - ``shm_cfg``
      - first attempt missed (see Results), second attempt not run
    * - ``shm_sketch``, ``shm_bl``, ``shm_evt``
-     - not completed
-   * - ``shm_hash``
      - not completed
    * - ``shm_age``
      - not laid out with the present constraint
