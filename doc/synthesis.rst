@@ -1539,10 +1539,29 @@ The units below have not passed with the present constraint and budgets.
      - State
    * - ``shm_cfg``
      - first attempt missed (see Results), second attempt not run
-   * - ``shm_sketch``, ``shm_bl``, ``shm_evt``
+   * - ``shm_evt``
+     - first attempt, laid out before the budgets, met setup with a worst
+       slack of +991.8 ps and had no hold violation after global route. The
+       kernel stopped it in detailed route when memory ran out, because the
+       detailed routes of ``shm_evt`` and ``shm_sketch`` together need more
+       than the 23 GB of the machine. Not run again
+   * - ``shm_sketch``
+     - not completed. After global route the worst setup slack is +22.6 ps
+       (``i_s8_listed`` to ``o_s8_insert_req``) with no hold violation
+   * - ``shm_bl``
      - not completed
    * - ``shm_age``
-     - not laid out with the present constraint
+     - not laid out with the present constraint, because its scan timer is
+       moving into a shared module
+   * - ``shm_vol_pol``, ``shm_vol_cfg``, ``shm_vol_hash``, ``shm_vol_key``
+     - not laid out
+   * - ``shm_vol_cms``, ``shm_vol_cost``
+     - not laid out, waiting for the live tables in macros and the cost unit
+       without the carried profile settings
+   * - ``shm_vol_age``
+     - not laid out, waiting for the shared scan timer
+   * - ``shm_evt`` of the meter
+     - shares the layout of ``shm_evt``, which has not completed
 
 Limits
 ~~~~~~
