@@ -1543,11 +1543,14 @@ The units below have not passed with the present constraint and budgets.
      - first attempt, laid out before the budgets, met setup with a worst
        slack of +991.8 ps and had no hold violation after global route. The
        kernel stopped it in detailed route when memory ran out, because the
-       detailed routes of ``shm_evt`` and ``shm_sketch`` together need more
-       than the 23 GB of the machine. Not run again
+       detailed routes of ``shm_evt`` (12.7 GB) and ``shm_sketch`` together
+       need more than the 23 GB of the machine. Not run again
    * - ``shm_sketch``
-     - not completed. After global route the worst setup slack is +22.6 ps
-       (``i_s8_listed`` to ``o_s8_insert_req``) with no hold violation
+     - first attempt met setup with a worst slack of +22.6 ps
+       (``i_s8_listed`` to ``o_s8_insert_req``) and had no hold violation
+       after global route. The kernel stopped it in detailed route at 17.2
+       GB, when memory ran out beside the other work on the machine. Not run
+       again
    * - ``shm_bl``
      - not completed
    * - ``shm_age``
