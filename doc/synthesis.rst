@@ -1515,6 +1515,35 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - 0
      - no clock
 
+The meter's units are measured by ``make vol-pnr UNIT=<unit>`` at full
+size, in the same form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Standard cells
+     - Area (µm²)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Router DRC
+     - Unrouted nets
+     - Reference less median (ps)
+   * - ``shm_vol_key``
+     - pass
+     - 1,265
+     - 85
+     - +1,266.1 / 0
+     - +98.7 / 0
+     - +1,551.9 / 0
+     - +73.9 / 0
+     - 0
+     - 0
+     - no clock
+
 The ``shm_cfg`` layout was made against the reference-pin constraint before
 the budgets existed, and its final database was then timed with them. The
 setup miss is the S8 store flag of ``shm_bl`` (``i_bl_store``, 2,350 ps
@@ -1556,8 +1585,8 @@ The units below have not passed with the present constraint and budgets.
    * - ``shm_age``
      - not laid out with the present constraint, because its scan timer is
        moving into a shared module
-   * - ``shm_vol_pol``, ``shm_vol_cfg``, ``shm_vol_hash``, ``shm_vol_key``
-     - not laid out
+   * - ``shm_vol_pol``, ``shm_vol_cfg``, ``shm_vol_hash``
+     - not completed
    * - ``shm_vol_cms``, ``shm_vol_cost``
      - not laid out, waiting for the live tables in macros and the cost unit
        without the carried profile settings
