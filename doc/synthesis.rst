@@ -1492,6 +1492,57 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - 0
      - 0
      - +0.4
+   * - ``shm_key``
+     - pass
+     - 3,599
+     - 407
+     - +1,095.9 / 0
+     - +124.0 / 0
+     - +1,477.4 / 0
+     - +84.6 / 0
+     - 0
+     - 0
+     - no clock
+   * - ``shm_hash``
+     - pass
+     - 8,324
+     - 844
+     - +148.6 / 0
+     - +245.2 / 0
+     - +654.7 / 0
+     - +143.6 / 0
+     - 0
+     - 0
+     - no clock
+
+The meter's units are measured by ``make vol-pnr UNIT=<unit>`` at full
+size, in the same form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Standard cells
+     - Area (µm²)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Router DRC
+     - Unrouted nets
+     - Reference less median (ps)
+   * - ``shm_vol_key``
+     - pass
+     - 1,265
+     - 85
+     - +1,266.1 / 0
+     - +98.7 / 0
+     - +1,551.9 / 0
+     - +73.9 / 0
+     - 0
+     - 0
+     - no clock
 
 The ``shm_cfg`` layout was made against the reference-pin constraint before
 the budgets existed, and its final database was then timed with them. The
@@ -1517,14 +1568,32 @@ The units below have not passed with the present constraint and budgets.
      - State
    * - ``shm_cfg``
      - first attempt missed (see Results), second attempt not run
-   * - ``shm_sketch``, ``shm_bl``, ``shm_evt``
+   * - ``shm_evt``
+     - first attempt, laid out before the budgets, met setup with a worst
+       slack of +991.8 ps and had no hold violation after global route. The
+       kernel stopped it in detailed route when memory ran out, because the
+       detailed routes of ``shm_evt`` (12.7 GB) and ``shm_sketch`` together
+       need more than the 23 GB of the machine. Not run again
+   * - ``shm_sketch``
+     - first attempt met setup with a worst slack of +22.6 ps
+       (``i_s8_listed`` to ``o_s8_insert_req``) and had no hold violation
+       after global route. The kernel stopped it in detailed route at 17.2
+       GB, when memory ran out beside the other work on the machine. Not run
+       again
+   * - ``shm_bl``
      - not completed
-   * - ``shm_key``, ``shm_hash``
-     - their layouts passed on the RTL of the first release with the same
-       boundary, and the shared remainder network has changed both since.
-       They have not been laid out again
    * - ``shm_age``
-     - not laid out with the present constraint
+     - not laid out with the present constraint, because its scan timer is
+       moving into a shared module
+   * - ``shm_vol_pol``, ``shm_vol_cfg``, ``shm_vol_hash``
+     - not completed
+   * - ``shm_vol_cms``, ``shm_vol_cost``
+     - not laid out, waiting for the live tables in macros and the cost unit
+       without the carried profile settings
+   * - ``shm_vol_age``
+     - not laid out, waiting for the shared scan timer
+   * - ``shm_evt`` of the meter
+     - shares the layout of ``shm_evt``, which has not completed
 
 Limits
 ~~~~~~
