@@ -137,7 +137,7 @@ Features of the meter:
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | 28 of 30 killed, V11 and V17 waived as equivalent without an eqy proof (see Known issues) | `make vol-mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +328.7 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), 152,825 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,826.7 µm² | `make vol-synth` |
-| Layout | every net routed, no DRC violation, no negative slack | not run for the meter (see Known issues) | |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` passes at both corners (setup +1,266.1 ps at WC, hold +73.9 ps at BC, no DRC violation, no unrouted net); the other meter units have not completed a layout (see Known issues) | `make vol-pnr UNIT=<unit>` |
 
 
 ## Build and test
@@ -181,6 +181,8 @@ it ran side by side with the others.
 | `make accuracy` | Detection accuracy and sketch writes on the accuracy trace and its stress variant, every seed (model) |
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, full size (not in CI) |
 | `make pnr` | OpenROAD flow on ASAP7 at both corners, unit by unit at the layout size, and the report check (not in CI) |
+| `make pnr-paths`, `make vol-pnr-paths` | The budgets of the paths between units, from a synthesis of each block with its units kept apart (not in CI) |
+| `make vol-pnr`, `make vol-pnr-cells` | The meter's units at full size through the same flow, config and SDC, and their cell counts (not in CI) |
 | `make gls` | Layout-size netlist: one top-level scenario in Verilator and the reset check from X in Icarus Verilog 13 (not in CI, about 25 minutes) |
 | `make vol-lint`, `make vol-elab` | The same checks on the meter's file list |
 | `make vol-test` | The meter's two unit testbenches and every meter scenario against its model |
@@ -208,7 +210,7 @@ above.
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | 28 of 30 killed; M04 and M14 survive every scenario and are waived as equivalent | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net. No unit with a clock port closes hold against the boundary constraint (−340.8 ps on `shm_sketch`, −340.6 ps on `shm_cfg`, −20.0 ps on `shm_evt` after global route), and `shm_bl` misses setup by 267.8 ps at global placement (see Known issues) | `make pnr` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,095.9 and +148.6 ps at WC). `shm_cfg` misses setup by 317.9 ps at WC on the budget of `i_bl_store` and hold by 1.3 ps at BC. `shm_sketch` and `shm_evt` were stopped by the machine's memory in detailed route, and `shm_bl` and `shm_age` have not completed a layout (see Known issues) | `make pnr UNIT=<unit>` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
@@ -217,33 +219,38 @@ the trace's own sources.
 
 ## Layout
 
-At the layout size (2,048 sketch sets, 256 blacklist sets) the units alone
-come to 125,996 cells (`make pnr-cells`), far more than one layout can hold
-on a 24 GB machine, so `make pnr` lays the design out unit by unit from one
-config and SDC. `shm_sketch` and `shm_bl`, which hold the S8 loops, are each
-laid out on their own. The top-level glue is not laid out. The paths between
-units are timed by `make synth` only. The figures per unit and corner are in
-`doc/synthesis.rst`.
+At the layout size (2,048 sketch sets, 256 blacklist sets) the scan
+detector's units come to far more cells than one layout can hold on a 24 GB
+machine, so `make pnr` lays the design out unit by unit from one config and
+SDC, and `make vol-pnr` does the same for the meter's units at full size.
+Every port delay of a clocked unit refers to one of the unit's own register
+clock pins, so the boundary follows the unit's clock tree, with 50 ps of skew
+to its neighbours. Paths that cross units within one cycle have budgets at
+the unit ports (`syn/pnr_budgets.tcl`, from `make pnr-paths` and `make
+vol-pnr-paths`) that add up to the period less the skew, so the two unit
+layouts time such a path together. The top-level glue is not laid out. The
+constraint, the budget of every path between units and the figures per unit
+and corner are in `doc/synthesis.rst`.
 
 ## Known issues
 
-- Layout: no unit with a clock port closes hold. The boundary clock of
-  `syn/pnr.sdc` carries the spread of the unit clock trees (61.8 ps to
-  587 ps), so inputs need about 450 ps of hold buffers in `shm_sketch`, every
-  output of `shm_cfg` needs 350 to 430 ps, and a path from an input straight
-  to an output must take between 475.2 ps and 1,274.8 ps. Hold stops at
-  −340.8 ps in `shm_sketch` (on `o_s8_outcome`) after clock tree synthesis,
-  at −20.0 ps in `shm_evt` (on `o_lost`) after global route, and at
-  −340.6 ps in `shm_cfg`, whose
-  global route stopped at the flow's limit on hold buffers. The S4 lookup of
-  `shm_bl` (`i_s4` to `o_s4_listed`) misses setup by 267.8 ps at global
-  placement (`make pnr UNIT=<unit>`, first attempts, `shm_sketch` and
-  `shm_bl` stopped once the miss was clear).
-- The top-level glue of `shm_top` (about 4,400 cells at the layout size, the
-  whole block's 130,403 less the units' 125,996 in `make pnr-cells`) has no
-  layout of its own. The paths between units, among them the S8 loop through
-  `shm_sketch` and `shm_bl`, are timed only before placement (`make synth`,
-  worst +1,333.0 ps).
+- Layout: most units have had one attempt only, and only `shm_key`,
+  `shm_hash` and `shm_vol_key` pass. `shm_cfg` misses setup by 317.9 ps at
+  WC, because `i_bl_store` gates the write enable of every configuration
+  register in `shm_cfg_bus` (about 250 flop enables, 890 ps after placement
+  against its budget), and hold by 1.3 ps at BC on the `i_ms_tick` to
+  `o_mode_flip` feed-through. The detailed routes of `shm_sketch` (17.2 GB,
+  setup +22.6 ps after global route) and `shm_evt` (12.7 GB, +991.8 ps) were
+  stopped by the kernel when the machine ran out of memory, and the layout of
+  `shm_bl` was stopped at global placement. `shm_age`, `shm_vol_age`,
+  `shm_vol_cms`, `shm_vol_cost`, `shm_vol_pol` and `shm_vol_cfg` have not been
+  laid out since their RTL changed (`make pnr UNIT=<unit>`, `make vol-pnr
+  UNIT=<unit>`). The meter's event FIFO is `shm_evt` with the same netlist,
+  so one layout stands for both blocks.
+- The top-level glue of each block has no layout of its own. Its paths
+  between units are timed only before placement, against the budgets
+  (worst crossing +1,021.6 ps in `make pnr-paths` and +881.4 ps in `make
+  vol-pnr-paths`).
 - The formal groups other than commit are bounded, and none was proved
   unbounded (k-induction and abc pdr stayed undecided). The forward, blkey
   and expiry groups start from an arbitrary table state but keep only 3 free
@@ -285,9 +292,6 @@ units are timed by `make synth` only. The figures per unit and corner are in
 - The meter's mutants V11 and V17 are waived as equivalent on an argument
   (`dv/vol/mutant_waivers.txt`). Neither has an eqy or mcy proof, because
   both depend on pipeline state that is related only through an invariant.
-- The meter has not been laid out. `make pnr` covers the scan detector's
-  units only, and the meter is synthesized and timed before placement by
-  `make vol-synth`.
 - The meter's formal groups keep narrow data (3-bit keys, TAT and bucket
   figures below 2^16, millisecond time below 64). The formal size has two
   policer sets, and `vol_pol` proves the forwarding with both, but the
