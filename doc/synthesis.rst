@@ -168,8 +168,9 @@ Volumetric meter
 
 ``make vol-synth`` runs the same flow and constraints on ``shm_vol_top`` at
 full size from ``rtl/shm_vol.f``, with results in ``build/vol_synth``. The
-figures below were measured on the final RTL of the meter. The run took
-about 25 minutes on a shared machine.
+figures below were measured on the current RTL of the meter, with the live
+tables of the sketch in register files and the cost unit reading its
+profile settings at the stage of use.
 
 .. list-table::
    :header-rows: 1
@@ -179,16 +180,17 @@ about 25 minutes on a shared machine.
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 277,627
+     - 152,825
    * - macros
-     - 22 (16 ``fakeram7_2048x39`` for the four sketch rows, 6
-       ``fakeram7_256x256`` for the policer)
+     - 26 (16 ``fakeram7_2048x39`` for the four sketch rows, 4
+       ``fakeregfile_64x64`` for their live tables, 6 ``fakeram7_256x256``
+       for the policer)
    * - area
-     - 107,008.7 µm²
+     - 91,826.7 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +407.1 ps
+     - +328.7 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -197,21 +199,23 @@ about 25 minutes on a shared machine.
 
    * - Slack
      - Path
-   * - +407.1 ps
+   * - +328.7 ps
      - ``i_time_ns`` through the step check and the add of the monotonic
-       nanosecond clock into ``now_r`` of ``shm_vol_age``, within the 2,400 ps
-       that the input delay leaves
-   * - +703.7 ps
+       nanosecond clock into ``now_offset_r`` of ``shm_vol_age``, within the
+       2,400 ps that the input delay leaves
+   * - +583.3 ps
      - the policer loop at S8, from the S9 row register through the
        last-hop select, the liveness and key flags, the profile select, the
-       bucket compares and add into the S9 row register (2,289 ps of logic),
+       bucket compares and add into the S9 row register (2,409 ps of logic),
        the worst path between registers
 
-The second row was queried with OpenSTA on the same netlist from every
-register clock pin to every register data pin. Most of the cells are flops
-and their enables: the live tables of the four sketch rows are 16,384 flops,
-because the RAM wrapper keeps tables of up to 4,096 bits in flops, and the
-bucket cost unit carries the figures of eight profiles from S2 to S8.
+The second row was queried with OpenSTA from every register clock pin to
+every register data pin, on the netlist of the same RTL before the policer
+hash generator of the formal size changed, which touches no register of the
+loop. Before the live tables moved into register files the meter came to
+277,627 cells, most of them the 16,384 flops of the live tables and their
+enables, and the cost unit carried the settings of all eight profiles from
+S3 to S6.
 
 Gate-level run
 --------------
