@@ -210,9 +210,9 @@ profile settings at the stage of use.
        the worst path between registers
 
 The second row was queried with OpenSTA from every register clock pin to
-every register data pin, on the netlist of the same RTL before the policer
-hash generator of the formal size changed, which touches no register of the
-loop. Before the live tables moved into register files the meter came to
+every register data pin, on a netlist made before the generator of the
+policer set index changed. The generator is a constant of the hash unit and
+feeds no part of the loop. Before the live tables moved into register files the meter came to
 277,627 cells, most of them the 16,384 flops of the live tables and their
 enables, and the cost unit carried the settings of all eight profiles from
 S3 to S6.
