@@ -10,8 +10,8 @@ run of ``dv/unit/unit.mk`` is rebuilt with the same options and run once.
 Each run writes its own ``coverage.dat``. ``dv/cov/report.py`` merges them with
 ``verilator_coverage --write``, writes annotated sources with
 ``verilator_coverage --annotate``, computes the figures and checks the
-targets. ``make coverage`` does all of this in ``build/cov`` and takes about
-three minutes, half of it for the builds. Toggle coverage is not collected.
+targets. ``make coverage`` does all of this in ``build/cov``. Toggle
+coverage is not collected.
 
 Verilator gives two kinds of code points, and the figures count them
 separately. A line point is one straight run of statements, and the source
@@ -31,7 +31,8 @@ Exclusions
 
 ``dv/cov/exclusions.txt`` lists every exclusion with its reason. An entry
 names a region of source (a conditional block or a function), never a single
-point that happened to be missed.
+point that happened to be missed. The meter's coverage reads this list as
+well as its own, so the shared modules are excluded alike in both blocks.
 
 .. list-table::
    :header-rows: 1
@@ -41,6 +42,9 @@ point that happened to be missed.
    * - Every ```ifndef SYNTHESIS`` block in ``rtl/*.sv``
      - Concurrent assertions and their bookkeeping, which synthesis never
        sees
+   * - Function ``remainder_matrix`` in ``shm_remainder.sv``
+     - Constant function that builds the XOR matrix during elaboration, so
+       no simulation executes its lines
 
 Cover points
 ~~~~~~~~~~~~
@@ -173,8 +177,9 @@ Every cover point was hit.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` over every top-level
-scenario at both sizes and every unit run.
+The figures below were measured by ``make coverage`` in the coverage stage
+of ``make ci`` over every top-level scenario at both sizes and every unit
+run.
 
 .. list-table::
    :header-rows: 1
@@ -184,8 +189,12 @@ scenario at both sizes and every unit run.
      - Branch points
      - Excluded
    * - ``shm_age.sv``
-     - 18 of 18
-     - 30 of 30
+     - 5 of 5
+     - 6 of 6
+     - 0
+   * - ``shm_axil_slave.sv``
+     - 5 of 5
+     - 12 of 12
      - 0
    * - ``shm_bl.sv``
      - 54 of 54
@@ -196,12 +205,12 @@ scenario at both sizes and every unit run.
      - 56 of 56
      - 0
    * - ``shm_cfg_bus.sv``
-     - 73 of 73
-     - 14 of 14
+     - 68 of 68
+     - 4 of 4
      - 0
    * - ``shm_evt.sv``
-     - 5 of 5
-     - 6 of 6
+     - 11 of 11
+     - 10 of 10
      - 0
    * - ``shm_fifo.sv``
      - 4 of 4
@@ -223,21 +232,41 @@ scenario at both sizes and every unit run.
      - 1 of 1
      - 2 of 2
      - 0
+   * - ``shm_remainder.sv``
+     - 2 of 2
+     - 0 of 0
+     - 3
    * - ``shm_rf_1r1w.sv``
      - 3 of 3
      - 6 of 6
+     - 0
+   * - ``shm_scan_sched.sv``
+     - 8 of 8
+     - 8 of 8
      - 0
    * - ``shm_sketch.sv``
      - 44 of 44
      - 46 of 46
      - 0
+   * - ``shm_sweep.sv``
+     - 3 of 3
+     - 16 of 16
+     - 0
+   * - ``shm_time_base.sv``
+     - 5 of 5
+     - 6 of 6
+     - 0
    * - ``shm_top.sv``
-     - 38 of 38
-     - 34 of 34
+     - 37 of 37
+     - 30 of 30
      - 9
+   * - ``shm_verdict_out.sv``
+     - 1 of 1
+     - 4 of 4
+     - 0
    * - Total
-     - 299 of 299 (100.0%)
-     - 306 of 306 (100.0%)
-     - 17
+     - 310 of 310 (100.0%)
+     - 318 of 318 (100.0%)
+     - 20
 
 No line or branch point is missed.
