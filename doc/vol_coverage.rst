@@ -2,8 +2,8 @@ Volumetric meter coverage
 =========================
 
 Code coverage of the meter is collected by Verilator on coverage builds of
-the meter's testbench (``tb_vol_top``) at the full and the formal size. Both
-builds use the sources of the plain testbench build, add
+the testbench (``tb_top`` built with the meter's file list) at the full and
+the formal size. Both builds use the sources of the plain testbench build, add
 ``--coverage-line --coverage-user`` and bind the cover points of
 ``dv/vol/cov/shm_vol_cover.sv`` into the meter. Every scenario of
 ``dv/tests/cases/vol`` runs on them through ``dv/vol/run_tests.py``, with
@@ -47,9 +47,10 @@ Exclusions
 ----------
 
 Each entry names a region of source, never a single point that happened to
-be missed. The first rule is the scan detector's own
-(``dv/cov/exclusions.txt``), and the second is in
-``dv/vol/cov/exclusions.txt``.
+be missed. Both rules are in the scan detector's list
+(``dv/cov/exclusions.txt``), which the meter's coverage reads before its own
+(``dv/vol/cov/exclusions.txt``, which holds no rule), so the shared modules
+are excluded alike in both blocks.
 
 .. list-table::
    :header-rows: 1
@@ -81,86 +82,86 @@ summed over every run.
    * - ``c_cms_row0_ahead1`` to ``c_cms_row3_ahead1``
      - Sketch counter of row 0 to 3 taken at S8 from the write of the item
        one ahead
-     - 7,020, 7,051, 7,087, 6,994
+     - 6,551, 6,510, 6,609, 6,458
    * - ``c_cms_row0_ahead2`` to ``c_cms_row3_ahead2``
      - Counter taken at S7 from the item two ahead
-     - 6,885, 6,805, 6,906, 6,769
+     - 6,458, 6,335, 6,480, 6,303
    * - ``c_cms_row0_ahead3`` to ``c_cms_row3_ahead3``
      - Counter taken at S7 from the item three ahead, no younger write to the
        same index
-     - 5,085, 5,026, 5,040, 4,987
+     - 4,764, 4,680, 4,680, 4,621
    * - ``c_cms_row0_ahead4`` to ``c_cms_row3_ahead4``
      - Counter taken at S7 from the item four ahead, no younger write to the
        same index
-     - 4,088, 4,122, 4,104, 4,080
+     - 3,805, 3,872, 3,857, 3,814
    * - ``c_cms_row0_ahead5`` to ``c_cms_row3_ahead5``
      - Counter taken at S7 from the item five ahead, no younger write to the
        same index
-     - 3,326, 3,347, 3,406, 3,414
+     - 3,142, 3,139, 3,201, 3,209
    * - ``c_pol_ahead6``, ``c_pol_ahead5``
      - Policer row at S4 merged with the write at S10 or S9
-     - 30,112, 29,350
+     - 30,322, 29,476
    * - ``c_pol_ahead4``, ``c_pol_ahead3``, ``c_pol_ahead2``
      - Carried policer row updated by the write at S9 while at S5, S6 or S7
-     - 30,142, 29,396, 30,184
+     - 30,348, 29,490, 30,438
    * - ``c_pol_ahead1``
      - Policer row at S8 taken from the decision of the item one ahead
-     - 29,552
+     - 29,717
    * - ``c_pol_insert_reuse``
      - Insert reuses the expired, unreleased way of its own key
-     - 1,748
+     - 1,729
    * - ``c_pol_insert_free``
      - Insert takes a free way
-     - 4,041
+     - 4,136
    * - ``c_pol_insert_replace``
      - Insert replaces an expired auto entry of another key
-     - 537
+     - 660
    * - ``c_pol_refused_record``
      - Header insert refused on a full set, with an overflow record
-     - 459
+     - 554
    * - ``c_pol_refused_quiet``
      - Header insert refused on a full set whose overflow stamp is already
        the item's epoch, so no record
-     - 9,938
+     - 8,726
    * - ``c_pol_refused_stale``
      - Insert by an item of an older policer salt generation
      - 2
    * - ``c_pol_conform_behind``
      - Conforming header with TAT behind now
-     - 55,616
+     - 56,329
    * - ``c_pol_conform_ahead``
      - Conforming header with TAT at or ahead of now
-     - 28,423
+     - 28,532
    * - ``c_pol_exceed_refresh``
      - Exceeding header that refreshes the hold of its entry
-     - 867
+     - 821
    * - ``c_pol_exceed_held``
      - Exceeding header without a refresh
-     - 110,005
+     - 110,856
    * - ``c_pol_sw_update``
      - Software insert of a live key, updated in place
-     - 50
+     - 36
    * - ``c_pol_sw_delete``, ``c_pol_sw_read``
      - Software delete or read that finds its key
-     - 61, 45
+     - 64, 71
    * - ``c_cms_sw_read``
      - Sketch read by software
-     - 111
+     - 94
    * - ``c_pol_scan_release1`` to ``c_pol_scan_release4``
      - Scan op that releases one, two, three or four entries
-     - 489, 177, 121, 164
+     - 485, 176
    * - ``c_cms_overdue_read``
      - Counted header that reads an overdue index in some row
-     - 18,569
+     - 17,656
    * - ``c_cms_overdue_retire``
      - Scan op that retires a counter at an overdue index
-     - 2,044
+     - 2,059
    * - ``c_cms_saturate``
      - Counted header whose add saturates in some row
-     - 2,646
+     - 2,541
    * - ``c_event_loss``
      - Records dropped at a full event FIFO
-     - 300
+     - 305
    * - ``c_commit_mode_flip``
      - Commit that changes the key mode or metric, applied at a tick
      - 45
@@ -172,10 +173,10 @@ summed over every run.
      - 17
    * - ``c_verdict_stall``
      - Verdict offered while ``m_axis_verdict`` ready is low
-     - 2,355
+     - 2,360
    * - ``c_input_held``
      - Descriptor offered while the input is held closed after a stall
-     - 4,056
+     - 4,101
 
 Every cover point was hit.
 
@@ -215,22 +216,34 @@ size) and the four unit runs, all of which passed.
      - 0
    * - ``shm_remainder.sv``
      - 2 of 2
-     - none
+     - 0 of 0
      - 3
    * - ``shm_rf_1r1w.sv``
+     - 1 of 1
      - 2 of 2
-     - 4 of 4
+     - 0
+   * - ``shm_scan_sched.sv``
+     - 8 of 8
+     - 8 of 8
+     - 0
+   * - ``shm_sweep.sv``
+     - 3 of 3
+     - 16 of 16
      - 0
    * - ``shm_time_base.sv``
      - 5 of 5
      - 6 of 6
      - 0
+   * - ``shm_verdict_out.sv``
+     - 1 of 1
+     - 4 of 4
+     - 0
    * - ``shm_vol_age.sv``
-     - 16 of 16
-     - 32 of 32
+     - 7 of 7
+     - 12 of 12
      - 0
    * - ``shm_vol_cfg.sv``
-     - 27 of 27
+     - 28 of 28
      - 74 of 74
      - 0
    * - ``shm_vol_cfg_regs.sv``
@@ -238,37 +251,37 @@ size) and the four unit runs, all of which passed.
      - 8 of 8
      - 0
    * - ``shm_vol_cms.sv``
-     - 26 of 26
+     - 27 of 27
      - 36 of 36
-     - 13
+     - 16
    * - ``shm_vol_cost.sv``
+     - 2 of 2
      - 4 of 4
-     - 8 of 8
-     - 8
+     - 9
    * - ``shm_vol_hash.sv``
      - 5 of 5
-     - 4 of 4
+     - 2 of 2
      - 2
    * - ``shm_vol_key.sv``
      - 1 of 1
      - 8 of 8
      - 0
    * - ``shm_vol_pol.sv``
-     - 14 of 14
-     - 22 of 22
-     - 11
+     - 15 of 15
+     - 24 of 24
+     - 14
    * - ``shm_vol_pol_decide.sv``
      - 49 of 49
      - 52 of 52
      - 0
    * - ``shm_vol_top.sv``
-     - 36 of 36
-     - 28 of 28
+     - 35 of 35
+     - 24 of 24
      - 9
    * - Total
-     - 301 of 301 (100.0%)
-     - 346 of 346 (100.0%)
-     - 46
+     - 303 of 303 (100.0%)
+     - 344 of 344 (100.0%)
+     - 53
 
 No line or branch point is missed.
 
