@@ -133,7 +133,7 @@ Features of the meter:
 | Policing bound at 2 and 10 times the rate | at most rate x t plus the tolerance over every interval | met, worst excess 0 bytes | `make vol-accuracy` |
 | Policing share over 100 ms | at least 99% of rate x 100 ms | 100.01% at both rates, RTL bit-exact to the model | `make vol-accuracy`, `policing_accuracy_2x` and `_10x` |
 | Low power | listed prefixes make no sketch access, exceeding headers write no bucket, only scan ops touch the RAMs when idle | held in every scenario, and no sketch or policer memory is enabled without an item that needs it, nor written by a scan op that leaves its row unchanged | assertions of `shm_vol_top`, `shm_vol_cms`, `shm_vol_pol` and `tb_vol_power` in `make vol-coverage`, `quiet_scan` |
-| Line and branch coverage | 90% | 100% of 301 line points and 346 branch points, all 53 cover points hit | `make vol-coverage` |
+| Line and branch coverage | 90% | 100% of 303 line points and 344 branch points, all 53 cover points hit | `make vol-coverage` |
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | 28 of 30 killed, V11 and V17 waived as equivalent without an eqy proof (see Known issues) | `make vol-mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +328.7 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), 152,825 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,826.7 µm² | `make vol-synth` |
@@ -206,7 +206,7 @@ above.
 | Benign sources blocked | at most 0.1% | 0% on every seed, also in the stress variant | `make accuracy` |
 | Sketch writes per benign header | at most 0.15 | 0.111 to 0.115 (stress variant 0.120 to 0.124) | `make accuracy` |
 | Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7% (stress variant 85.5% to 86.1%) | `make accuracy` |
-| Line and branch coverage | 90% | 100% of 299 line points and 306 branch points, all 43 cover points hit | `make coverage` |
+| Line and branch coverage | 90% | 100% of 310 line points and 318 branch points, all 43 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | 28 of 30 killed; M04 and M14 survive every scenario and are waived as equivalent | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
