@@ -135,7 +135,7 @@ Features of the meter:
 | Low power | listed prefixes make no sketch access, exceeding headers write no bucket, only scan ops touch the RAMs when idle | held in every scenario, and no sketch or policer memory is enabled without an item that needs it, nor written by a scan op that leaves its row unchanged | assertions of `shm_vol_top`, `shm_vol_cms`, `shm_vol_pol` and `tb_vol_power` in `make vol-coverage`, `quiet_scan` |
 | Line and branch coverage | 90% | 100% of 303 line points and 344 branch points, all 53 cover points hit | `make vol-coverage` |
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
-| Mutants | all killed, at most two waived | 28 of 30 killed, V11 and V17 waived as equivalent without an eqy proof (see Known issues) | `make vol-mutants` |
+| Mutants | all killed, at most two waived | missed: of 48 rows (24 control, 24 data), 45 killed, V11 and V17 waived as equivalent without an eqy proof, and V33 survives as a known issue, equivalent but beyond the two waivers (see Known issues) | `make vol-mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +328.7 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), 152,825 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,826.7 µm² | `make vol-synth` |
 | Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` passes at both corners (setup +1,266.1 ps at WC, hold +73.9 ps at BC, no DRC violation, no unrouted net); the other meter units have not completed a layout (see Known issues) | `make vol-pnr UNIT=<unit>` |
 
@@ -208,7 +208,7 @@ above.
 | Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7% (stress variant 85.5% to 86.1%) | `make accuracy` |
 | Line and branch coverage | 90% | 100% of 310 line points and 318 branch points, all 43 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
-| Mutants | all killed, at most two waived | 28 of 30 killed; M04 and M14 survive every scenario and are waived as equivalent | `make mutants` |
+| Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
 | Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,095.9 and +148.6 ps at WC). `shm_cfg` misses setup by 317.9 ps at WC on the budget of `i_bl_store` and hold by 1.3 ps at BC. `shm_sketch` and `shm_evt` were stopped by the machine's memory in detailed route, and `shm_bl` and `shm_age` have not completed a layout (see Known issues) | `make pnr UNIT=<unit>` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
@@ -292,6 +292,12 @@ and corner are in `doc/synthesis.rst`.
 - The meter's mutants V11 and V17 are waived as equivalent on an argument
   (`dv/vol/mutant_waivers.txt`). Neither has an eqy or mcy proof, because
   both depend on pipeline state that is related only through an invariant.
+- The meter's mutant V33 changes `<` to `<=` in the minimum of two sketch
+  counts, so it cannot change the estimate. A Yosys equivalence check of
+  `shm_vol_cms` shows it equivalent, but an eqy run stopped in partitioning,
+  and the table already has its two waivers. It stays in the table as a known
+  survivor (`dv/vol/known_survivors.txt`), runs every scenario in `make
+  vol-mutants`, and is counted apart from the killed and waived rows.
 - The meter's formal groups keep narrow data (3-bit keys, TAT and bucket
   figures below 2^16, millisecond time below 64). The formal size has two
   policer sets, and `vol_pol` proves the forwarding with both, but the
