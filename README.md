@@ -153,22 +153,26 @@ no test runs twice. Each stage logs to `build/ci`, and the run ends with the
 wall and processor time of every stage and a line `N passed, M failed` over
 all of them.
 
-The last run of `.ci/run`, in a fresh clone of the final tree with an empty
-HOME, on an 8-core machine with nothing else running, passed every stage of
-both blocks in 73 minutes (`make ci` 4,385 s of wall time, 26,116 s of
-processor time, 187 checks passed, 0 failed). The table gives each stage as
-it ran side by side with the others.
+The last run of `.ci/run`, in a fresh clone with an empty HOME on an 8-core
+machine that a layout and other runs shared for its first half hour, took
+3,226 s of wall time for `make ci` (54 minutes) and 14,281 s of processor
+time, with 226 checks passed and 2 failed. `vol-coverage` failed on an
+exclusion that matched no point and on one constant branch of
+`shm_vol_hash`; both were fixed after the run, and `make vol-coverage` then
+passed on its own. The `release` group of `formal` reached its 1,500 s
+time-out (see Known issues). The table gives each stage as it ran side by
+side with the others.
 
 | Stage | Wall time | Processor time | Checks |
 | --- | --- | --- | --- |
-| `lint`, `vol-lint` | 16 s, 17 s | 9 s, 9 s | 1, 1 |
-| `elab`, `vol-elab` | 10 s, 9 s | 4 s, 4 s | 1, 1 |
-| `coverage` | 3,623 s | 4,362 s | 61 runs |
-| `vol-coverage` | 2,158 s | 2,693 s | 51 runs |
-| `formal` | 1,607 s | 1,508 s | 6 groups |
-| `vol-formal` | 1,440 s | 1,179 s | 9 groups |
-| `mutants` | 3,778 s | 8,244 s | 28 killed, 2 waived |
-| `vol-mutants` | 3,572 s | 8,104 s | 28 killed, 2 waived |
+| `lint`, `vol-lint` | 12 s, 15 s | 5 s, 7 s | 1, 1 |
+| `elab`, `vol-elab` | 7 s, 6 s | 2 s, 2 s | 1, 1 |
+| `coverage` | 1,837 s | 1,484 s | 61 runs |
+| `vol-coverage` | 1,927 s | 1,408 s | 51 runs, failed before the fix |
+| `formal` | 2,487 s | 1,661 s | 5 groups, `release` timed out |
+| `vol-formal` | 1,853 s | 1,465 s | 11 groups |
+| `mutants` | 3,003 s | 3,731 s | 49 killed, 1 waived |
+| `vol-mutants` | 2,877 s | 4,516 s | 45 killed, 2 waived, 1 known survivor |
 
 | Target | What it runs |
 | --- | --- |
@@ -279,16 +283,10 @@ and corner are in `doc/synthesis.rst`.
   describes, because admission leaves most benign sources untracked. The
   stress variant of `make accuracy` reaches 86% and meets every target.
 - The gate-level runs are zero-delay and check no timing.
-- `.ci/run` takes 73 minutes on 8 cores, above the 60-minute budget for CI
-  and the half hour the requirements aim at. The mutant stages set the time:
-  each waived row runs every scenario, and the scan detector's scenarios run
-  at about 300 cycles per second at full size, because the release-bound
-  check in `formal/shm_shadow.sv` evaluates all 4,096 blacklist entries in
-  combinational logic (about 90% of the simulation time in a profile). The
-  meter's bound proof checker slows its full-size scenarios in the same way,
-  and the sketch unit testbench compiles into one coroutine of 76,000 lines
-  of C++, the longest build of the coverage stage and of every sketch
-  mutant.
+- The scan detector's formal `release` group runs at the edge of its
+  1,500 s time-out: it timed out in `make ci` under load and passed in
+  1,499 s when run alone afterwards (`make formal`). Frames 40 and 41 of its
+  42 take most of the time, so a loaded CI machine can fail it.
 - The meter's mutants V11 and V17 are waived as equivalent on an argument
   (`dv/vol/mutant_waivers.txt`). Neither has an eqy or mcy proof, because
   both depend on pipeline state that is related only through an invariant.
