@@ -246,7 +246,9 @@ the models and the case files are the same for either build.
    * - Bound checkers
      - ``formal/shm_shadow.sv``, ``formal/shm_props.sv``
      - ``formal/vol/shm_vol_shadow.sv``, ``formal/vol/shm_vol_props.sv``,
-       ``dv/vol/tb/tb_vol_power.sv``, ``dv/vol/tb/tb_vol_stream.sv``
+       ``dv/vol/tb/tb_vol_power.sv``, ``dv/vol/tb/tb_vol_stream.sv``,
+       ``formal/vol/shm_vol_pol_ref.sv`` and ``formal/vol/shm_vol_record_chk.sv``
+       (bound by ``formal/vol/shm_vol_ref_bind.sv``)
    * - Make file
      - ``dv/tb/tb.mk``
      - ``dv/vol/vol.mk``
