@@ -476,12 +476,10 @@ on its own and has not been run on the present RTL.
      - none
      - 50 × 50
 
-Each row of ``shm_vol_cms`` keeps its 4,096-bit live table in flops, because
-the RAM wrapper keeps tables of up to 4,096 bits in flops, and so the unit
-is far above what one layout holds. Its die and macro list already provide
-for the live tables in ``fakeregfile_64x64`` macros, and ``shm_vol_cms`` and
-``shm_vol_cost`` are laid out only once the live tables are in those macros
-and the cost unit carries only its computed figures.
+The live table of each row of ``shm_vol_cms`` sits in one
+``fakeregfile_64x64``, so the unit comes to 12,047 cells with its 20 macros
+in a synthesis of the unit alone, and its die and macro placement provide
+for them.
 
 The event FIFO of the meter has the same parameters as that of the scan
 detector. The flow's synthesis of ``shm_evt`` with ``BLOCK=vol`` gives a
@@ -1547,6 +1545,17 @@ size, in the same form.
      - 0
      - 0
      - no clock
+   * - ``shm_vol_hash``
+     - pass
+     - 6,072
+     - 642
+     - +580.7 / 0
+     - +222.8 / 0
+     - +1,225.8 / 0
+     - +133.9 / 0
+     - 0
+     - 0
+     - no clock
 
 The ``shm_cfg`` layout was made against the reference-pin constraint before
 the budgets existed, and its final database was then timed with them. The
@@ -1585,17 +1594,19 @@ The units below have not passed with the present constraint and budgets.
        GB, when memory ran out beside the other work on the machine. Not run
        again
    * - ``shm_bl``
-     - not completed
+     - first attempt stopped at global placement to free memory, not run
+       again
    * - ``shm_age``
-     - not laid out with the present constraint, because its scan timer is
-       moving into a shared module
-   * - ``shm_vol_pol``, ``shm_vol_cfg``, ``shm_vol_hash``
-     - not completed
+     - not laid out on its current RTL, which takes its scan timer from
+       ``shm_scan_sched`` and its sweep from ``shm_sweep``
+   * - ``shm_vol_pol``, ``shm_vol_cfg``
+     - not laid out
    * - ``shm_vol_cms``, ``shm_vol_cost``
-     - not laid out, waiting for the live tables in macros and the cost unit
-       without the carried profile settings
+     - not laid out on their current RTL, with the live tables in
+       ``fakeregfile_64x64`` macros and the cost unit reading its profile
+       settings at the stage of use
    * - ``shm_vol_age``
-     - not laid out, waiting for the shared scan timer
+     - not laid out on its current RTL
    * - ``shm_evt`` of the meter
      - shares the layout of ``shm_evt``, which has not completed
 
