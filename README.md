@@ -137,7 +137,7 @@ Features of the meter:
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | missed: of 48 rows (24 control, 24 data), 45 killed, V11 and V17 waived as equivalent without an eqy proof, and V33 survives as a known issue, equivalent but beyond the two waivers (see Known issues) | `make vol-mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +328.7 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), 152,825 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,826.7 µm² | `make vol-synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` passes at both corners (setup +1,266.1 ps at WC, hold +73.9 ps at BC, no DRC violation, no unrouted net); the other meter units have not completed a layout (see Known issues) | `make vol-pnr UNIT=<unit>` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` and `shm_vol_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,266.1 and +580.7 ps at WC); the other meter units have not completed a layout (see Known issues) | `make vol-pnr UNIT=<unit>` |
 
 
 ## Build and test
@@ -239,7 +239,7 @@ and corner are in `doc/synthesis.rst`.
 ## Known issues
 
 - Layout: most units have had one attempt only, and only `shm_key`,
-  `shm_hash` and `shm_vol_key` pass. `shm_cfg` misses setup by 317.9 ps at
+  `shm_hash`, `shm_vol_key` and `shm_vol_hash` pass. `shm_cfg` misses setup by 317.9 ps at
   WC, because `i_bl_store` gates the write enable of every configuration
   register in `shm_cfg_bus` (about 250 flop enables, 890 ps after placement
   against its budget), and hold by 1.3 ps at BC on the `i_ms_tick` to
