@@ -404,9 +404,9 @@ chosen so that every group sees every distance behind a full run:
      - Pass, 158 s (run on its own)
    * - release
      - reset
-     - abc bmc3
+     - abc bmc3 and smtbmc (yices), the first to finish
      - 42 cycles
-     - Pass, 710 s
+     - Pass, 432 s (smtbmc, run on its own)
    * - commit
      - reset
      - abc pdr
@@ -469,7 +469,10 @@ release under ``f_release_lag`` can show from frame 40 at a scan interval of
 4, where the lag bound is 12 cycles. At 42 cycles that is the only interval
 covered, and ``f_release_bound``, whose bound is at least 27 cycles, cannot
 fail within the depth. Each frame from 40 on took abc bmc3 several minutes,
-so the depth was not raised. The bound at every interval and at the full
+so the depth was not raised. With the release-bound checker that visits sets
+by cursor, abc bmc3 once needed 1,499 s of the 1,500 s time-out and once
+reached it, while smtbmc with yices finished the same depth in 432 s, so the
+group runs both engines and takes the first result. The bound at every interval and at the full
 size is checked by ``p_release_bound`` and ``p_release_lag`` in simulation,
 in every scenario and in particular in the release scenarios of the
 verification document.

@@ -1,4 +1,5 @@
-# bounded to 42 cycles from reset: abc pdr did not converge, and each frame from 40 on takes minutes
+# bounded to 42 cycles from reset: abc pdr did not converge, and each frame from 40 on takes minutes.
+# two engines race, because frame 41 took abc bmc3 1,499 s once and smtbmc with yices 432 s
 [options]
 mode bmc
 depth 42
@@ -6,6 +7,7 @@ timeout 1500
 
 [engines]
 abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D SHM_SIZE_FORMAL -D CHECK_RELEASE --top shm_formal shm_pkg.sv shm_hash_pkg.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_remainder.sv shm_key.sv shm_hash.sv shm_bl.sv shm_sketch.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_age.sv shm_axil_slave.sv shm_cfg_bus.sv shm_cfg.sv shm_evt.sv shm_top.sv shm_shadow.sv shm_formal.sv

@@ -283,10 +283,11 @@ and corner are in `doc/synthesis.rst`.
   describes, because admission leaves most benign sources untracked. The
   stress variant of `make accuracy` reaches 86% and meets every target.
 - The gate-level runs are zero-delay and check no timing.
-- The scan detector's formal `release` group runs at the edge of its
-  1,500 s time-out: it timed out in `make ci` under load and passed in
-  1,499 s when run alone afterwards (`make formal`). Frames 40 and 41 of its
-  42 take most of the time, so a loaded CI machine can fail it.
+- The scan detector's formal `release` group timed out at 1,500 s in the
+  measured `make ci` run, and alone it then needed 1,499 s with abc bmc3. It
+  now runs smtbmc with yices beside abc bmc3 and takes the first result,
+  which passed in 432 s on its own (`make formal`), but it has not run inside
+  a whole `make ci` since.
 - The meter's mutants V11 and V17 are waived as equivalent on an argument
   (`dv/vol/mutant_waivers.txt`). Neither has an eqy or mcy proof, because
   both depend on pipeline state that is related only through an invariant.
