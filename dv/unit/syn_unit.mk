@@ -1,0 +1,50 @@
+# the proxy's hash engine and flow table units
+UNIT_CFLAGS ?= -O2
+SYN_UNIT_VLT := verilator --binary --timing --assert -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
+                -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 2
+SYN_UNIT_DIR := $(or $(BUILD),build)/unit
+SYN_SIP_RUNS := syn_sip_full
+SYN_FLOW_RUNS := syn_flow_full syn_flow_formal
+SYN_UNIT_RUNS := $(SYN_SIP_RUNS) $(SYN_FLOW_RUNS)
+SYN_SIP_VECTORS := 256
+
+# the flow unit may be split into more files, so its list follows the proxy's file list
+SYN_FLOW_RTL := $(filter rtl/shm_syn_flow%.sv rtl/shm_syn_decide%.sv,$(shell cat rtl/shm_syn.f))
+SYN_SIP_SRC := rtl/shm_syn_pkg.sv rtl/shm_syn_sip.sv dv/unit/syn_sip/tb_syn_sip_pkg.sv dv/unit/syn_sip/tb_syn_sip.sv
+SYN_FLOW_SRC := $(shell cat rtl/shm_models.f) rtl/shm_rf_1r1w.sv rtl/shm_ram_1rw.sv rtl/shm_ram_1r1w.sv \
+                rtl/shm_syn_pkg.sv $(SYN_FLOW_RTL) dv/unit/syn_flow/tb_syn_flow_pkg.sv dv/unit/syn_flow/tb_syn_flow.sv
+
+syn_unit_src = $(if $(filter syn_sip_%,$(1)),$(SYN_SIP_SRC),$(SYN_FLOW_SRC))
+syn_unit_top = $(if $(filter syn_sip_%,$(1)),tb_syn_sip,tb_syn_flow)
+syn_unit_args = $(if $(filter syn_sip_%,$(1)),+vectors=$(SYN_UNIT_DIR)/$(1)/vectors.txt)
+
+.PHONY: syn-unit syn-unit-sip syn-unit-flow $(addprefix syn-unit-,$(SYN_UNIT_RUNS))
+
+syn-unit: syn-unit-sip syn-unit-flow
+
+syn-unit-sip: $(addprefix syn-unit-,$(SYN_SIP_RUNS))
+
+syn-unit-flow: $(addprefix syn-unit-,$(SYN_FLOW_RUNS))
+
+# the engine's vectors come from the siphash24 package, which checks itself against the paper's vector
+$(addprefix syn-unit-,$(SYN_SIP_RUNS)): syn-unit-%: $(SYN_UNIT_DIR)/%/vectors.txt
+
+$(SYN_UNIT_DIR)/%/vectors.txt: dv/unit/syn_sip/sip_vectors.py
+	@mkdir -p $(dir $@)
+	python3 dv/unit/syn_sip/sip_vectors.py --out $@ --count $(SYN_SIP_VECTORS) --seed 1
+
+# each run records PASS or FAIL in its result.txt and fails on FAIL
+$(addprefix syn-unit-,$(SYN_UNIT_RUNS)): syn-unit-%:
+	@mkdir -p $(SYN_UNIT_DIR)/$*
+	@rm -f $(SYN_UNIT_DIR)/$*/result.txt
+	@if $(SYN_UNIT_VLT) --top-module $(call syn_unit_top,$*) --Mdir $(SYN_UNIT_DIR)/$* -o tb \
+	     $(if $(filter %_formal,$*),+define+SHM_SYN_SIZE_FORMAL) $(call syn_unit_src,$*) \
+	     > $(SYN_UNIT_DIR)/$*/build.log 2>&1; then \
+	   if $(SYN_UNIT_DIR)/$*/tb +verilator+rand+reset+2 +verilator+seed+1 $(call syn_unit_args,$*) \
+	       > $(SYN_UNIT_DIR)/$*/run.log 2>&1; then \
+	     echo "PASS unit_$*" > $(SYN_UNIT_DIR)/$*/result.txt; \
+	   else echo "FAIL unit_$* $$(grep -m 1 -E 'passed|Assertion|Error' $(SYN_UNIT_DIR)/$*/run.log)" \
+	     > $(SYN_UNIT_DIR)/$*/result.txt; fi; \
+	 else echo "FAIL unit_$* build error" > $(SYN_UNIT_DIR)/$*/result.txt; fi
+	@cat $(SYN_UNIT_DIR)/$*/result.txt
+	@grep -q '^PASS' $(SYN_UNIT_DIR)/$*/result.txt
