@@ -87,6 +87,11 @@ proc path_rows {args} {
 }
 
 set worst [path_rows -group_path_count 10]
+
+# register to register, apart from the port budgets
+set internal [path_rows -group_path_count 1 -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins]]
+
 set failing [path_rows -group_path_count 1000000 -slack_max 0]
 
 set fh [open $out_dir/failing.txt w]
@@ -114,6 +119,9 @@ puts $summary [format "%-22s %.1f ps" wns [expr {min($wns, 0.0)}]]
 puts $summary [format "%-22s %.1f ps" tns $tns]
 puts $summary [format "%-22s %.1f ps" worst_slack $wns]
 puts $summary [format "%-22s %d" failing_endpoints [llength $failing]]
+if {[llength $internal] > 0} {
+  puts $summary [format "%-22s %.1f ps" reg_to_reg_slack [lindex $internal 0 0]]
+}
 puts $summary ""
 puts $summary [format "%9s  %s  %s" slack startpoint endpoint]
 foreach row $worst {
