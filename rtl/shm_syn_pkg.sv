@@ -404,6 +404,7 @@ package shm_syn_pkg;
     mode_e               mode;
     logic                learning;
     logic                fin;
+    logic                ack_bearing;
     logic                ipv4;
     logic [31:0]         seq;
     logic [31:0]         cookie_rx;
