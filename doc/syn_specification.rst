@@ -258,7 +258,8 @@ Inbound rows:
      - CLOSING
    * - SYN
      - protect: SYNACK [cookie sent]; otherwise PASS [untracked]
-     - SYNACK [SYN on opening], no write
+     - protect: SYNACK [SYN on opening]; otherwise PASS [untracked]; no
+       write
      - FORWARD [SYN on tracked], no write
      - PASS [SYN on tracked], no write
      - protect: SYNACK [SYN on closing]; otherwise as its kind [SYN on

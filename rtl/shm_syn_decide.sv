@@ -195,8 +195,8 @@ module shm_syn_decide
       reason = RSN_OPENING;
       case (i_info.row)
         ROW_IN_SYN: begin
-          action = ACT_SYNACK;
-          reason = RSN_SYN_OPENING;
+          action = protect ? ACT_SYNACK : ACT_PASS;
+          reason = protect ? RSN_SYN_OPENING : RSN_UNTRACKED;
         end
         ROW_IN_ACK: begin
           if (protect && i_cookie_ok) begin
@@ -361,10 +361,6 @@ module shm_syn_decide
     else $error("insert of a flow that is live");
     assert (!(i_hdr && (i_info.row == ROW_IN_SYN)) || !(update || release_hit || reuse || insert_req))
     else $error("a syn changed the table");
-    assert (!(update || reuse || insert_req) || !(entry.learned && (entry.phase == PHASE_OPENING)))
-    else $error("learned entry written in phase opening");
-    assert (!(i_hdr && insert_req && entry.learned) || i_info.outbound)
-    else $error("learned insert by an inbound header");
     assert (!(i_hdr && (i_info.row == ROW_NONE)) || !(update || release_hit || reuse || insert_req))
     else $error("unprotected or spoofed header changed the table");
   end

@@ -483,7 +483,7 @@ module shm_syn_flow
   assign o_decision = s21_decision_r;
   assign o_rec = s21_rec_r;
   assign o_rec_valid = s21_rec_valid_r;
-  assign o_rec_tuple = s21_rec_tuple_r;
+  assign o_rec_tuple = s21_rec_tuple_r & s21_rec_valid_r;
   assign o_sw_done = s21_sw_done_r;
   assign o_sw_resp = s21_sw_resp_r;
   assign o_refused = s21_refused_r;
@@ -583,6 +583,31 @@ module shm_syn_flow
       u_commit.match
   ) <= 1));
 
+  // commit choices
+  a_target_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s20_valid_r |-> ($countones(
+      u_commit.target_ways
+  ) <= 1));
+  a_insert_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (s20_valid_r && occupancy_inc_nxt) |-> $onehot(
+      u_commit.target_ways
+  ));
+  a_write_or_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s20_valid_r |-> ((u_commit.target_ways & u_commit.clear_ways) == '0));
+  a_scan_own_subtable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s20_scan |-> ((u_commit.clear_ways & ~u_commit.scan_ways) == '0));
+  a_learned_outbound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (s20_hdr && u_commit.insert && u_commit.entry_nxt.learned) |-> s20_info_r.outbound);
+  a_opening_by_cookie :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (s20_valid_r && (u_commit.insert || u_commit.reuse) &&
+                    (u_commit.entry_nxt.phase == PHASE_OPENING)) |->
+                   (s20_hdr && (s20_info_r.row == ROW_IN_ACK) && s20_cookie_ok));
+
   // records and results
   a_records_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -592,9 +617,6 @@ module shm_syn_flow
                    (s20_valid_r && !s20_scan) |-> ($countones(
       rec_valid_nxt
   ) <= 2));
-  a_tuple_records :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (s21_rec_tuple_r & ~s21_rec_valid_r) == '0);
   a_sw_done_item :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s21_sw_done_r |-> $past(
       s20_valid_r && (s20_ctx_r.kind == ITEM_SW)

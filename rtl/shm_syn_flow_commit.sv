@@ -484,23 +484,5 @@ module shm_syn_flow_commit
   assign o_occupancy_inc = insert || reuse;
   assign o_occupancy_dec = cleared + way_count_t'(replace);
 
-`ifndef SYNTHESIS
-  always_comb begin
-    if (i_valid) begin
-      assert ($countones(match) <= 1)
-      else $error("flow held in more than one way");
-      assert ($countones(target_ways) <= 1)
-      else $error("more than one way written with the new entry");
-      assert (!(insert || reuse) || $onehot(target_ways))
-      else $error("insert without exactly one target way");
-      assert ((target_ways & clear_ways) == '0)
-      else $error("way both written and cleared");
-      assert ($countones(candidate_valid) <= RECS_PER_ITEM)
-      else $error("more records than an item may write");
-      assert (!is_scan || ((clear_ways & ~scan_ways) == '0))
-      else $error("scan op cleared a way outside its sub-table");
-    end
-  end
-`endif
 
 endmodule
