@@ -378,8 +378,9 @@ Each record is one 512-bit beat.
      - Fingerprint of the entry, zero-extended (0 for an overflow)
    * - 191:160
      - ``value``
-     - Value of the new entry (insert) or the removed entry (release), the
-       cookie of a refused header (overflow)
+     - Value of the new entry (insert) or the removed entry (release). For
+       an overflow, the value the refused entry would have held: the cookie
+       of a header, 0 for a learning header, the offset of a software insert
    * - 223:192
      - ``expiry``
      - Expiry of the new entry (insert) or the removed entry (release), 0

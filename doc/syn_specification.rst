@@ -228,7 +228,8 @@ gets a release record first (cause replacement). When all four candidate
 sets hold only live entries the insert is refused. A header is then dropped
 with reason table full (a learning header is passed with reason learn
 refused), the refusal is counted, and an overflow record with the tuple is
-written unless one was already written in the same millisecond.
+written unless one was already written in the same millisecond. A refused
+software insert is counted and recorded in the same way.
 
 A write sets the expiry to now plus the timeout of the new phase whenever the
 phase changes: ``HANDSHAKE_MS`` for OPENING, ``IDLE_MS`` for OPEN and

@@ -424,7 +424,7 @@ module shm_syn_flow_commit
       candidate[TAIL].kind = REC_OVERFLOW;
       candidate[TAIL].cause = CAUSE_OVF_FULL;
       candidate[TAIL].state.ipv4 = i_info.ipv4;
-      candidate[TAIL].value = (insert_cause == CAUSE_INS_COOKIE) ? i_info.cookie_rx : '0;
+      candidate[TAIL].value = entry_nxt.value;
     end
     candidate_valid[TAIL] = insert || reuse || overflow;
     candidate_tuple[TAIL] = 1'b1;
