@@ -49,8 +49,8 @@ Every output is written to ``build/synth``.
    * - ``stat.txt``, ``check.txt``, ``yosys.log``
      - cell statistics with area, structural check, synthesis log
    * - ``summary.txt``
-     - clock, cell count, area, macro count, WNS, TNS and the ten worst
-       endpoints
+     - clock, cell count, area, macro count, WNS, TNS, the worst path from
+       a register to a register and the ten worst endpoints
    * - ``paths.txt``
      - full reports of the ten worst setup paths
    * - ``failing.txt``
@@ -216,6 +216,58 @@ feeds no part of the loop. Before the live tables moved into register files the 
 277,627 cells, most of them the 16,384 flops of the live tables and their
 enables, and the cost unit carried the settings of all eight profiles from
 S3 to S6.
+
+SYN-cookie proxy, early unit synthesis
+--------------------------------------
+
+``make syn-unit-synth UNIT=<module>`` synthesizes one unit of the proxy alone
+with ``syn/synth.tcl`` and times it with ``syn/sta.tcl`` and
+``syn/shm.sdc``, as ``make synth`` does for a whole block. The unit is the
+top, read from the files of ``rtl/shm_syn.f`` that exist, at the full size
+unless ``SYN_UNIT_DEFINES`` names a size define. ``SYN_UNIT_MACROS`` lists
+the macros that the unit must instantiate. Results go to
+``build/syn_unit/<module>``, and the target fails on the same conditions as
+``make synth``.
+
+The SipHash engine was synthesized in this way at 3,000 ps. A run takes
+about 7 minutes. Every adder of the rounds is the synthesizer's own, mapped
+onto the Kogge-Stone carry network of the flow, and the round stage meets
+the clock with it, so no parallel-prefix adder has been written out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``shm_syn_sip``
+   * - cells
+     - 68,663
+   * - flops
+     - 8,158
+   * - area
+     - 9,887.1 µm²
+   * - worst slack
+     - +119.8 ps (no failing endpoint)
+   * - worst slack between registers
+     - +566.4 ps
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack
+     - Path
+   * - +119.8 ps
+     - ``i_key`` through the initial state and round 1 into the round 1
+       register, within the 2,400 ps that the input delay leaves
+   * - +566.4 ps
+     - the round 8 register through the absorb of word 4 and round 9 into
+       the round 9 register of the flow branch, the worst round stage
+
+Every round stage holds two 64-bit additions in series with their XORs and
+rotations, and a stage that absorbs a message word or starts finalization
+adds one XOR level. Round 1 is the only stage fed from the ports. In the
+block, ``i_msg`` comes straight from the S3 register of ``shm_syn_class``
+and ``i_key`` from the key register of ``shm_syn_cfg``, so the input delay
+of 600 ps is pessimistic for it.
 
 Gate-level run
 --------------

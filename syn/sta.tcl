@@ -120,7 +120,7 @@ puts $summary [format "%-22s %.1f ps" tns $tns]
 puts $summary [format "%-22s %.1f ps" worst_slack $wns]
 puts $summary [format "%-22s %d" failing_endpoints [llength $failing]]
 if {[llength $internal] > 0} {
-  puts $summary [format "%-22s %.1f ps" reg_to_reg_slack [lindex $internal 0 0]]
+  puts $summary [format "%-22s %.1f ps  %s  %s" reg_to_reg_slack {*}[lindex $internal 0]]
 }
 puts $summary ""
 puts $summary [format "%9s  %s  %s" slack startpoint endpoint]
