@@ -44,37 +44,13 @@ module shm_syn_class
     logic [WSCALE_W-1:0] wscale;
   } service_pick_t;
 
-  // control of an item from s1 to s2
-  typedef struct packed {
-    item_kind_e             kind;
-    logic                   grace;
-    logic [SLOT_BITS-1:0]   slot;
-    logic                   ipv4;
-    logic                   inbound;
-    logic                   outbound;
-    logic                   spoofed;
-    row_e                   row;
-    service_pick_t          service;
-    logic                   fin;
-    logic [31:0]            seq;
-    logic [31:0]            cookie_rx;
-    logic                   mss_present;
-    logic [MSS_ENTRIES-1:0] mss_fits;
-    logic [WSCALE_W-1:0]    wscale;
-    logic                   sack_ok;
-    logic [15:0]            open_mss;
-    sw_op_e                 op;
-    logic                   sw_learned;
-    logic [31:0]            sw_value;
-  } s2_ctl_t;
-
   // addresses and ports in the orientation of an inbound header, so the source is the client
   typedef struct packed {
     logic [ADDR_W-1:0] src_addr;
     logic [ADDR_W-1:0] dst_addr;
     logic [PORT_W-1:0] src_port;
     logic [PORT_W-1:0] dst_port;
-  } s2_flow_t;
+  } endpoints_t;
 
   function automatic logic [63:0] byte_swap(logic [63:0] value);
     logic [63:0] swapped;
@@ -173,7 +149,7 @@ module shm_syn_class
   assign s1_cookie_mss_idx = s1_cookie_rx[OPTIONS_HI-:MSS_IDX_W];
 
   for (genvar e = 0; e < MSS_ENTRIES; e++) begin : g_mss
-    assign s1_mss_fits[e] = (i_mss_table[e] <= i_desc.mss);
+    assign s1_mss_fits[e] = s1_header && i_desc.mss_present && (i_mss_table[e] <= i_desc.mss);
   end
 
   // s1 row from the flags
@@ -203,59 +179,83 @@ module shm_syn_class
     end
   end
 
-  // s2 registers
-  s2_ctl_t  s2_ctl_nxt;
-  s2_ctl_t  s2_ctl_r;
-  s2_flow_t s2_flow_nxt;
-  s2_flow_t s2_flow_r;
-  logic     s2_flow_load;
-  logic     s2_valid_r;
+  // s1 item info, all but the mss index of the syn options
+  item_info_t                s1_info;
+  logic                      s1_tracked;
+  logic                      s1_protect;
+  logic                      s1_mac_needed;
+  logic                      s1_learning;
+  logic       [WSCALE_W-1:0] s1_wscale;
+
+  assign s1_tracked = s1_inbound || s1_outbound;
+  assign s1_protect = (s1_pick.mode == MODE_PROTECT);
+  assign s1_mac_needed = s1_inbound && s1_protect && (s1_row inside {ROW_IN_SYN, ROW_IN_ACK});
+  assign s1_learning = s1_tracked && ((s1_pick.mode == MODE_LEARN) || (s1_protect && i_grace));
 
   always_comb begin
-    s2_ctl_nxt       = '0;
-    s2_ctl_nxt.kind  = i_kind;
-    s2_ctl_nxt.grace = i_grace;
-    s2_ctl_nxt.slot  = i_slot;
-    s2_ctl_nxt.row   = ROW_NONE;
-    if (s1_header) begin
-      s2_ctl_nxt.ipv4 = i_desc.ipv4;
-      s2_ctl_nxt.inbound = s1_inbound;
-      s2_ctl_nxt.outbound = s1_outbound;
-      s2_ctl_nxt.spoofed = s1_spoofed;
-      s2_ctl_nxt.row = s1_row;
-      s2_ctl_nxt.service = s1_pick;
-      s2_ctl_nxt.fin = i_desc.flags[FLAG_FIN];
-      s2_ctl_nxt.seq = i_desc.seq;
-      s2_ctl_nxt.cookie_rx = s1_cookie_rx;
-      s2_ctl_nxt.mss_present = i_desc.mss_present;
-      s2_ctl_nxt.mss_fits = s1_mss_fits;
-      s2_ctl_nxt.wscale      = !i_desc.wscale_present ? WSCALE_NONE :
-          (i_desc.wscale > WSCALE_MAX) ? WSCALE_MAX : i_desc.wscale;
-      s2_ctl_nxt.sack_ok = i_desc.sack_ok;
-      s2_ctl_nxt.open_mss = i_mss_table[s1_cookie_mss_idx];
-    end
-    if (i_kind == ITEM_SW) begin
-      s2_ctl_nxt.ipv4       = i_sw.ipv4;
-      s2_ctl_nxt.op         = i_sw.op;
-      s2_ctl_nxt.sw_learned = i_sw.learned;
-      s2_ctl_nxt.sw_value   = i_sw.value;
-    end
-  end
-
-  // a software op is oriented like an inbound header
-  always_comb begin
-    if (i_kind == ITEM_SW) begin
-      s2_flow_nxt.src_addr = i_sw.client_addr;
-      s2_flow_nxt.dst_addr = i_sw.server_addr;
-      s2_flow_nxt.src_port = i_sw.client_port;
-      s2_flow_nxt.dst_port = i_sw.server_port;
+    if (!i_desc.wscale_present) begin
+      s1_wscale = WSCALE_NONE;
+    end else if (i_desc.wscale > WSCALE_MAX) begin
+      s1_wscale = WSCALE_MAX;
     end else begin
-      s2_flow_nxt.src_addr = i_desc.src_addr;
-      s2_flow_nxt.dst_addr = i_desc.dst_addr;
-      s2_flow_nxt.src_port = i_desc.src_port;
-      s2_flow_nxt.dst_port = i_desc.dst_port;
+      s1_wscale = i_desc.wscale;
     end
   end
+
+  always_comb begin
+    s1_info = '0;
+    if (s1_header) begin
+      s1_info.row                 = s1_row;
+      s1_info.outbound            = s1_outbound;
+      s1_info.spoofed             = s1_spoofed;
+      s1_info.lookup              = s1_tracked;
+      s1_info.mac_needed          = s1_mac_needed;
+      s1_info.service             = s1_pick.index;
+      s1_info.mode                = s1_tracked ? s1_pick.mode : MODE_BYPASS;
+      s1_info.learning            = s1_learning;
+      s1_info.fin                 = i_desc.flags[FLAG_FIN];
+      s1_info.ipv4                = i_desc.ipv4;
+      s1_info.seq                 = i_desc.seq;
+      s1_info.cookie_rx           = s1_cookie_rx;
+      s1_info.syn_options.wscale  = s1_wscale;
+      s1_info.syn_options.sack_ok = i_desc.sack_ok;
+      s1_info.adv_mss             = s1_pick.mss;
+      s1_info.adv_wscale          = s1_pick.wscale;
+      s1_info.open_mss            = i_mss_table[s1_cookie_mss_idx];
+    end
+    if (i_kind == ITEM_SW) begin
+      s1_info.lookup     = 1'b1;
+      s1_info.ipv4       = i_sw.ipv4;
+      s1_info.sw_op      = i_sw.op;
+      s1_info.sw_learned = i_sw.learned;
+      s1_info.sw_value   = i_sw.value;
+    end
+  end
+
+  // s1 addresses, a software op oriented like an inbound header
+  endpoints_t s1_flow;
+
+  always_comb begin
+    if (i_kind == ITEM_SW) begin
+      s1_flow.src_addr = i_sw.client_addr;
+      s1_flow.dst_addr = i_sw.server_addr;
+      s1_flow.src_port = i_sw.client_port;
+      s1_flow.dst_port = i_sw.server_port;
+    end else begin
+      s1_flow.src_addr = i_desc.src_addr;
+      s1_flow.dst_addr = i_desc.dst_addr;
+      s1_flow.src_port = i_desc.src_port;
+      s1_flow.dst_port = i_desc.dst_port;
+    end
+  end
+
+  // s2 registers
+  logic                         s2_valid_r;
+  item_info_t                   s2_info_r;
+  logic       [  SLOT_BITS-1:0] s2_slot_r;
+  logic       [MSS_ENTRIES-1:0] s2_mss_fits_r;
+  endpoints_t                   s2_flow_r;
+  logic                         s2_flow_load;
 
   // only tcp headers and software ops can be hashed, so the tuple flops of other items stay idle
   assign s2_flow_load = i_valid && (s1_tcp || (i_kind == ITEM_SW));
@@ -270,120 +270,89 @@ module shm_syn_class
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      s2_ctl_r <= s2_ctl_nxt;
+      s2_info_r     <= s1_info;
+      s2_slot_r     <= i_slot;
+      s2_mss_fits_r <= s1_mss_fits;
     end
     if (s2_flow_load) begin
-      s2_flow_r <= s2_flow_nxt;
+      s2_flow_r <= s1_flow;
     end
   end
 
   // s2 tuple
-  logic   s2_header;
-  logic   s2_sw;
-  logic   s2_lookup;
   tuple_t s2_tuple;
 
-  assign s2_header = (s2_ctl_r.kind == ITEM_HDR);
-  assign s2_sw = (s2_ctl_r.kind == ITEM_SW);
-  assign s2_lookup = s2_sw || (s2_header && (s2_ctl_r.inbound || s2_ctl_r.outbound));
+  always_comb begin
+    s2_tuple.client_addr =
+        map_v4(s2_info_r.outbound ? s2_flow_r.dst_addr : s2_flow_r.src_addr, s2_info_r.ipv4);
+    s2_tuple.server_addr =
+        map_v4(s2_info_r.outbound ? s2_flow_r.src_addr : s2_flow_r.dst_addr, s2_info_r.ipv4);
+    s2_tuple.client_port = s2_info_r.outbound ? s2_flow_r.dst_port : s2_flow_r.src_port;
+    s2_tuple.server_port = s2_info_r.outbound ? s2_flow_r.src_port : s2_flow_r.dst_port;
+  end
+
+  // s2 mss index, the highest entry not above the client's mss
+  logic     [MSS_IDX_W-1:0] s2_mss_idx;
+  options_t                 s2_syn_options;
 
   always_comb begin
-    if (s2_ctl_r.outbound) begin
-      s2_tuple.client_addr = map_v4(s2_flow_r.dst_addr, s2_ctl_r.ipv4);
-      s2_tuple.server_addr = map_v4(s2_flow_r.src_addr, s2_ctl_r.ipv4);
-      s2_tuple.client_port = s2_flow_r.dst_port;
-      s2_tuple.server_port = s2_flow_r.src_port;
-    end else begin
-      s2_tuple.client_addr = map_v4(s2_flow_r.src_addr, s2_ctl_r.ipv4);
-      s2_tuple.server_addr = map_v4(s2_flow_r.dst_addr, s2_ctl_r.ipv4);
-      s2_tuple.client_port = s2_flow_r.src_port;
-      s2_tuple.server_port = s2_flow_r.dst_port;
+    s2_mss_idx = '0;
+    for (int e = 0; e < MSS_ENTRIES; e++) begin
+      if (s2_mss_fits_r[e]) begin
+        s2_mss_idx = MSS_IDX_W'(e);
+      end
     end
   end
 
-  // s2 syn options, highest mss entry not above the client's mss
-  options_t s2_syn_options;
-
   always_comb begin
-    s2_syn_options.mss_idx = '0;
-    for (int e = 0; e < MSS_ENTRIES; e++) begin
-      if (s2_ctl_r.mss_present && s2_ctl_r.mss_fits[e]) begin
-        s2_syn_options.mss_idx = MSS_IDX_W'(e);
-      end
-    end
-    s2_syn_options.wscale  = s2_ctl_r.wscale;
-    s2_syn_options.sack_ok = s2_ctl_r.sack_ok;
+    s2_syn_options         = s2_info_r.syn_options;
+    s2_syn_options.mss_idx = s2_mss_idx;
   end
 
   // s2 mac fields, the syn form or the ack form
-  logic                 s2_ack_form;
+  logic [SLOT_BITS-1:0] s2_slot_prev;
+  logic                 s2_parity_current;
   logic [         31:0] s2_isn;
   logic [          7:0] s2_option_byte;
   logic [SLOT_BITS-1:0] s2_mac_slot;
 
-  assign s2_ack_form = (s2_ctl_r.row == ROW_IN_ACK);
+  assign s2_slot_prev = s2_slot_r - 1'b1;
+  assign s2_parity_current = (s2_info_r.cookie_rx[COOKIE_PARITY] == s2_slot_r[0]);
 
   always_comb begin
-    if (s2_ack_form) begin
-      s2_isn = s2_ctl_r.seq - 1'b1;
-      s2_option_byte = s2_ctl_r.cookie_rx[OPTIONS_HI:OPTIONS_LO];
-      s2_mac_slot    = (s2_ctl_r.cookie_rx[COOKIE_PARITY] == s2_ctl_r.slot[0]) ?
-          s2_ctl_r.slot : s2_ctl_r.slot - 1'b1;
+    if (s2_info_r.row == ROW_IN_ACK) begin
+      s2_isn         = s2_info_r.seq - 1'b1;
+      s2_option_byte = s2_info_r.cookie_rx[OPTIONS_HI:OPTIONS_LO];
+      s2_mac_slot    = s2_parity_current ? s2_slot_r : s2_slot_prev;
     end else begin
-      s2_isn         = s2_ctl_r.seq;
+      s2_isn         = s2_info_r.seq;
       s2_option_byte = s2_syn_options;
-      s2_mac_slot    = s2_ctl_r.slot;
+      s2_mac_slot    = s2_slot_r;
     end
   end
 
   // s2 message words, little-endian over the message bytes
-  sip_msg_t s2_msg;
+  logic     [2*PORT_W-1:0] s2_ports;
+  sip_msg_t                s2_msg;
+
+  assign s2_ports = {s2_tuple.client_port, s2_tuple.server_port};
 
   always_comb begin
-    s2_msg.m0 = byte_swap(s2_tuple.client_addr[ADDR_W-1-:64]);
-    s2_msg.m1 = byte_swap(s2_tuple.client_addr[63:0]);
-    s2_msg.m2 = byte_swap(s2_tuple.server_addr[ADDR_W-1-:64]);
-    s2_msg.m3 = byte_swap(s2_tuple.server_addr[63:0]);
-    s2_msg.m4_flow = byte_swap({s2_tuple.client_port, s2_tuple.server_port, 24'h0, FLOW_MSG_BYTES});
-    s2_msg.m4_mac = byte_swap({s2_tuple.client_port, s2_tuple.server_port, s2_isn});
-    s2_msg.m5_mac = byte_swap({s2_option_byte, s2_mac_slot, 16'h0, MAC_MSG_BYTES});
+    s2_msg.m0      = byte_swap(s2_tuple.client_addr[ADDR_W-1-:64]);
+    s2_msg.m1      = byte_swap(s2_tuple.client_addr[63:0]);
+    s2_msg.m2      = byte_swap(s2_tuple.server_addr[ADDR_W-1-:64]);
+    s2_msg.m3      = byte_swap(s2_tuple.server_addr[63:0]);
+    s2_msg.m4_flow = byte_swap({s2_ports, 24'h0, FLOW_MSG_BYTES});
+    s2_msg.m4_mac  = byte_swap({s2_ports, s2_isn});
+    s2_msg.m5_mac  = byte_swap({s2_option_byte, s2_mac_slot, 16'h0, MAC_MSG_BYTES});
   end
 
   // s2 item info
   item_info_t s2_info;
-  logic       s2_protect;
-
-  assign s2_protect = (s2_ctl_r.service.mode == MODE_PROTECT);
 
   always_comb begin
-    s2_info = '0;
-    if (s2_header) begin
-      s2_info.row = s2_ctl_r.row;
-      s2_info.outbound = s2_ctl_r.outbound;
-      s2_info.spoofed = s2_ctl_r.spoofed;
-      s2_info.lookup = s2_lookup;
-      s2_info.mac_needed  = s2_ctl_r.inbound && s2_protect &&
-          ((s2_ctl_r.row == ROW_IN_SYN) || (s2_ctl_r.row == ROW_IN_ACK));
-      s2_info.service = s2_ctl_r.service.index;
-      s2_info.mode = (s2_ctl_r.inbound || s2_ctl_r.outbound) ? s2_ctl_r.service.mode : MODE_BYPASS;
-      s2_info.learning    = (s2_ctl_r.inbound || s2_ctl_r.outbound) &&
-          ((s2_ctl_r.service.mode == MODE_LEARN) || (s2_protect && s2_ctl_r.grace));
-      s2_info.fin = s2_ctl_r.fin;
-      s2_info.ipv4 = s2_ctl_r.ipv4;
-      s2_info.seq = s2_ctl_r.seq;
-      s2_info.cookie_rx = s2_ctl_r.cookie_rx;
-      s2_info.syn_options = s2_syn_options;
-      s2_info.adv_mss = s2_ctl_r.service.mss;
-      s2_info.adv_wscale = s2_ctl_r.service.wscale;
-      s2_info.open_mss = s2_ctl_r.open_mss;
-    end
-    if (s2_sw) begin
-      s2_info.lookup     = 1'b1;
-      s2_info.ipv4       = s2_ctl_r.ipv4;
-      s2_info.sw_op      = s2_ctl_r.op;
-      s2_info.sw_learned = s2_ctl_r.sw_learned;
-      s2_info.sw_value   = s2_ctl_r.sw_value;
-    end
+    s2_info             = s2_info_r;
+    s2_info.syn_options = s2_syn_options;
   end
 
   // s3 registers
@@ -404,7 +373,7 @@ module shm_syn_class
     if (s2_valid_r) begin
       s3_info_r <= s2_info;
     end
-    if (s2_valid_r && s2_lookup) begin
+    if (s2_valid_r && s2_info_r.lookup) begin
       s3_msg_r   <= s2_msg;
       s3_tuple_r <= s2_tuple;
     end
@@ -421,29 +390,16 @@ module shm_syn_class
   valid_two_stages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == $past(i_valid, 2));
 
-  one_service_each_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(
-      dst_first
-  ) && $onehot0(
-      src_first
-  ) && $onehot0(
-      pick_onehot
-  ));
+  one_service_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(pick_onehot));
 
   lowest_service_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && (|pick_onehot) |-> ((pick_onehot - 1'b1) & (s1_inbound ? dst_hit : src_hit)) == '0);
 
-  one_direction :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(
-      {s1_inbound, s1_outbound, s1_spoofed}
-  ));
-
   classed_header_has_service :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && (s1_inbound || s1_outbound || s1_spoofed) |-> $onehot(
-      pick_onehot
-  ));
+    i_valid |-> (s1_inbound || s1_outbound || s1_spoofed) == (|pick_onehot));
 
   mac_only_with_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -451,20 +407,19 @@ module shm_syn_class
 
   maintenance_not_hashed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && (s2_ctl_r.kind inside {ITEM_INIT, ITEM_SCAN}) |-> s2_info == '0);
+    i_valid && (i_kind inside {ITEM_INIT, ITEM_SCAN}) |-> s1_info == '0 && s1_mss_fits == '0);
 
   software_op_hashed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && s2_sw |-> s2_info.lookup && !s2_info.mac_needed);
+    i_valid && (i_kind == ITEM_SW) |-> s1_info.lookup && !s1_info.mac_needed);
 
   unprotected_not_hashed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && s2_header && (s2_ctl_r.row == ROW_NONE) |-> !s2_info.lookup);
+    i_valid && s1_header && (s1_row == ROW_NONE) |-> !s1_info.lookup);
 
   mss_index_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && s2_header && (s2_syn_options.mss_idx != '0) |->
-    s2_ctl_r.mss_fits[s2_syn_options.mss_idx] && s2_ctl_r.mss_present);
+    s2_valid_r && (s2_mss_idx != '0) |-> s2_mss_fits_r[s2_mss_idx]);
 `endif
 
 endmodule

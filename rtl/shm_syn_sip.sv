@@ -21,6 +21,9 @@ module shm_syn_sip
   localparam int FLOW_WORDS = 5;
   localparam int MAC_WORDS = 6;
   localparam int FIRST_CARRY = STAGE_ROUND0 + 1;
+  localparam int BRANCHES = 2;
+  localparam int BRANCH_FLOW = 0;
+  localparam int BRANCH_MAC = 1;
   localparam logic [HASH_W-1:0] FINAL_XOR = 64'hff;
 
   // initial state constants of the siphash paper, "somepseudorandomlygeneratedbytes"
@@ -155,89 +158,65 @@ module shm_syn_sip
     assign shared_state[r] = shared_r[r];
   end
 
-  // flow branch
-  lanes_t [FLOW_ROUNDS-1:SHARED_ROUNDS] flow_state;
-  lanes_t [FLOW_ROUNDS-1:SHARED_ROUNDS+1] flow_r;
-  lanes_t flow_last;
-  logic [HASH_W-1:0] flow_hash_r;
+  // flow and mac branches
+  for (genvar b = 0; b < BRANCHES; b++) begin : g_branch
+    localparam bit MAC = (b == BRANCH_MAC);
+    localparam int ROUNDS = MAC ? MAC_ROUNDS : FLOW_ROUNDS;
+    localparam int BRANCH_WORDS = MAC ? MAC_WORDS : FLOW_WORDS;
+    localparam int FIRST_WORD = MAC ? WORD_M4_MAC : WORD_M4_FLOW;
+    localparam int HASH_STAGE = STAGE_ROUND0 + ROUNDS;
 
-  assign flow_state[SHARED_ROUNDS] = shared_state[SHARED_ROUNDS];
+    logic   [ HASH_STAGE:STAGE_ROUND0] valid;
+    lanes_t [  ROUNDS-1:SHARED_ROUNDS] state;
+    lanes_t [ROUNDS-1:SHARED_ROUNDS+1] state_r;
+    lanes_t                            last;
+    logic   [              HASH_W-1:0] hash_r;
 
-  for (genvar r = SHARED_ROUNDS + 1; r <= FLOW_ROUNDS; r++) begin : g_flow
-    localparam int STAGE = STAGE_ROUND0 + r - 1;
-    localparam int WORD = word_of_round(r, WORD_M4_FLOW);
-
-    logic [HASH_W-1:0] word;
-
-    if (r <= 2 * FLOW_WORDS) begin : g_absorb
-      assign word = g_word[WORD].at_stage[STAGE];
-    end else begin : g_finalize
-      assign word = '0;
+    if (MAC) begin : g_mac_valid
+      assign valid = mac_valid;
+    end else begin : g_flow_valid
+      assign valid = flow_valid;
     end
 
-    if (r < FLOW_ROUNDS) begin : g_reg
-      always_ff @(posedge i_clk) begin
-        if (flow_valid[STAGE]) begin
-          flow_r[r] <= sip_stage(flow_state[r-1], word, r, FLOW_WORDS);
-        end
+    assign state[SHARED_ROUNDS] = shared_state[SHARED_ROUNDS];
+
+    for (genvar r = SHARED_ROUNDS + 1; r <= ROUNDS; r++) begin : g_round
+      localparam int STAGE = STAGE_ROUND0 + r - 1;
+      localparam int WORD = word_of_round(r, FIRST_WORD);
+
+      logic [HASH_W-1:0] word;
+
+      if (r <= 2 * BRANCH_WORDS) begin : g_absorb
+        assign word = g_word[WORD].at_stage[STAGE];
+      end else begin : g_finalize
+        assign word = '0;
       end
 
-      assign flow_state[r] = flow_r[r];
-    end else begin : g_final
-      assign flow_last = sip_stage(flow_state[r-1], word, r, FLOW_WORDS);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (flow_valid[STAGE_FLOW_HASH-1]) begin
-      flow_hash_r <= flow_last[0] ^ flow_last[1] ^ flow_last[2] ^ flow_last[3];
-    end
-  end
-
-  // mac branch
-  lanes_t [MAC_ROUNDS-1:SHARED_ROUNDS] mac_state;
-  lanes_t [MAC_ROUNDS-1:SHARED_ROUNDS+1] mac_r;
-  lanes_t mac_last;
-  logic [HASH_W-1:0] mac_hash_r;
-
-  assign mac_state[SHARED_ROUNDS] = shared_state[SHARED_ROUNDS];
-
-  for (genvar r = SHARED_ROUNDS + 1; r <= MAC_ROUNDS; r++) begin : g_mac
-    localparam int STAGE = STAGE_ROUND0 + r - 1;
-    localparam int WORD = word_of_round(r, WORD_M4_MAC);
-
-    logic [HASH_W-1:0] word;
-
-    if (r <= 2 * MAC_WORDS) begin : g_absorb
-      assign word = g_word[WORD].at_stage[STAGE];
-    end else begin : g_finalize
-      assign word = '0;
-    end
-
-    if (r < MAC_ROUNDS) begin : g_reg
-      always_ff @(posedge i_clk) begin
-        if (mac_valid[STAGE]) begin
-          mac_r[r] <= sip_stage(mac_state[r-1], word, r, MAC_WORDS);
+      if (r < ROUNDS) begin : g_reg
+        always_ff @(posedge i_clk) begin
+          if (valid[STAGE]) begin
+            state_r[r] <= sip_stage(state[r-1], word, r, BRANCH_WORDS);
+          end
         end
+
+        assign state[r] = state_r[r];
+      end else begin : g_last
+        assign last = sip_stage(state[r-1], word, r, BRANCH_WORDS);
       end
-
-      assign mac_state[r] = mac_r[r];
-    end else begin : g_final
-      assign mac_last = sip_stage(mac_state[r-1], word, r, MAC_WORDS);
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (mac_valid[STAGE_MAC-1]) begin
-      mac_hash_r <= mac_last[0] ^ mac_last[1] ^ mac_last[2] ^ mac_last[3];
+    always_ff @(posedge i_clk) begin
+      if (valid[HASH_STAGE-1]) begin
+        hash_r <= last[0] ^ last[1] ^ last[2] ^ last[3];
+      end
     end
   end
 
   // outputs
   assign o_flow_valid = flow_valid[STAGE_FLOW_HASH];
-  assign o_flow_hash  = flow_hash_r;
+  assign o_flow_hash  = g_branch[BRANCH_FLOW].hash_r;
   assign o_mac_valid  = mac_valid[STAGE_MAC];
-  assign o_mac        = mac_hash_r;
+  assign o_mac        = g_branch[BRANCH_MAC].hash_r;
 
 `ifndef SYNTHESIS
   mac_item_needs_hash :
