@@ -214,6 +214,7 @@ module shm_syn_class
       s1_info.mode                = s1_tracked ? s1_pick.mode : MODE_BYPASS;
       s1_info.learning            = s1_learning;
       s1_info.fin                 = i_desc.flags[FLAG_FIN];
+      s1_info.ack_bearing         = s1_ack && !s1_syn && !s1_rst;
       s1_info.ipv4                = i_desc.ipv4;
       s1_info.seq                 = i_desc.seq;
       s1_info.cookie_rx           = s1_cookie_rx;
