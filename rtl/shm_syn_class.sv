@@ -388,8 +388,21 @@ module shm_syn_class
   assign o_mac_needed = s3_valid_r && s3_info_r.mac_needed;
 
 `ifndef SYNTHESIS
+  // the valid check looks back only over cycles out of reset
+  logic [1:0] run_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_in_r <= '0;
+    end else if (run_in_r != 2'd2) begin
+      run_in_r <= run_in_r + 1'b1;
+    end
+  end
+
   valid_two_stages :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == $past(i_valid, 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (run_in_r == 2'd2) |-> o_valid == $past(
+      i_valid, 2
+  ));
 
   one_service_picked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(pick_onehot));

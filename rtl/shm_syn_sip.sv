@@ -219,23 +219,40 @@ module shm_syn_sip
   assign o_mac        = g_branch[BRANCH_MAC].hash_r;
 
 `ifndef SYNTHESIS
+  // the latency checks look back only over cycles out of reset
+  localparam int RUN_IN_W = $clog2(MAC_ROUNDS + 1);
+
+  logic [RUN_IN_W-1:0] run_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_in_r <= '0;
+    end else if (run_in_r != RUN_IN_W'(MAC_ROUNDS)) begin
+      run_in_r <= run_in_r + 1'b1;
+    end
+  end
+
   mac_item_needs_hash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mac_valid |-> i_valid);
 
   /* verilator lint_off TICKCOUNT */  // the latency is checked over its whole length
   flow_hash_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flow_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (run_in_r >= RUN_IN_W'(FLOW_ROUNDS)) |-> o_flow_valid == $past(
       i_valid, FLOW_ROUNDS
   ));
 
   mac_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mac_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (run_in_r == RUN_IN_W'(MAC_ROUNDS)) |-> o_mac_valid == $past(
       i_mac_valid, MAC_ROUNDS
   ));
   /* verilator lint_on TICKCOUNT */
 
   mac_item_had_flow_hash :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mac_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (run_in_r == RUN_IN_W'(MAC_ROUNDS)) && o_mac_valid |->
+    $past(
       o_flow_valid, MAC_ROUNDS - FLOW_ROUNDS
   ));
 `endif
