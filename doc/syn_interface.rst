@@ -212,7 +212,8 @@ accepted in cycle t is valid in cycle t + 23, for every descriptor.
        PASSTHRU, 4 CLOSING, 7 unprotected or spoofed
    * - 73:70
      - ``service``
-     - Matched service, 0 for unprotected headers
+     - Matched service, 0 for unprotected headers. A spoofed header gives
+       the lowest service that its source matched.
    * - 79:74
      - reserved
      - 0
