@@ -258,7 +258,7 @@ module shm_syn_class
   endpoints_t                   s2_flow_r;
   logic                         s2_flow_load;
 
-  // only tcp headers and software ops can be hashed, so the tuple flops of other items stay idle
+  // only tcp headers and software ops can be hashed, so the message flops of other items stay idle
   assign s2_flow_load = i_valid && (s1_tcp || (i_kind == ITEM_SW));
 
   always_ff @(posedge i_clk) begin
@@ -272,11 +272,11 @@ module shm_syn_class
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       s2_info_r     <= s1_info;
-      s2_slot_r     <= i_slot;
       s2_mss_fits_r <= s1_mss_fits;
     end
     if (s2_flow_load) begin
       s2_flow_r <= s1_flow;
+      s2_slot_r <= i_slot;
     end
   end
 
