@@ -32,6 +32,16 @@ module shm_syn_decide
     output logic                      o_fresh
 );
 
+  function automatic flow_entry_t new_entry(logic learned, phase_e phase, logic [31:0] value);
+    flow_entry_t entry;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.learned = learned;
+    entry.phase = phase;
+    entry.value = value;
+    return entry;
+  endfunction
+
   // entry classes
   logic protect;
   logic proxied;
@@ -130,11 +140,7 @@ module shm_syn_decide
           if (protect && i_cookie_ok) begin
             insert_req = 1'b1;
             insert_cause = CAUSE_INS_COOKIE;
-            entry.learned = 1'b0;
-            entry.phase = PHASE_OPENING;
-            entry.fin_in = 1'b0;
-            entry.fin_out = 1'b0;
-            entry.value = i_info.cookie_rx;
+            entry = new_entry(1'b0, PHASE_OPENING, i_info.cookie_rx);
             fresh = 1'b1;
             if (i_full) begin
               action = ACT_DROP;
@@ -166,11 +172,7 @@ module shm_syn_decide
           if (i_info.learning && i_info.ack_bearing) begin
             insert_req = 1'b1;
             insert_cause = CAUSE_INS_LEARNED;
-            entry.learned = 1'b1;
-            entry.phase = PHASE_OPEN;
-            entry.fin_in = 1'b0;
-            entry.fin_out = 1'b0;
-            entry.value = '0;
+            entry = new_entry(1'b1, PHASE_OPEN, '0);
             fresh = 1'b1;
             reason = i_full ? RSN_LEARN_FULL : RSN_LEARNED;
           end
@@ -181,11 +183,7 @@ module shm_syn_decide
     end else if (i_hdr && closing_reuse) begin
       reuse = 1'b1;
       insert_cause = CAUSE_INS_COOKIE;
-      entry.learned = 1'b0;
-      entry.phase = PHASE_OPENING;
-      entry.fin_in = 1'b0;
-      entry.fin_out = 1'b0;
-      entry.value = i_info.cookie_rx;
+      entry = new_entry(1'b0, PHASE_OPENING, i_info.cookie_rx);
       fresh = 1'b1;
       action = ACT_OPEN;
       reason = RSN_REUSED;
@@ -294,11 +292,7 @@ module shm_syn_decide
       end
 
     end else if (i_sw && (i_info.sw_op == OP_INSERT)) begin
-      entry.learned = i_info.sw_learned;
-      entry.phase = PHASE_OPEN;
-      entry.fin_in = 1'b0;
-      entry.fin_out = 1'b0;
-      entry.value = i_info.sw_learned ? '0 : i_info.sw_value;
+      entry = new_entry(i_info.sw_learned, PHASE_OPEN, i_info.sw_learned ? '0 : i_info.sw_value);
       fresh = 1'b1;
       insert_cause = CAUSE_INS_SOFTWARE;
       update = i_hit;
