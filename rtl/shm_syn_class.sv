@@ -97,7 +97,7 @@ module shm_syn_class
 
   assign s1_header = (i_kind == ITEM_HDR);
   assign s1_tcp = s1_header && (i_desc.protocol == PROTO_TCP) && i_desc.tcp_present;
-  assign s1_outside = (i_desc.ingress_port >= PORT_W'(CLASS_PORTS)) ||
+  assign s1_outside = (|(i_desc.ingress_port >> CLASS_PORT_W)) ||
       !i_port_inside[i_desc.ingress_port[CLASS_PORT_W-1:0]];
   assign s1_syn = i_desc.flags[FLAG_SYN];
   assign s1_ack = i_desc.flags[FLAG_ACK];
