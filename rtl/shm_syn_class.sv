@@ -234,21 +234,13 @@ module shm_syn_class
   end
 
   // s1 addresses, a software op oriented like an inbound header
+  endpoints_t s1_sw_flow;
+  endpoints_t s1_hdr_flow;
   endpoints_t s1_flow;
 
-  always_comb begin
-    if (i_kind == ITEM_SW) begin
-      s1_flow.src_addr = i_sw.client_addr;
-      s1_flow.dst_addr = i_sw.server_addr;
-      s1_flow.src_port = i_sw.client_port;
-      s1_flow.dst_port = i_sw.server_port;
-    end else begin
-      s1_flow.src_addr = i_desc.src_addr;
-      s1_flow.dst_addr = i_desc.dst_addr;
-      s1_flow.src_port = i_desc.src_port;
-      s1_flow.dst_port = i_desc.dst_port;
-    end
-  end
+  assign s1_sw_flow = {i_sw.client_addr, i_sw.server_addr, i_sw.client_port, i_sw.server_port};
+  assign s1_hdr_flow = {i_desc.src_addr, i_desc.dst_addr, i_desc.src_port, i_desc.dst_port};
+  assign s1_flow = (i_kind == ITEM_SW) ? s1_sw_flow : s1_hdr_flow;
 
   // s2 registers
   logic                         s2_valid_r;
