@@ -1,6 +1,11 @@
 import os
+import sys
 
-from shm_params import REG
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+import stimulus  # noqa: E402
+from stimulus import format_stim, parse_stim, write_files  # noqa: E402,F401
+from shm_params import REG  # noqa: E402
 
 
 def make_desc(src, dst, ipv4, dst_port=80, protocol=6, src_port=40000, ingress_port=0, junk=0):
@@ -20,117 +25,5 @@ def make_desc(src, dst, ipv4, dst_port=80, protocol=6, src_port=40000, ingress_p
     return word
 
 
-class Stim:
-    """Stimulus lines of one scenario, kept in the order they are added within a cycle."""
-
-    def __init__(self, profile="full"):
-        self.profile = profile
-        self.lines = []
-        self.notes = []
-
-    def note(self, text):
-        self.notes.append(text)
-
-    def t(self, cycle, ns, inc):
-        self.lines.append(("T", cycle, ns, inc))
-
-    def h(self, cycle, desc):
-        self.lines.append(("H", cycle, desc))
-
-    def vr(self, cycle, value):
-        self.lines.append(("VR", cycle, value))
-
-    def er(self, cycle, value):
-        self.lines.append(("ER", cycle, value))
-
-    def w(self, cycle, reg, data, strb=0xF):
-        addr = REG[reg] if isinstance(reg, str) else reg
-        self.lines.append(("W", cycle, addr, data & 0xFFFFFFFF, strb))
-
-    def rd(self, cycle, reg):
-        addr = REG[reg] if isinstance(reg, str) else reg
-        self.lines.append(("RD", cycle, addr))
-
-    def rst(self, cycle, length):
-        self.lines.append(("RST", cycle, length))
-
-    def sorted_lines(self):
-        return sorted(self.lines, key=lambda line: line[1])
-
-
-def format_stim(line):
-    tag = line[0]
-    if tag == "T":
-        return f"T {line[1]} {line[2]:x} {line[3]}"
-    if tag == "H":
-        return f"H {line[1]} {line[2]:088x}"
-    if tag in ("VR", "ER"):
-        return f"{tag} {line[1]} {line[2]}"
-    if tag == "W":
-        text = f"W {line[1]} {line[2]:x} {line[3]:x}"
-        return text if line[4] == 0xF else text + f" {line[4]:x}"
-    if tag == "RD":
-        return f"RD {line[1]} {line[2]:x}"
-    if tag == "RST":
-        return f"RST {line[1]} {line[2]}"
-    if tag == "END":
-        return f"END {line[1]}"
-    raise ValueError(line)
-
-
-def parse_stim(path):
-    profile = "full"
-    lines = []
-    with open(path) as handle:
-        for raw in handle:
-            text = raw.strip()
-            if not text:
-                continue
-            if text.startswith("#"):
-                parts = text[1:].split()
-                if len(parts) == 2 and parts[0] == "profile":
-                    profile = parts[1]
-                continue
-            parts = text.split()
-            tag = parts[0]
-            if tag == "T":
-                lines.append(("T", int(parts[1]), int(parts[2], 16), int(parts[3])))
-            elif tag == "H":
-                lines.append(("H", int(parts[1]), int(parts[2], 16)))
-            elif tag in ("VR", "ER"):
-                lines.append((tag, int(parts[1]), int(parts[2])))
-            elif tag == "W":
-                strb = int(parts[4], 16) if len(parts) > 4 else 0xF
-                lines.append(("W", int(parts[1]), int(parts[2], 16), int(parts[3], 16), strb))
-            elif tag == "RD":
-                lines.append(("RD", int(parts[1]), int(parts[2], 16)))
-            elif tag == "RST":
-                lines.append(("RST", int(parts[1]), int(parts[2])))
-            elif tag == "END":
-                lines.append(("END", int(parts[1])))
-            else:
-                raise ValueError(f"{path}: cannot parse line {text!r}")
-    return profile, lines
-
-
-def write_files(folder, name, profile, lines, result, notes=()):
-    os.makedirs(folder, exist_ok=True)
-    with open(os.path.join(folder, "stim.txt"), "w") as handle:
-        handle.write(f"# profile {profile}\n")
-        handle.write(f"# test {name}\n")
-        for note in notes:
-            handle.write(f"# {note}\n")
-        for line in lines:
-            handle.write(format_stim(line) + "\n")
-    with open(os.path.join(folder, "exp_accept.txt"), "w") as handle:
-        handle.writelines(f"{cycle}\n" for cycle in result.accepts)
-    with open(os.path.join(folder, "exp_verdict.txt"), "w") as handle:
-        handle.writelines(f"{cycle} {value:04x}\n" for cycle, value in result.verdicts)
-    with open(os.path.join(folder, "exp_event.txt"), "w") as handle:
-        handle.writelines(f"{cycle} {value:032x}\n" for cycle, value in result.events)
-    with open(os.path.join(folder, "exp_axi.txt"), "w") as handle:
-        for entry in sorted(result.axi, key=lambda entry: entry[1]):
-            if entry[0] == "B":
-                handle.write(f"B {entry[1]} {entry[2]}\n")
-            else:
-                handle.write(f"R {entry[1]} {entry[2]} {entry[3]:x}\n")
+class Stim(stimulus.Stim):
+    REGISTERS = REG
