@@ -859,8 +859,8 @@ class CycleModel:
             pipe.pop(old_cycle, None)
 
             if auto_end:
-                busy = (pipe or self.vfifo or (self.efifo and eready) or self.desc_q or self.writes or self.reads
-                        or self.b_due or self.r_due or self.op_pending or self.op_busy or self.landing
+                busy = (any(item.kind in ("hdr", "sw") for item in pipe.values()) or self.vfifo or (self.efifo and eready) or self.desc_q or self.writes or self.reads
+                        or self.b_due or self.r_due or self.op_pending or self.op_busy
                         or self.resets or cycle < self.last_stim_cycle() or (hook is not None and hook.busy()))
                 if busy:
                     quiet_since = None

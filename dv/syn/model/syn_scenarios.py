@@ -1,7 +1,9 @@
 import random
 
 import stimulus
+import syn_sip
 from syn_model import CycleModel, make_cookie, mss_index
+from syn_table import FlowTable
 from syn_params import (
     PROFILES, REG, M32, FIN, SYN, RST, ACK, PSH, MODE_BYPASS, MODE_LEARN, MODE_PROTECT, MSS_TABLE_RESET, RSN,
     REASONS, ACTION_NAMES, REC_INSERT, REC_RELEASE, REC_OVERFLOW, ROW_NONE, ipv4_mapped, unpack_verdict,
@@ -160,9 +162,18 @@ class Builder:
                       ack & M32, ipv4=conn.ipv4, connection=conn, **fields)
 
     def raw(self, cycle, packet, inside=False):
+        """A scripted header. With a network it goes through the network, so its verdict reaches the
+        endpoints."""
+        if self.net is not None:
+            self.net.inject(cycle, packet, inside)
+            return
         packet.ingress_port = SERVER_PORT if inside else CLIENT_PORT
         packet.outside = not inside
         self.stim.h(cycle, packet.desc())
+
+    def probe(self, until):
+        """Runs the stimulus written so far up to a cycle, to find where ticks and slot advances fall."""
+        return self.model().run(self.stim.sorted_lines(), end=until)
 
     def model(self):
         return CycleModel(self.prof)
@@ -235,6 +246,484 @@ def connection(b, count=1, request=3000, response=5000, gap=3):
         net.add(b.connection(f"c{index}", start + gap * index, request=request, response=response))
     expect_network(b)
     expect_reasons(b, "cookie sent", "cookie valid", "established", "tracked")
+
+
+
+def flow_tuple_of(conn):
+    if conn.ipv4:
+        return ipv4_mapped(conn.client_addr), ipv4_mapped(conn.server_addr), conn.client_port, conn.server_port
+    return conn.client_addr, conn.server_addr, conn.client_port, conn.server_port
+
+
+def places_of(b, conn):
+    return FlowTable(b.prof).places(syn_sip.flow_hash(b.key, flow_tuple_of(conn)))
+
+
+def verdict_of(result, packet_filter):
+    return [(cycle, item, verdict) for cycle, item, verdict in verdicts(result) if packet_filter(item)]
+
+
+def expect_no_failed_network(builder):
+    expect_network(builder)
+
+
+@generator
+def syn_ack_back_to_back(b, pairs=3):
+    """A SYN, its ACK in the next cycle and the ACK again one cycle behind, then the closed loop."""
+    start = b.setup()
+    net = b.network()
+    for index in range(pairs):
+        conn = b.connection(f"c{index}", start)
+        isn = b.rng.getrandbits(32)
+        net.adopt(conn, isn)
+        cookie = b.cookie(conn, isn, 0, conn.client_mss, conn.client_wscale, conn.client_sack)
+        at = start + 60 * index
+        b.raw(at, b.packet(conn, SYN, isn, mss=conn.client_mss, wscale=conn.client_wscale, sack_ok=conn.client_sack))
+        b.raw(at + 1, b.packet(conn, ACK, isn + 1, cookie + 1))
+        b.raw(at + 2, b.packet(conn, ACK, isn + 1, cookie + 1))
+    expect_network(b)
+    expect_reasons(b, "cookie sent", "cookie valid", "open again", "established", "tracked")
+
+
+@generator
+def synack_after_insert(b, distances=(1, 2, 3, 4, 21)):
+    """The server's SYN-ACK reaches the proxy a few cycles after the ACK that inserts the flow."""
+    start = b.setup()
+    net = b.network()
+    for index, distance in enumerate(distances):
+        conn = b.connection(f"d{distance}", start)
+        isn = b.rng.getrandbits(32)
+        server_isn = b.rng.getrandbits(32)
+        net.adopt(conn, isn, server_isn, "SYN_RCVD")
+        cookie = b.cookie(conn, isn, 0, conn.client_mss, conn.client_wscale, conn.client_sack)
+        at = start + 80 * index
+        b.raw(at, b.packet(conn, SYN, isn, mss=conn.client_mss, wscale=conn.client_wscale, sack_ok=conn.client_sack))
+        b.raw(at + 1, b.packet(conn, ACK, isn + 1, cookie + 1))
+        b.raw(at + 1 + distance, b.packet(conn, SYN | ACK, server_isn, isn + 1, inbound=False), inside=True)
+    expect_network(b)
+    expect_reasons(b, "established", "establish again", "tracked")
+
+
+@generator
+def lost_syn_recovered(b, count=2):
+    """The proxy's SYN to the server is lost; the client's retransmission carries the same cookie and
+    gets OPEN again."""
+    start = b.setup()
+    net = b.network()
+    lost = set()
+    for index in range(count):
+        conn = net.add(b.connection(f"c{index}", start + 5 * index, request=2000, response=2000))
+        conn.client.wait_for_peer = True
+
+    def drop_first_syn(cycle, toward_inside, packet):
+        if toward_inside and packet.flags == SYN and packet.connection.name not in lost:
+            lost.add(packet.connection.name)
+            return True
+        return False
+    net.drop_toward.append(drop_first_syn)
+    expect_network(b)
+    expect_reasons(b, "cookie valid", "open again", "established")
+
+
+@generator
+def cookie_replaced(b):
+    """Two SYNs of one client with different options get two cookies; the second valid ACK in OPENING
+    replaces the stored cookie, and the server's SYN-ACK is offset against it."""
+    start = b.setup()
+    conn = b.connection("c1", start)
+    isn = b.rng.getrandbits(32)
+    server_isn = b.rng.getrandbits(32)
+    first = b.cookie(conn, isn, 0, 1460, 7, True)
+    second = b.cookie(conn, isn, 0, 536, None, False)
+    b.raw(start, b.packet(conn, SYN, isn, mss=1460, wscale=7, sack_ok=True))
+    b.raw(start + 1, b.packet(conn, SYN, isn, mss=536))
+    b.raw(start + 2, b.packet(conn, ACK, isn + 1, first + 1))
+    b.raw(start + 3, b.packet(conn, ACK, isn + 1, second + 1))
+    b.raw(start + 4, b.packet(conn, ACK, isn + 1, second + 1))
+    b.raw(start + 5, b.packet(conn, ACK, isn + 1, first + 1))
+    b.raw(start + 30, b.packet(conn, SYN | ACK, server_isn, isn + 1, inbound=False), inside=True)
+
+    def check(result):
+        values = [(REASONS[v["reason"]], v["value"]) for _, _, v in verdicts(result)]
+        expect(values[2] == ("cookie valid", first), f"first ACK: {values[2]}")
+        expect(values[3] == ("open again", second) and values[5] == ("open again", first), "open again values")
+        expect(values[6] == ("established", (server_isn - first) & M32), f"offset against the stored cookie: {values[6]}")
+    b.check(check)
+
+
+@generator
+def spoofed_rst_and_syn(b, rsts=12):
+    """Off-path RSTs with the client's address over its own and nearby ports, and a spoofed SYN, while the
+    flow keeps sending; a new connection on the tuple after the close reuses the way by its cookie."""
+    start = b.setup()
+    net = b.network()
+    conn = net.add(b.connection("victim", start, request=60000, response=60000))
+    for index in range(rsts):
+        port = conn.client_port if index % 2 == 0 else (conn.client_port + index) & 0xFFFF
+        spoof = Packet(conn.client_addr, conn.server_addr, port, conn.server_port, RST, b.rng.getrandbits(32), 0)
+        net.inject(start + 300 + 37 * index, spoof)
+    net.inject(start + 420, Packet(conn.client_addr, conn.server_addr, conn.client_port, conn.server_port, SYN,
+                                   b.rng.getrandbits(32), 0, mss=1460))
+    again = b.connection("again", start + 3000, client=conn.client_addr, client_port=conn.client_port,
+                         request=2000, response=2000)
+    net.add(again)
+    expect_network(b)
+    expect_reasons(b, "no flow", "SYN on tracked", "SYN on closing", "reused")
+
+    def check(result):
+        early = [r for r in records(result, REC_RELEASE) if r["cause"] in (2, 3, 4)]
+        expect(not early, "a spoofed RST released the flow")
+    b.check(check)
+
+
+@generator
+def outside_source(b):
+    """Headers from an outside port with a protected server's source address are dropped as spoofed,
+    while the real connection runs."""
+    start = b.setup()
+    net = b.network()
+    conn = net.add(b.connection("real", start, request=20000, response=20000))
+    forged = [(SYN | ACK, 0), (RST, 0), (ACK, 0), (ACK | FIN, 0), (SYN, 0)]
+    for index, (flags, _) in enumerate(forged):
+        packet = Packet(conn.server_addr, conn.client_addr, conn.server_port, conn.client_port, flags,
+                        b.rng.getrandbits(32), b.rng.getrandbits(32))
+        net.inject(start + 120 + 50 * index, packet)
+    # an outbound header of a flow that has no entry, and one between two inside hosts
+    net.inject(start + 500, Packet(conn.server_addr, 0xC633_6499, 80, 5555, ACK, 1, 2), inside=True)
+    net.inject(start + 510, Packet(SERVER_NET | 9, SERVER_NET | 10, 1000, 2000, ACK, 1, 2), inside=True)
+    expect_network(b)
+    expect_reasons(b, "spoofed", "untracked", "unprotected")
+
+
+@generator
+def slot_boundary(b):
+    """SYN and ACK on either side of a slot boundary, across it in the ACK's own cycle, and two slots
+    apart."""
+    start = b.setup(SLOT_SEC=1)
+    probe = b.probe(start + 10_500)
+    first, second = probe.trace["slot"][0], probe.trace["slot"][1]
+    b.note(f"slot advances at the end of cycles {first} and {second}")
+    plan = [
+        ("across", first - 60, first + 60, 0, True),
+        ("ack_cycle", first - 1, first + 1, 0, True),
+        ("last_cycle", first, first + 1, 0, True),
+        ("first_cycle", first + 1, first + 2, 1, True),
+        ("two_slots", first - 40, second + 30, 0, False),
+        ("next", second - 20, second + 20, 1, True),
+    ]
+    expected = []
+    for index, (name, syn_at, ack_at, slot, valid) in enumerate(plan):
+        conn = b.connection(name, start)
+        isn = b.rng.getrandbits(32)
+        cookie = b.cookie(conn, isn, slot, 1460, 7, True)
+        b.raw(syn_at + 2 * index, b.packet(conn, SYN, isn, mss=1460, wscale=7, sack_ok=True))
+        b.raw(ack_at + 2 * index + 1, b.packet(conn, ACK, isn + 1, cookie + 1))
+        expected.append((name, ack_at + 2 * index + 1, "cookie valid" if valid else "bad cookie", cookie))
+
+    def check(result):
+        by_cycle = {item.cycle: v for _, item, v in verdicts(result)}
+        for name, cycle, reason, cookie in expected:
+            verdict = by_cycle.get(cycle)
+            expect(verdict is not None and REASONS[verdict["reason"]] == reason,
+                   f"{name}: ACK at {cycle} expected {reason}")
+    b.check(check)
+
+
+@generator
+def slot_wrap(b):
+    """In slot 0 the previous slot is 0xFFFFFFFF: a cookie made with it validates, one made two slots back
+    or for slot 1 does not."""
+    start = b.setup()
+    cases = [(0xFFFFFFFF, "cookie valid"), (0, "cookie valid"), (0xFFFFFFFE, "bad cookie"), (1, "bad cookie"),
+             (0x7FFFFFFF, "bad cookie")]
+    expected = []
+    for index, (slot, reason) in enumerate(cases):
+        conn = b.connection(f"s{index}", start)
+        isn = b.rng.getrandbits(32)
+        cookie = b.cookie(conn, isn, slot, 1460, 7, True)
+        b.raw(start + 3 * index, b.packet(conn, ACK, isn + 1, cookie + 1))
+        expected.append(reason)
+    b.reads(["SLOT_NOW", "CNT_COOKIES_VALID", "CNT_COOKIES_FAILED", "CNT_DROP_BAD_COOKIE"], start + 60)
+
+    def check(result):
+        expect(reasons_of(result) == expected, f"reasons {reasons_of(result)}")
+    b.check(check)
+
+
+@generator
+def full_sets(b):
+    """All four candidate sets full of live entries: refused inserts with one overflow record per
+    millisecond, a learning header refused, then an expired way replaced and the scanner releasing."""
+    start = b.setup(services=[{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81}], HANDSHAKE_MS=300,
+                    SCAN_INTERVAL=2048, inc=100_000)
+    capacity = b.prof.entries
+    at = start
+    for index in range(capacity + 3):
+        conn = b.connection(f"f{index}", start)
+        isn = b.rng.getrandbits(32)
+        cookie = b.cookie(conn, isn, 0, 1460, 7, True)
+        if index == capacity + 2:
+            at += 25
+        b.raw(at, b.packet(conn, ACK, isn + 1, cookie + 1))
+        at += 1
+    learner = b.connection("learner", start)
+    learner.server_port = 81
+    b.raw(at + 40, b.packet(learner, ACK, 7, 9, inbound=False), inside=True)
+    b.reads(["OCCUPANCY", "CNT_REFUSED", "CNT_DROP_TABLE_FULL", "CNT_COOKIES_VALID"], at + 80)
+
+    # after the handshake timeout an expired way is replaced, then a short scan interval releases the rest
+    late = at + 3200
+    conn = b.connection("late", start)
+    isn = b.rng.getrandbits(32)
+    b.raw(late, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, 7, True) + 1))
+    b.write("SCAN_INTERVAL", 4, late + 30)
+    b.commit(late + 30)
+    b.reads(["OCCUPANCY", "CNT_RELEASE1", "CNT_RELEASE6", "CNT_REFUSED"], late + 400)
+    expect_reasons(b, "cookie valid", "table full", "learn refused")
+
+    def check(result):
+        overflows = records(result, REC_OVERFLOW)
+        expect(len(overflows) == 3, f"{len(overflows)} overflow records, expected 3")
+        expect(any(r["cause"] == 6 for r in records(result, REC_RELEASE)), "no replacement release")
+        expect(any(r["cause"] == 1 for r in records(result, REC_RELEASE)), "no handshake expiry release")
+    b.check(check)
+
+
+@generator
+def expired_beside_free(b):
+    """An expired, unreleased entry of the inserting flow sits beside a free way: the insert reuses it
+    with a release record first, for a cookie and for a software insert."""
+    start = b.setup(HANDSHAKE_MS=50, SCAN_INTERVAL=2048)
+    flows = []
+    while len(flows) < 2:
+        conn = b.connection(f"e{len(flows)}", start)
+        if places_of(b, conn)[0][0] > 8:
+            flows.append(conn)
+    first, second = flows
+    isn = b.rng.getrandbits(32)
+    cookie = b.cookie(first, isn, 0, 1460, 7, True)
+    b.raw(start, b.packet(first, ACK, isn + 1, cookie + 1))
+    b.raw(start + 120, b.packet(first, ACK, isn + 1, cookie + 1))
+
+    isn2 = b.rng.getrandbits(32)
+    b.raw(start + 2, b.packet(second, ACK, isn2 + 1, b.cookie(second, isn2, 0, 1460, 7, True) + 1))
+    sw_at = start + 200
+    for index, word in enumerate(syn_sip_words(second.client_addr)):
+        b.write(f"OP_CLIENT{index}", word, sw_at)
+    for index, word in enumerate(syn_sip_words(second.server_addr)):
+        b.write(f"OP_SERVER{index}", word, sw_at)
+    b.write("OP_PORTS", second.server_port << 16 | second.client_port, sw_at)
+    b.write("OP_VALUE", 0x1234_5678, sw_at)
+    b.write("OP_CMD", 1 | 1 << 5, sw_at)
+    b.reads(["OP_STATUS", "OP_RES_VALUE", "OP_RES_EXPIRY", "OCCUPANCY", "CNT_RELEASE5"], sw_at + 60)
+
+    def check(result):
+        releases = records(result, REC_RELEASE)
+        inserts = records(result, REC_INSERT)
+        expect([r["cause"] for r in releases] == [5, 5], f"release causes {[r['cause'] for r in releases]}")
+        for release in releases:
+            expect(any((i["subtable"], i["set"], i["way"]) == (release["subtable"], release["set"], release["way"])
+                       for i in inserts), "the reused way differs from the released one")
+    b.check(check)
+
+
+def syn_sip_words(addr):
+    return [(addr >> (32 * index)) & M32 for index in range(4)]
+
+
+@generator
+def fin_both_directions(b, close_ms=100):
+    """FIN in both directions moves the flow to CLOSING, and the scanner releases it after the close
+    timeout with cause closed."""
+    start = b.setup(CLOSE_MS=close_ms, SCAN_INTERVAL=4)
+    net = b.network()
+    net.add(b.connection("c1", start, request=4000, response=3000))
+    b.reads(["OCCUPANCY", "CNT_RELEASE2"], start + 800 + close_ms)
+    expect_network(b)
+
+    def check(result):
+        causes = [r["cause"] for r in records(result, REC_RELEASE)]
+        expect(causes == [2], f"release causes {causes}")
+    b.check(check)
+
+
+@generator
+def rst_each_phase(b):
+    """RST from the client and from the server in OPENING, OPEN, PASSTHRU and CLOSING."""
+    start = b.setup(services=[{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81}])
+    net = b.network()
+    conn = net.add(b.connection("open_client", start, request=6000, response=6000, expect="reset"))
+    conn.client.abort_after = 2000
+    conn = net.add(b.connection("open_server", start + 3, request=6000, response=6000, expect="reset"))
+    conn.server.abort_after = 2000
+    conn = net.add(b.connection("opening_server", start + 6, expect="reset"))
+    conn.server.refuse = True
+    for index, side in enumerate(("client", "server")):
+        conn = b.connection(f"passthru_{side}", start + 9 + 3 * index, request=6000, response=6000, expect="reset")
+        conn.server_port = 81
+        net.add(conn)
+        getattr(conn, side).abort_after = 2000
+
+    # opening, client side: scripted, so no endpoint answers
+    scripted = b.connection("opening_client", start)
+    isn = b.rng.getrandbits(32)
+    b.raw(start + 20, b.packet(scripted, ACK, isn + 1, b.cookie(scripted, isn, 0, 1460, 7, True) + 1))
+    b.raw(start + 50, b.packet(scripted, RST, isn + 1))
+
+    # closing: RSTs from both sides after both FINs
+    closed = net.add(b.connection("closing", start + 30, request=1000, response=1000))
+    b.raw(start + 1500, Packet(closed.client_addr, closed.server_addr, closed.client_port, closed.server_port, RST,
+                               1, 0, connection=closed))
+    b.raw(start + 1510, Packet(closed.server_addr, closed.client_addr, closed.server_port, closed.client_port, RST,
+                               1, 0, connection=closed), inside=True)
+    expect_network(b)
+    expect_reasons(b, "client reset", "server reset", "tracked", "learned")
+
+    def check(result):
+        causes = sorted(r["cause"] for r in records(result, REC_RELEASE))
+        expect(causes == [3, 4], f"release causes {causes}")
+        closing_rsts = [v for _, item, v in verdicts(result) if v["column"] == 4 and v["row"] in (2, 5)]
+        expect(len(closing_rsts) >= 2, "no RST met a CLOSING entry")
+    b.check(check)
+
+
+@generator
+def syn_on_open_and_closing(b):
+    """A SYN on an OPEN flow is forwarded without a write, a SYN on a CLOSING flow gets a fresh cookie,
+    and its valid ACK reuses the way."""
+    start = b.setup(services=[{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81}])
+    net = b.network()
+    conn = net.add(b.connection("first", start, request=20000, response=20000))
+    net.inject(start + 250, b.packet(conn, SYN, 5, mss=1460))
+    learned = b.connection("learned", start + 5, request=20000, response=20000)
+    learned.server_port = 81
+    net.add(learned)
+    net.inject(start + 260, b.packet(learned, SYN, 5, mss=1460))
+    again = b.connection("again", start + 2000, client=conn.client_addr, client_port=conn.client_port)
+    net.add(again)
+    expect_network(b)
+    expect_reasons(b, "SYN on tracked", "SYN on closing", "reused")
+
+
+OPTION_CASES = [
+    (1460, 7, True), (536, 0, False), (1219, 14, True), (1220, 15, True), (1300, None, False), (9000, 8, True),
+    (None, None, False), (100, 2, True), (1360, 3, False), (1400, 1, True), (1440, None, True), (1452, 9, False),
+]
+
+
+@generator
+def options(b):
+    """Every MSS table entry, values between and below them, absent options, and window scales above
+    14, through SYN-ACK and OPEN to the server."""
+    start = b.setup(services=[{"mss": 1380, "wscale": 9}])
+    net = b.network()
+    conns = []
+    for index, (mss, wscale, sack) in enumerate(OPTION_CASES):
+        conn = b.connection(f"o{index}", start + 4 * index, client_mss=mss, client_wscale=wscale, client_sack=sack,
+                            request=1500, response=1500)
+        conns.append(net.add(conn))
+
+    def check(result):
+        for conn in conns:
+            mss, wscale, sack = conn.client_mss, conn.client_wscale, conn.client_sack
+            index = mss_index(b.mss_table, mss or 0, mss is not None)
+            expected = (b.mss_table[index], min(wscale, 14) if wscale is not None else None, sack)
+            expect(conn.server_syn_options == expected,
+                   f"{conn.name}: server saw {conn.server_syn_options}, expected {expected}")
+            expect(conn.client_synack_options == (1380, 9, sack),
+                   f"{conn.name}: client saw {conn.client_synack_options}")
+    b.check(check)
+    expect_network(b)
+
+
+@generator
+def one_flow_every_cycle(b, segments=300):
+    """One flow sends a header in every cycle for hundreds of cycles, in both directions."""
+    start = b.setup()
+    net = b.network()
+    conn = net.add(b.connection("busy", start, request=100 * segments, response=100 * segments))
+    conn.client.mss = 100
+    conn.server.mss = 100
+    expect_network(b)
+
+    def check(result):
+        cycles = result.accepts
+        run = best = 1
+        for before, after in zip(cycles, cycles[1:]):
+            run = run + 1 if after == before + 1 else 1
+            best = max(best, run)
+        expect(best >= segments // 2, f"longest run of back-to-back headers is {best}")
+    b.check(check)
+
+
+@generator
+def every_syn(b, count=3000):
+    """Every header a SYN from a new source, one per cycle: every one gets a cookie and nothing is
+    written."""
+    start = b.setup()
+    for index in range(count):
+        conn = Connection("flood", b.rng.getrandbits(32), b.server_addr(b.rng.randrange(1, 200)),
+                          b.rng.randrange(1024, 65536), 80)
+        b.raw(start, b.packet(conn, SYN, b.rng.getrandbits(32), mss=b.rng.choice([536, 1460, 8960]),
+                              wscale=b.rng.choice([None, 7, 14]), sack_ok=b.rng.random() < 0.5))
+    b.reads(["CNT_HEADERS", "CNT_COOKIES_SENT", "OCCUPANCY"], start + count + 40)
+
+    def check(result):
+        expect(set(reasons_of(result)) == {"cookie sent"}, "a SYN got another verdict")
+        expect(not result.events, "a SYN wrote a record")
+        expect(result.accepts == list(range(result.accepts[0], result.accepts[0] + count)), "the input stalled")
+    b.check(check)
+
+
+@generator
+def every_ack(b, count=3000):
+    """Every header an ACK with a valid cookie of a new flow, one per cycle: one insert each."""
+    start = b.setup()
+    for index in range(count):
+        conn = Connection("ack", b.rng.getrandbits(32), b.server_addr(b.rng.randrange(1, 200)),
+                          b.rng.randrange(1024, 65536), 80)
+        isn = b.rng.getrandbits(32)
+        b.raw(start, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, 7, True) + 1))
+    b.reads(["CNT_HEADERS", "CNT_COOKIES_VALID", "CNT_OPENED", "OCCUPANCY"], start + count + 40)
+
+    def check(result):
+        expect(set(reasons_of(result)) == {"cookie valid"}, "an ACK got another verdict")
+        expect(len(records(result, REC_INSERT)) == count, "not one insert per ACK")
+    b.check(check)
+
+
+@generator
+def mixed_unprotected(b, connections=6):
+    """Connections over IPv4 and IPv6 services with unprotected, non-TCP, fragment and inside-to-inside
+    headers mixed in."""
+    v6_prefix = 0x2001_0DB8 << 96
+    start = b.setup(services=[{}, {"ipv4": False, "prefix": v6_prefix, "prefix_len": 32, "port_lo": 443,
+                                   "port_hi": 443}])
+    net = b.network(junk=True)
+    for index in range(connections):
+        if index % 2:
+            conn = Connection(f"v6_{index}", 0x2A00_1450 << 96 | b.rng.getrandbits(64), v6_prefix | index,
+                              b.rng.randrange(1024, 65536), 443, ipv4=False, start=start + 7 * index)
+        else:
+            conn = b.connection(f"v4_{index}", start + 7 * index)
+        net.add(conn)
+    for index in range(200):
+        cycle = start + b.rng.randrange(0, 600)
+        choice = index % 5
+        src, dst = b.rng.getrandbits(32), b.server_addr(1)
+        if choice == 0:
+            packet = Packet(src, dst, 5000, 53, 0, protocol=17)
+        elif choice == 1:
+            packet = Packet(src, dst, 4000, 80, SYN, b.rng.getrandbits(32), tcp_present=False)
+        elif choice == 2:
+            packet = Packet(src, dst, 4000, 8080, SYN, b.rng.getrandbits(32))
+        elif choice == 3:
+            packet = Packet(SERVER_NET | 7, SERVER_NET | 8, 80, 80, ACK, 1, 1)
+        else:
+            packet = Packet(src, b.rng.getrandbits(128), 4000, 80, SYN, 1, ipv4=False)
+        net.inject(cycle, packet, inside=choice == 3)
+    expect_network(b)
+    expect_reasons(b, "unprotected", "cookie valid", "established")
 
 
 def build(case):

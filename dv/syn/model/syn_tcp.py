@@ -7,6 +7,7 @@ from syn_params import (
 )
 
 WINDOW_CHECK = 1 << 20
+RST_WINDOW = 0xFFFF
 
 
 @dataclass
@@ -82,7 +83,7 @@ class Endpoint:
     receives."""
 
     def __init__(self, name, connection, addr, port, peer_addr, peer_port, isn, data, mss=1460, rto=300,
-                 retries=12):
+                 retries=12, window=32):
         self.name = name
         self.connection = connection
         self.addr = addr
@@ -93,6 +94,7 @@ class Endpoint:
         self.to_send = data
         self.mss = mss
         self.rto = rto
+        self.window = window
         self.retries = retries
         self.state = "CLOSED"
         self.snd_una = self.iss
@@ -111,6 +113,9 @@ class Endpoint:
         self.errors = []
         self.reset_seen = False
         self.ignored_rst = 0
+        self.refuse = False
+        self.abort_after = None
+        self.aborted = False
 
     def error(self, text):
         self.errors.append(f"{self.connection.name} {self.name}: {text}")
@@ -134,12 +139,12 @@ class Endpoint:
         if self.state not in ("ESTABLISHED", "CLOSE_WAIT") or not self.send_data or self.wait_for_peer:
             return out
         sent = self.seq_offset(self.snd_nxt) - 1
-        while sent < self.to_send:
+        while sent < self.to_send and ((self.snd_nxt - self.snd_una) & M32) < self.window * self.mss:
             length = min(self.mss, self.to_send - sent)
             out.append(self.packet(ACK | PSH, self.snd_nxt, self.rcv_nxt, length, sent))
             self.snd_nxt = (self.snd_nxt + length) & M32
             sent += length
-        if sent >= self.to_send and self.close_when_done and not self.fin_sent:
+        if sent >= self.to_send and self.close_when_done and not self.fin_sent and self.snd_una == self.snd_nxt:
             out.append(self.packet(FIN | ACK, self.snd_nxt, self.rcv_nxt))
             self.snd_nxt = (self.snd_nxt + 1) & M32
             self.fin_sent = True
@@ -205,7 +210,7 @@ class Endpoint:
             if self.state == "LISTEN":
                 return out
             # an RST outside the window is ignored, as a spoofed one would be
-            if self.rcv_nxt is not None and packet.seq != self.rcv_nxt:
+            if self.rcv_nxt is not None and ((packet.seq - self.rcv_nxt) & M32) > RST_WINDOW:
                 self.ignored_rst += 1
                 return out
             self.reset_seen = True
@@ -214,6 +219,10 @@ class Endpoint:
             return out
 
         if self.state == "LISTEN":
+            if flags & SYN and not flags & ACK and self.refuse:
+                self.state = "CLOSED"
+                out.append(self.packet(RST | ACK, 0, packet.seq + 1))
+                return out
             if flags & SYN and not flags & ACK:
                 self.irs = packet.seq
                 self.rcv_nxt = (packet.seq + 1) & M32
@@ -293,6 +302,11 @@ class Endpoint:
                     self.rcv_nxt = (self.rcv_nxt + 1) & M32
             if not packet.length:
                 out.append(self.packet(ACK, self.snd_nxt, self.rcv_nxt))
+        if self.abort_after is not None and self.received >= self.abort_after and not self.aborted:
+            self.aborted = True
+            self.state = "CLOSED"
+            self.timer = None
+            return [self.packet(RST, self.snd_nxt)]
         out += self.output(now)
         self.update_state()
         return out
@@ -380,6 +394,26 @@ class Network:
         conn.server.listen()
         self.connections.append(conn)
         heapq.heappush(self.events, (conn.start, self.next_sequence(), "start", conn))
+        return conn
+
+    def adopt(self, conn, client_isn, server_isn=None, server_state="LISTEN", rto=300):
+        """A connection whose first packets are scripted: the client has sent its SYN with client_isn, and
+        the server, when given an ISN, has answered the proxy's SYN."""
+        conn.client = Endpoint("client", conn, conn.client_addr, conn.client_port, conn.server_addr,
+                               conn.server_port, client_isn, conn.request, rto=rto)
+        conn.client.state = "SYN_SENT"
+        conn.client.snd_nxt = (client_isn + 1) & M32
+        conn.server = Endpoint("server", conn, conn.server_addr, conn.server_port, conn.client_addr,
+                               conn.client_port, server_isn if server_isn is not None else self.rng.getrandbits(32),
+                               conn.response, rto=rto)
+        conn.server.listen()
+        if server_state == "SYN_RCVD":
+            server = conn.server
+            server.state = "SYN_RCVD"
+            server.irs = client_isn
+            server.rcv_nxt = (client_isn + 1) & M32
+            server.snd_nxt = (server.iss + 1) & M32
+        self.connections.append(conn)
         return conn
 
     def inject(self, cycle, packet, inside=False):
