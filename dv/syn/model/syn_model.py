@@ -453,7 +453,7 @@ class CycleModel:
         if name == "CTRL":
             if data & 1 and self.commit_pending:
                 return 2, None
-            return 0, ("ctrl", data & 7)
+            return 0, ("ctrl", data & 7, self.key_allowed(cycle))
         if name in SHADOW_RANGES:
             low, high = SHADOW_RANGES[name]
             if not low <= data <= high:
@@ -488,9 +488,7 @@ class CycleModel:
                 self.commit_from = cycle + 1
                 self.commit_bank = Bank(self.shadow)
             if action[1] & 2:
-                bank = self.banks[self.active]
-                quiet = all(not svc.enable or svc.mode == 0 for svc in bank.services)
-                if quiet and self.occupancy == 0:
+                if action[2]:
                     self.key = sum(word << (32 * index) for index, word in enumerate(self.key_shadow))
                     self.key_history.append((cycle + 1, self.key))
                     self.res.trace["key"].append((cycle, True))
@@ -523,6 +521,18 @@ class CycleModel:
                 self.shadow[name] = action[2]
             else:
                 self.op_regs[name] = action[2]
+
+    def in_flight(self, cycle, bank):
+        return any((cycle - d) in self.pipe and self.pipe[cycle - d].bank == bank
+                   for d in range(1, self.prof.bank_stages + 1))
+
+    def key_allowed(self, cycle):
+        """A key commit needs every enabled service in bypass, an empty table and nothing that could
+        still insert: no commit pending, no software op busy, no item of the other bank in flight."""
+        bank = self.banks[self.active]
+        quiet = all(not svc.enable or svc.mode == 0 for svc in bank.services)
+        return (quiet and self.occupancy == 0 and not self.commit_pending and not self.op_busy
+                and not self.in_flight(cycle, 1 - self.active))
 
     def key_at(self, cycle):
         key = 0
@@ -557,7 +567,7 @@ class CycleModel:
                 outcome.column = COL_NONE
                 item.outcome = outcome
             else:
-                key = self.key_at(item.cycle + 3)
+                key = self.key_at(item.cycle)
                 info.learning = info.mode == MODE_LEARN or (info.mode == MODE_PROTECT and item.grace)
                 item.tuple = flow_tuple(desc, info.outbound)
                 item.flow_hash = syn_sip.flow_hash(key, item.tuple)
@@ -571,7 +581,7 @@ class CycleModel:
                                         outcome.column, info.service if (info.lookup or info.spoofed) else 0,
                                         item.seq)
         elif item.kind == "sw":
-            key = self.key_at(item.cycle + 3)
+            key = self.key_at(item.cycle)
             cmd = item.sw
             item.tuple = (cmd.client, cmd.server, cmd.client_port, cmd.server_port)
             item.flow_hash = syn_sip.flow_hash(key, item.tuple)
@@ -718,9 +728,7 @@ class CycleModel:
             # commit waits for the items of the bank it overwrites
             commit_apply = False
             if self.commit_pending and cycle >= self.commit_from:
-                inactive = 1 - self.active
-                commit_apply = not any(
-                    (cycle - d) in pipe and pipe[cycle - d].bank == inactive for d in range(1, prof.bank_stages + 1))
+                commit_apply = not self.in_flight(cycle, 1 - self.active)
 
             # S20 commit
             item = pipe.get(cycle - prof.commit_stage)

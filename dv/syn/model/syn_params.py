@@ -26,11 +26,12 @@ class Profile:
     commit_stage: int = 20
     record_stage: int = 21
     verdict_latency: int = 23
-    bank_stages: int = 21
+    bank_stages: int = 20
+    init_tail: int = 21
 
     vfifo_depth: int = 32
     efifo_depth: int = 64
-    maint_limit: int = 32
+    maint_limit: int = 64
     hdr_recs: int = 2
     sw_recs: int = 2
     scan_recs: int = 4
@@ -58,7 +59,7 @@ class Profile:
 
     @property
     def init_done_cycle(self):
-        return self.sets
+        return self.sets + self.init_tail
 
     @property
     def entries(self):

@@ -302,7 +302,10 @@ class FlowTable:
 
         if column == COL_OPENING:
             if row == ROW_IN_SYN:
-                synack("SYN on opening")
+                if protect:
+                    synack("SYN on opening")
+                else:
+                    out.verdict(ACT_PASS, "untracked")
             elif row == ROW_IN_ACK and protect and item.cookie_valid:
                 open_fields("open again")
                 if info.cookie_rx != entry.value:
