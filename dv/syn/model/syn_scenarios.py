@@ -128,6 +128,13 @@ class Builder:
         self.net = Network(self.stim, self.rng, CLIENT_PORT, SERVER_PORT, **options)
         return self.net
 
+    def live_writes(self, model, cycle, writes):
+        """Register writes decided while the closed loop runs, such as a removal once flows have ended."""
+        for index, (reg, data) in enumerate(writes):
+            line = ("W", cycle + 2 * index, REG[reg] if isinstance(reg, str) else reg, data & M32, 0xF)
+            self.stim.lines.append(line)
+            model.add_line(line)
+
     def check(self, function):
         self.checks.append(function)
 
@@ -724,6 +731,557 @@ def mixed_unprotected(b, connections=6):
         net.inject(cycle, packet, inside=choice == 3)
     expect_network(b)
     expect_reasons(b, "unprotected", "cookie valid", "established")
+
+
+
+# maintenance side
+
+def sw_op(b, op, tup, at=0, value=0, learned=False, ipv4=True, command_at=None):
+    """Operand registers, then the command. Returns the cycle of the OP_CMD write."""
+    client, server, client_port, server_port = tup
+    for index in range(4):
+        b.write(f"OP_CLIENT{index}", (client >> (32 * index)) & M32, at)
+    for index in range(4):
+        b.write(f"OP_SERVER{index}", (server >> (32 * index)) & M32, at)
+    b.write("OP_PORTS", server_port << 16 | client_port, at)
+    b.write("OP_VALUE", value, at)
+    return b.write("OP_CMD", op | int(learned) << 4 | int(ipv4) << 5, command_at if command_at is not None else at)
+
+
+def raw_tuple(conn):
+    return conn.client_addr, conn.server_addr, conn.client_port, conn.server_port
+
+
+def op_results(b, at):
+    return b.reads(["OP_STATUS", "OP_RES_VALUE", "OP_RES_EXPIRY"], at)
+
+
+def results_of(result, reg):
+    return [entry for entry in result.axi if entry[0] == "R" and entry[4] == REG[reg]]
+
+
+@generator
+def sw_delete_in_flight(b, distances=(1, 2, 3, 5, 10, 19, 20, 21, 22, 25)):
+    """A software delete of a flow injected one to 25 cycles after the ACK that inserts it, and a header
+    of the flow right after a delete."""
+    start = b.setup()
+    at = start
+    expected = []
+    for distance in distances:
+        conn = b.connection(f"d{distance}", start)
+        isn = b.rng.getrandbits(32)
+        ack_at = at + 60
+        sw_op(b, 2, raw_tuple(conn), at, command_at=ack_at + distance - 1)
+        b.raw(ack_at, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, 7, True) + 1))
+        op_results(b, ack_at + distance + 30)
+        expected.append(conn.name)
+        at = ack_at + distance + 60
+
+    # a header one cycle behind the delete finds no entry
+    conn = b.connection("behind", start)
+    isn = b.rng.getrandbits(32)
+    b.raw(at + 10, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, 7, True) + 1))
+    command = sw_op(b, 2, raw_tuple(conn), at + 40)
+    b.raw(command + 2, b.packet(conn, ACK | PSH, isn + 1, 77))
+    op_results(b, command + 40)
+    b.reads(["OCCUPANCY", "CNT_RELEASE7"], command + 60)
+
+    def check(result):
+        causes = [r["cause"] for r in records(result, REC_RELEASE)]
+        expect(causes == [7] * (len(distances) + 1), f"release causes {causes}")
+        expect(reasons_of(result)[-1] == "bad cookie", "the header behind the delete found an entry")
+    b.check(check)
+
+
+@generator
+def key_commit(b):
+    """A key commit refused while a service protects and while an entry is present, then a clear, an
+    accepted commit and cookies under the new key."""
+    start = b.setup(SCAN_INTERVAL=4)
+    conn = b.connection("old", start)
+    isn = b.rng.getrandbits(32)
+    b.raw(start, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, 7, True) + 1))
+    old_key = b.key
+    new_key = b.rng.getrandbits(128)
+
+    at = start + 40
+    at = b.set_key(new_key, at)
+    b.reads(["STICKY", "OCCUPANCY"], at + 2)
+    b.write("SVC_CTRL0", service_words(mode=MODE_BYPASS)[0], at + 10)
+    at = b.commit(at + 10)
+    at = b.write("CTRL", 2, at + 30)
+    b.reads(["STICKY", "STATUS"], at + 2)
+    at = b.write("CTRL", 4, at + 10)
+    b.reads(["STATUS", "OCCUPANCY"], at + 2)
+    b.reads(["STATUS", "OCCUPANCY", "CNT_RELEASE8"], at + 100)
+    at = b.write("STICKY", 4, at + 120)
+    at = b.write("CTRL", 2, at + 2)
+    b.reads(["STICKY"], at + 2)
+    b.write("SVC_CTRL0", service_words()[0], at + 10)
+    at = b.commit(at + 10)
+
+    later = at + 40
+    fresh = b.connection("new", start)
+    isn = b.rng.getrandbits(32)
+    b.key = old_key
+    stale = b.cookie(fresh, isn, 0, 1460, 7, True)
+    b.key = new_key
+    b.raw(later, b.packet(fresh, SYN, isn, mss=1460, wscale=7, sack_ok=True))
+    b.raw(later + 1, b.packet(fresh, ACK, isn + 1, stale + 1))
+    b.raw(later + 2, b.packet(fresh, ACK, isn + 1, b.cookie(fresh, isn, 0, 1460, 7, True) + 1))
+
+    def check(result):
+        expect([ok for _, ok in result.trace["key"]] == [True, False, False, True],
+               f"key commits {result.trace['key']}")
+        expect(reasons_of(result)[-2:] == ["bad cookie", "cookie valid"], f"reasons {reasons_of(result)[-3:]}")
+    b.check(check)
+
+
+def transfer_connections(b, net, count, start, size, port=80, server=1, spacing=5, name="c"):
+    conns = []
+    for index in range(count):
+        conn = b.connection(f"{name}{index}", start + spacing * index, server=server, request=size, response=size)
+        conn.server_port = port
+        conns.append(net.add(conn))
+    return conns
+
+
+@generator
+def grace_protect(b, flood=300, grace_ms=400):
+    """Established flows of a service in bypass mode are learned from their outbound headers when it
+    moves to protect mode, while a spoofed ACK flood passes untracked and writes nothing; new
+    connections get cookies."""
+    start = b.setup(services=[{"mode": MODE_BYPASS}])
+    net = b.network()
+    old = transfer_connections(b, net, 4, start, 600_000)
+    switch = start + 400
+    b.write("GRACE_MS", grace_ms, switch)
+    b.write("SVC_CTRL0", service_words()[0], switch)
+    b.commit(switch)
+    fresh = []
+    for index in range(3):
+        fresh.append(net.add(b.connection(f"new{index}", switch + 100 + 150 * index, request=3000, response=3000)))
+    flood_tuples = set()
+    for index in range(flood):
+        client = 0xCB00_7100 | b.rng.getrandbits(8) | b.rng.getrandbits(8) << 8
+        port = b.rng.randrange(1024, 65536)
+        packet = Packet(client, b.server_addr(1), port, 80, ACK, b.rng.getrandbits(32), b.rng.getrandbits(32))
+        flood_tuples.add((ipv4_mapped(client), port))
+        net.inject(switch + 20 + 3 * index, packet)
+    expect_network(b)
+    expect_reasons(b, "grace pass", "learned", "bad cookie", "cookie valid")
+
+    def check(result):
+        inserts = records(result, REC_INSERT)
+        expect(not [r for r in inserts if (r["client_addr"], r["client_port"]) in flood_tuples],
+               "a spoofed ACK was inserted")
+        learned = sorted((r["client_addr"], r["client_port"]) for r in inserts if r["cause"] == 1)
+        expect(learned == sorted((ipv4_mapped(c.client_addr), c.client_port) for c in old),
+               f"learned {len(learned)} flows, expected the {len(old)} established ones")
+    b.check(check)
+
+
+@generator
+def protect_to_bypass(b):
+    """Proxied flows keep being translated after their service moves to bypass mode; a new connection
+    then passes untouched."""
+    start = b.setup()
+    net = b.network()
+    transfer_connections(b, net, 3, start, 200_000)
+    switch = start + 300
+    b.write("SVC_CTRL0", service_words(mode=MODE_BYPASS)[0], switch)
+    b.commit(switch)
+    net.add(b.connection("after", switch + 200, request=3000, response=3000))
+    expect_network(b)
+    expect_reasons(b, "tracked", "untracked")
+
+
+@generator
+def service_added_and_drained(b, grace_ms=2000):
+    """A service added in protect mode keeps its running connections through the grace period; another
+    is drained in bypass mode and then removed."""
+    start = b.setup(services=[{}])
+    net = b.network()
+    drained = transfer_connections(b, net, 2, start, 100_000, name="drain")
+    added = transfer_connections(b, net, 3, start + 2, 300_000, port=81, name="added")
+    commit_at = start + 300
+    b.write("GRACE_MS", grace_ms, commit_at)
+    b.service(1, commit_at, port_lo=81, port_hi=81)
+    b.write("SVC_CTRL0", service_words(mode=MODE_BYPASS)[0], commit_at)
+    b.commit(commit_at)
+    late = b.connection("late", 0, request=2000, response=2000)
+
+    # the service is disabled once its drained flows have ended, as the removal procedure says
+    def remove(model, cycle):
+        b.live_writes(model, cycle + 10, [("SVC_CTRL0", service_words(enable=False, mode=MODE_BYPASS)[0]),
+                                          ("CTRL", 1)])
+        late.start = cycle + 100
+        net.add(late)
+    net.when(lambda: all(conn.client.state == "CLOSED" and conn.server.state == "CLOSED" for conn in drained),
+             remove)
+    expect_network(b)
+    expect_reasons(b, "learned", "grace pass", "tracked", "unprotected")
+
+    def check(result):
+        learned = [r for r in records(result, REC_INSERT) if r["cause"] == 1]
+        expect(len(learned) == len(added), f"{len(learned)} learned inserts, expected {len(added)}")
+        expect(drained[0].client.received == drained[0].response, "a drained flow broke")
+    b.check(check)
+
+
+@generator
+def slot_length_commit(b):
+    """A slot-length commit between a SYN and its ACK applies from the next advance, so no cookie
+    already issued changes slot."""
+    start = b.setup(SLOT_SEC=1)
+    first = b.probe(start + 8100).trace["slot"][0]
+    commit_at = first + 200
+    b.write("SLOT_SEC", 4, commit_at)
+    b.commit(commit_at)
+    slots = b.probe(first + 6500).trace["slot"]
+    second, third = slots[1], slots[2]
+    b.note(f"slot advances at the end of cycles {first}, {second} and {third}")
+    plan = [
+        ("same_slot", first + 100, first + 500, 1, "cookie valid"),
+        ("across_old_length", second - 100, second + 100, 1, "cookie valid"),
+        ("long_slot", second + 300, third - 10, 2, "cookie valid"),
+        ("across_new_length", third - 50, third + 50, 2, "cookie valid"),
+        ("two_slots", second - 30, third + 80, 1, "bad cookie"),
+    ]
+    expected = {}
+    for index, (name, syn_at, ack_at, slot, reason) in enumerate(plan):
+        conn = b.connection(name, start)
+        isn = b.rng.getrandbits(32)
+        b.raw(syn_at + index, b.packet(conn, SYN, isn, mss=1460, wscale=7, sack_ok=True))
+        b.raw(ack_at + index, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, slot, 1460, 7, True) + 1))
+        expected[ack_at + index] = reason
+    b.reads(["SLOT_NOW", "SLOT_SEC"], third + 100)
+
+    def check(result):
+        expect(result.trace["slot"][:3] == [first, second, third], f"slot advances {result.trace['slot'][:3]}")
+        for _, item, verdict in verdicts(result):
+            if item.cycle in expected:
+                expect(REASONS[verdict["reason"]] == expected[item.cycle], f"ACK at {item.cycle}")
+    b.check(check)
+
+
+@generator
+def service_commit_traffic(b, commits=12):
+    """Service table commits every 150 cycles while one flow sends every cycle and others open."""
+    start = b.setup(services=[{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81}])
+    net = b.network()
+    busy = net.add(b.connection("busy", start, request=120_000, response=120_000))
+    busy.client.mss = busy.server.mss = 200
+    for index in range(commits):
+        at = start + 200 + 150 * index
+        b.write("SVC_ADVERTISE0", (7 + index % 3) << 16 | (1400 + 10 * index), at)
+        b.write("SVC_CTRL2", service_words(enable=index % 2 == 0, port_lo=8080, port_hi=8080)[0], at)
+        b.write("PORT_CLASS1", b.rng.getrandbits(32), at)
+        b.commit(at)
+        net.add(b.connection(f"open{index}", at + 10, request=1500, response=1500))
+    expect_network(b)
+
+    def check(result):
+        expect(len(result.trace["commit"]) == commits + 1, f"{len(result.trace['commit'])} commits applied")
+    b.check(check)
+
+
+@generator
+def time_wrap_and_step(b):
+    """The time bus wraps through zero, then steps back by ten seconds and forward by five, while
+    connections run; the millisecond clock goes on and counts the steps."""
+    start = b.setup()
+    inc = b.inc
+    wrap_at = start + 300
+    b.stim.lines = [line for line in b.stim.lines if line[0] != "T"]
+    base = (-(wrap_at * inc)) & ((1 << 64) - 1)
+    b.time(0, base, inc)
+    back_at = start + 700
+    b.time(back_at, (back_at * inc + base - 10_000_000_000) & ((1 << 64) - 1), inc)
+    forward_at = start + 1100
+    b.time(forward_at, (forward_at * inc + base - 5_000_000_000) & ((1 << 64) - 1), inc)
+    net = b.network()
+    transfer_connections(b, net, 3, start, 200_000)
+    for cycle in (wrap_at + 5, back_at + 5, forward_at + 5):
+        b.reads(["MS_NOW", "CNT_TIME_STEP", "STICKY"], cycle)
+    expect_network(b)
+
+    def check(result):
+        expect(len(result.trace["step"]) == 2, f"steps {result.trace['step']}")
+    b.check(check)
+
+
+def tick_cycles(result):
+    """Cycle in which the millisecond clock first reads each value."""
+    return {ms + 1: cycle + 1 for ms, cycle in enumerate(result.trace["tick"])}
+
+
+@generator
+def expiry_each_phase(b, interval=4):
+    """Entries expire in each phase and the scanner releases each within the bound, with the cause of
+    its phase."""
+    start = b.setup(services=[{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81}], HANDSHAKE_MS=50,
+                    IDLE_MS=120, CLOSE_MS=80, SCAN_INTERVAL=interval)
+    opening = b.connection("opening", start)
+    isn = b.rng.getrandbits(32)
+    b.raw(start, b.packet(opening, ACK, isn + 1, b.cookie(opening, isn, 0, 1460, 7, True) + 1))
+    for name, closing in (("open", False), ("closing", True)):
+        conn = b.connection(name, start)
+        isn = b.rng.getrandbits(32)
+        cookie = b.cookie(conn, isn, 0, 1460, 7, True)
+        b.raw(start + 5, b.packet(conn, ACK, isn + 1, cookie + 1))
+        b.raw(start + 10, b.packet(conn, SYN | ACK, 5, isn + 1, inbound=False), inside=True)
+        if closing:
+            b.raw(start + 15, b.packet(conn, RST, isn + 1))
+    learned = b.connection("learned", start)
+    learned.server_port = 81
+    b.raw(start + 20, b.packet(learned, ACK, 1, 1, inbound=False), inside=True)
+    b.reads(["OCCUPANCY", "CNT_RELEASE0", "CNT_RELEASE1", "CNT_RELEASE2"], start + 400)
+    bound = b.prof.scan_ops * interval + 35
+
+    def check(result):
+        releases = [(cycle, unpack_record(value)) for cycle, value in result.events
+                    if value & 0xF == REC_RELEASE]
+        expect(sorted(r["cause"] for _, r in releases) == [0, 0, 1, 2],
+               f"release causes {[r['cause'] for _, r in releases]}")
+        ticks = tick_cycles(result)
+        for cycle, record in releases:
+            expired = ticks[record["expiry"]]
+            # the record leaves the FIFO one cycle after the table write
+            expect(cycle - 1 - expired <= bound, f"released {cycle - 1 - expired} cycles after expiry, bound {bound}")
+    b.check(check)
+
+
+@generator
+def sw_ops(b):
+    """Software insert, read and delete of proxied and learned flows, an insert over a live entry, and
+    refused commands."""
+    v6_prefix = 0x2001_0DB8 << 96
+    start = b.setup(services=[{}, {"ipv4": False, "prefix": v6_prefix, "prefix_len": 32, "port_lo": 443,
+                                   "port_hi": 443, "mode": MODE_LEARN}])
+    proxied = b.connection("proxied", start)
+    learned = Connection("learned", 0x2A00_1450 << 96 | 99, v6_prefix | 5, 50000, 443, ipv4=False)
+    missing = b.connection("missing", start)
+    offset = b.rng.getrandbits(32)
+    at = start
+    at = sw_op(b, 1, raw_tuple(proxied), at, value=offset)
+    op_results(b, at + 30)
+    at = sw_op(b, 3, raw_tuple(proxied), at + 40)
+    op_results(b, at + 30)
+    at = sw_op(b, 1, raw_tuple(learned), at + 40, learned=True, ipv4=False)
+    op_results(b, at + 30)
+    b.raw(at + 40, b.packet(proxied, ACK | PSH, 1000, 2000))
+    b.raw(at + 41, b.packet(proxied, ACK | PSH, 3000, 1001, inbound=False), inside=True)
+    b.raw(at + 42, b.packet(learned, ACK, 10, 20))
+    b.raw(at + 43, b.packet(learned, ACK, 20, 11, inbound=False), inside=True)
+    at = sw_op(b, 1, raw_tuple(proxied), at + 60, value=offset ^ 0xFFFF)
+    op_results(b, at + 30)
+    at = b.write("OP_CMD", 3 | 1 << 5, at + 40)
+    op_results(b, at + 30)
+    b.write("OP_CMD", 3 | 1 << 5, at + 2)
+    b.write("OP_CMD", 0, at + 40)
+    b.write("OP_CMD", 4, at + 42)
+    at = sw_op(b, 2, raw_tuple(learned), at + 50, ipv4=False)
+    op_results(b, at + 30)
+    at = sw_op(b, 3, raw_tuple(learned), at + 40, ipv4=False)
+    op_results(b, at + 30)
+    at = sw_op(b, 2, raw_tuple(missing), at + 40)
+    op_results(b, at + 30)
+
+    # a software insert over an OPENING entry makes it OPEN with the given offset
+    opening = b.connection("opening", start)
+    isn = b.rng.getrandbits(32)
+    b.raw(at + 40, b.packet(opening, ACK, isn + 1, b.cookie(opening, isn, 0, 1460, 7, True) + 1))
+    at = sw_op(b, 1, raw_tuple(opening), at + 60, value=0x55AA)
+    op_results(b, at + 30)
+    b.raw(at + 40, b.packet(opening, ACK | PSH, isn + 1, 5))
+    b.reads(["OCCUPANCY", "CNT_RELEASE7", "STATUS"], at + 80)
+
+    def check(result):
+        results = [(value >> 4) & 7 for _, _, _, value, _ in results_of(result, "OP_STATUS")]
+        expect(results == [0, 0, 0, 2, 0, 0, 1, 1, 2], f"op results {results}")
+        forwarded = [v["value"] for _, _, v in verdicts(result) if v["action"] == 5]
+        expect(forwarded[:2] == [offset, offset], f"offsets {forwarded}")
+        responses = [entry[2] for entry in result.axi if entry[0] == "B"]
+        expect(responses.count(2) == 3, f"{responses.count(2)} refused writes, expected 3")
+    b.check(check)
+
+
+@generator
+def event_backpressure(b, count=200, stall=800):
+    """The collector stalls while inserts and scan releases produce records: the FIFO fills, the loss is
+    counted and sticky, scan ops wait for room, and the FIFO drains when ready returns."""
+    start = b.setup(HANDSHAKE_MS=100, SCAN_INTERVAL=4)
+    b.ready(start + 5, event=0)
+    for index in range(count):
+        conn = Connection("ack", b.rng.getrandbits(32), b.server_addr(b.rng.randrange(1, 200)),
+                          b.rng.randrange(1024, 65536), 80)
+        isn = b.rng.getrandbits(32)
+        b.raw(start + 10 + 2 * index, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, 7, True) + 1))
+    b.reads(["CNT_EVT_LOSS", "STICKY", "CNT_SCAN_WAIT"], start + stall - 20)
+    b.ready(start + stall, event=1)
+    b.write("STICKY", 1, start + stall + 200)
+    b.reads(["CNT_EVT_LOSS", "STICKY", "CNT_SCAN_WAIT"], start + stall + 210)
+
+    def check(result):
+        expect(len(result.lost) == count - b.prof.efifo_depth, f"{len(result.lost)} records lost")
+    b.check(check)
+
+
+@generator
+def pairs_long_run(b, connections=60):
+    """Many connections open and close; with the collector keeping up every insert has exactly one
+    later release of the same sub-table, set and way, and the table ends empty."""
+    start = b.setup(HANDSHAKE_MS=300, IDLE_MS=400, CLOSE_MS=80, SCAN_INTERVAL=4)
+    net = b.network()
+    for index in range(connections):
+        conn = b.connection(f"c{index}", start + 40 * index, request=b.rng.choice([500, 3000, 20000]),
+                            response=b.rng.choice([500, 3000, 20000]))
+        if index % 7 == 3:
+            conn.expect = "reset"
+            net.add(conn).server.abort_after = 200
+        else:
+            net.add(conn)
+    end = start + 40 * connections + 2 * b.prof.scan_ops * 4 + 2000
+    b.reads(["OCCUPANCY", "CNT_LEARNED", "CNT_RELEASE0", "CNT_RELEASE2"], end)
+    expect_network(b)
+
+    def check(result):
+        state = {}
+        for value in (value for _, value in result.events):
+            record = unpack_record(value)
+            place = (record["subtable"], record["set"], record["way"])
+            if record["kind"] == REC_INSERT:
+                expect(not state.get(place), f"insert into {place} before its release")
+                state[place] = True
+            elif record["kind"] == REC_RELEASE:
+                expect(state.get(place), f"release of {place} without an insert")
+                state[place] = False
+        expect(not any(state.values()), "an insert without a release at the end")
+    b.check(check)
+
+
+@generator
+def regmap(b):
+    """Reset values, ranges, refusals and read-back of the register map."""
+    names = ["ID", "STATUS", "STICKY", "CTRL", "HANDSHAKE_MS", "IDLE_MS", "CLOSE_MS", "GRACE_MS", "SLOT_SEC",
+             "SCAN_INTERVAL", "KEY0", "MSS_TABLE0", "MSS_TABLE7", "PORT_CLASS0", "SVC_CTRL0", "SVC_PORTS15",
+             "SVC_ADVERTISE3", "SVC_PREFIX3_9", "OP_CMD", "OP_STATUS", "OCCUPANCY", "MS_NOW", "SLOT_NOW",
+             "CNT_HEADERS", "CNT_RELEASE8", "CNT_DROP_CLIENT_RESET"]
+    b.time(0, TIME_BASE_NS, 1_000_000)
+    b.reads(names, 0)
+    b.read(0x0F0, 0)
+    b.read(0x4FC, 0)
+    at = 80
+    bad = [("HANDSHAKE_MS", 0), ("IDLE_MS", 1 << 31), ("SLOT_SEC", 0), ("SLOT_SEC", 65), ("SCAN_INTERVAL", 3),
+           ("SCAN_INTERVAL", 2049), ("SVC_CTRL0", 3 << 1), ("SVC_CTRL1", 1 | 1 << 3 | 33 << 8),
+           ("SVC_CTRL2", 1 | 129 << 8), ("SVC_ADVERTISE0", 15 << 16), ("OP_CMD", 0), ("OP_CMD", 5),
+           ("ID", 1), ("OCCUPANCY", 1), ("CNT_HEADERS", 0), (0x0F0, 1)]
+    for reg, value in bad:
+        b.write(reg, value, at)
+    b.write("HANDSHAKE_MS", 77, at, strb=0x3)
+    good = [("HANDSHAKE_MS", 1), ("IDLE_MS", (1 << 31) - 1), ("CLOSE_MS", 12345), ("GRACE_MS", 0),
+            ("SLOT_SEC", 64), ("SCAN_INTERVAL", 2048), ("MSS_TABLE3", 0xABCD1234), ("PORT_CLASS7", 0xDEADBEEF),
+            ("SVC_CTRL5", 0xFFFF_2005), ("SVC_CTRL6", 1 | 1 << 3 | 32 << 8), ("SVC_CTRL7", 128 << 8 | 4),
+            ("SVC_PORTS5", 0x1234_5678), ("SVC_ADVERTISE5", 0xFFF_EFFFF), ("SVC_PREFIX2_5", 0xCAFEF00D),
+            ("KEY1", 0x1111), ("OP_PORTS", 0xFFFF0001), ("OP_VALUE", 0x8000_0000), ("OP_CLIENT3", 7)]
+    for reg, value in good:
+        b.write(reg, value, at)
+    b.reads([reg for reg, _ in bad + good if isinstance(reg, str)], at + 120)
+    at = b.write("CTRL", 1, at + 200)
+    b.write("CTRL", 1, at + 1)
+    b.write("CTRL", 1, at + 1)
+    b.reads(["STATUS"], at + 10)
+    b.write("STICKY", 7, at + 20)
+    b.reads(["STATUS", "STICKY"], 1200)
+
+
+@generator
+def verdict_backpressure(b):
+    """Verdict ready drops in back-to-back traffic: the verdict FIFO holds what is in flight, the input
+    closes until it is empty, and nothing is lost or reordered."""
+    start = b.setup()
+    net = b.network()
+    transfer_connections(b, net, 3, start, 60_000)
+    for index in range(400):
+        conn = Connection("syn", b.rng.getrandbits(32), b.server_addr(3), b.rng.randrange(1024, 65536), 80)
+        net.inject(start + 200 + index, b.packet(conn, SYN, b.rng.getrandbits(32), mss=1460))
+    for begin, length in ((start + 250, 10), (start + 300, 1), (start + 320, 40), (start + 500, 3),
+                          (start + 700, 25)):
+        b.ready(begin, verdict=0)
+        b.ready(begin + length, verdict=1)
+    expect_network(b)
+
+
+@generator
+def reset_in_traffic(b):
+    """A reset in mid-traffic, a register access in the first cycle after it, and the proxy configured
+    and working again."""
+    start = b.setup()
+    for index in range(25):
+        conn = b.connection(f"a{index}", start)
+        isn = b.rng.getrandbits(32)
+        b.raw(start + index, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, 7, True) + 1))
+    reset_at = start + 25
+    b.stim.rst(reset_at, 5)
+    first = reset_at + 5
+    b.wnext = b.rnext = first
+    b.read("STATUS", first)
+    b.read("OCCUPANCY", first)
+    b.key = b.rng.getrandbits(128)
+    b.set_key(b.key, first)
+    b.write("PORT_CLASS0", 0xFFFF, first)
+    b.write("GRACE_MS", 0, first)
+    b.service(0, first)
+    at = b.commit(first)
+    again = max(at + 40, first + b.prof.init_done_cycle + 4)
+    for index in range(20):
+        conn = b.connection(f"b{index}", start)
+        isn = b.rng.getrandbits(32)
+        b.raw(again + index, b.packet(conn, SYN, isn, mss=1460))
+        b.raw(again + 40 + index, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, None, False) + 1))
+    b.reads(["OCCUPANCY", "CNT_HEADERS", "CNT_OPENED"], again + 120)
+
+    def check(result):
+        expect(reasons_of(result)[-20:] == ["cookie valid"] * 20, "no insert after the reset")
+    b.check(check)
+
+
+@generator
+def random_mix(b, connections=30, spoofed=400, sw=6, commits=3):
+    """Connections with random options and random spoofed headers over services in every mode, with
+    software reads and configuration commits in between."""
+    modes = [MODE_PROTECT, MODE_LEARN, MODE_BYPASS]
+    services = [{"mode": modes[index], "port_lo": 80 + index, "port_hi": 80 + index} for index in range(3)]
+    start = b.setup(services=services, HANDSHAKE_MS=400, IDLE_MS=3000, CLOSE_MS=300, SCAN_INTERVAL=16)
+    net = b.network(junk=True)
+    conns = []
+    for index in range(connections):
+        conn = b.connection(f"c{index}", start + b.rng.randrange(0, 1500), server=b.rng.randrange(1, 6),
+                            client_mss=b.rng.choice([None, 536, 1300, 1460, 9000]),
+                            client_wscale=b.rng.choice([None, 0, 7, 14, 15]), client_sack=b.rng.random() < 0.5,
+                            request=b.rng.choice([0, 100, 4000, 30000]), response=b.rng.choice([0, 100, 4000, 30000]))
+        conn.server_port = 80 + b.rng.randrange(0, 3)
+        conns.append(net.add(conn))
+    for index in range(spoofed):
+        victim = b.rng.choice(conns)
+        flags = b.rng.choice([SYN, ACK, RST, ACK | FIN, FIN, SYN | ACK, ACK | PSH])
+        inside = b.rng.random() < 0.1
+        # never the exact tuple of a connection, whose OPENING entry an RST would rightly release
+        port = (victim.client_port + b.rng.randrange(1, 1000)) & 0xFFFF
+        packet = Packet(victim.client_addr if b.rng.random() < 0.5 else b.rng.getrandbits(32), victim.server_addr,
+                        port, victim.server_port, flags, b.rng.getrandbits(32), b.rng.getrandbits(32))
+        if inside:
+            packet = Packet(packet.dst, packet.src, packet.dst_port, packet.src_port, flags, packet.seq, packet.ack)
+        net.inject(start + b.rng.randrange(0, 2500), packet, inside)
+    for index in range(sw):
+        victim = b.rng.choice(conns)
+        op_results(b, sw_op(b, 3, raw_tuple(victim), start + 300 * index + 100) + 40)
+    for index in range(commits):
+        at = start + 700 * index + 350
+        b.write("SVC_ADVERTISE0", 1300 + index, at)
+        b.commit(at)
+    expect_network(b)
 
 
 def build(case):

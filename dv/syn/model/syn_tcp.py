@@ -94,6 +94,7 @@ class Endpoint:
         self.to_send = data
         self.mss = mss
         self.rto = rto
+        self.base_rto = rto
         self.window = window
         self.retries = retries
         self.state = "CLOSED"
@@ -161,6 +162,8 @@ class Endpoint:
             self.error(f"gave up after {self.retries} retransmissions in state {self.state}")
             self.state = "FAILED"
             return []
+        # back off, so a queue longer than the timeout does not turn into a storm of resends
+        self.rto = min(2 * self.rto, 16 * self.base_rto)
         self.arm(now)
         self.wait_for_peer = False
         if self.state == "SYN_SENT":
@@ -281,6 +284,7 @@ class Endpoint:
             elif 0 < ((packet.ack - self.snd_una) & M32) <= ((self.snd_nxt - self.snd_una) & M32):
                 self.snd_una = packet.ack
                 self.tries = 0
+                self.rto = self.base_rto
                 self.timer = None if self.snd_una == self.snd_nxt else now + self.rto
             if self.fin_sent and self.snd_una == self.snd_nxt:
                 self.fin_acked = True
@@ -385,6 +389,7 @@ class Network:
         self.observers = []
         self.drop_toward = []
         self.path_time = {}
+        self.triggers = []
 
     def add(self, conn, rto=300):
         conn.client = Endpoint("client", conn, conn.client_addr, conn.client_port, conn.server_addr,
@@ -451,7 +456,16 @@ class Network:
         replies = endpoint.receive(packet, cycle)
         self.to_proxy(self.path_delay(cycle, conn, toward_inside, "in"), replies, toward_inside)
 
+    def when(self, condition, action):
+        """Runs action(model, cycle) once, in the first cycle in which condition() holds."""
+        self.triggers.append((condition, action))
+
     def __call__(self, model, cycle):
+        for trigger in list(self.triggers):
+            if trigger[0]():
+                self.triggers.remove(trigger)
+                trigger[1](model, cycle)
+
         # verdicts of the previous cycle go through the editor
         items = model.res.verdict_items
         while self.verdicts_seen < len(items):
@@ -489,7 +503,7 @@ class Network:
                         self.to_proxy(self.path_delay(cycle, conn, inside, "in"), endpoint.retransmit(cycle), inside)
 
     def busy(self):
-        return bool(self.events) or any(endpoint.timer is not None for conn in self.connections
+        return bool(self.events) or bool(self.triggers) or any(endpoint.timer is not None for conn in self.connections
                                         for endpoint in (conn.client, conn.server))
 
     def check(self):
