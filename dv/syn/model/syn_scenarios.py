@@ -1284,6 +1284,110 @@ def random_mix(b, connections=30, spoofed=400, sw=6, commits=3):
     expect_network(b)
 
 
+
+@generator
+def state_table_cells(b):
+    """Scripted headers that walk the cells no closed-loop scenario reaches: SYN, other and outbound
+    headers on OPENING, other headers on OPEN, PASSTHRU and CLOSING, the return from a CLOSING reached
+    by an RST, a valid cookie on it, and OPENING after a move to bypass."""
+    start = b.setup(services=[{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81}])
+    at = [start]
+
+    def send(packet, inside=False, gap=4):
+        b.raw(at[0], packet, inside)
+        at[0] += gap
+
+    proxied = b.connection("proxied", start)
+    isn = b.rng.getrandbits(32)
+    cookie = b.cookie(proxied, isn, 0, 1460, 7, True)
+    server_isn = b.rng.getrandbits(32)
+    inbound = lambda flags, seq=isn + 1, ack=cookie + 1: b.packet(proxied, flags, seq, ack)
+    outbound = lambda flags, seq=server_isn + 1, ack=isn + 1: b.packet(proxied, flags, seq, ack, inbound=False)
+    send(inbound(ACK))
+    send(inbound(SYN, isn), gap=4)
+    send(inbound(FIN))
+    send(inbound(SYN | ACK))
+    send(outbound(ACK), inside=True)
+    send(outbound(SYN | ACK, server_isn), inside=True)
+    send(inbound(FIN, ack=0))
+    send(inbound(RST))
+    send(inbound(ACK | PSH, ack=cookie + 9))
+    send(inbound(RST))
+    send(inbound(FIN, ack=0))
+    send(inbound(RST))
+    send(outbound(SYN | ACK, server_isn), inside=True)
+    send(inbound(RST))
+    send(outbound(ACK | PSH), inside=True)
+    send(inbound(ACK | FIN, ack=cookie + 9))
+    send(outbound(ACK | FIN), inside=True)
+    send(inbound(FIN, ack=0))
+    send(outbound(SYN | ACK, server_isn), inside=True)
+    send(inbound(ACK, ack=cookie + 9))
+
+    # a valid cookie reuses a way that an RST moved to CLOSING
+    again = b.connection("again", start)
+    isn2 = b.rng.getrandbits(32)
+    cookie2 = b.cookie(again, isn2, 0, 1460, 7, True)
+    send(b.packet(again, ACK, isn2 + 1, cookie2 + 1))
+    send(b.packet(again, SYN | ACK, 99, isn2 + 1, inbound=False), inside=True)
+    send(b.packet(again, RST, isn2 + 1))
+    send(b.packet(again, ACK, isn2 + 1, cookie2 + 1))
+
+    learned = b.connection("learned", start)
+    learned.server_port = 81
+    send(b.packet(learned, ACK, 500, 600, inbound=False), inside=True)
+    send(b.packet(learned, SYN, 5))
+    send(b.packet(learned, FIN, 601, 0))
+    send(b.packet(learned, SYN | ACK, 500, 601, inbound=False), inside=True)
+    send(b.packet(learned, RST, 601))
+    send(b.packet(learned, ACK, 601, 501))
+
+    # OPENING entries of a service that has moved to bypass mode
+    late = b.connection("late", start)
+    isn3 = b.rng.getrandbits(32)
+    cookie3 = b.cookie(late, isn3, 0, 1460, 7, True)
+    send(b.packet(late, ACK, isn3 + 1, cookie3 + 1))
+    b.write("SVC_CTRL0", service_words(mode=MODE_BYPASS)[0], at[0])
+    at[0] = b.commit(at[0]) + 30
+    send(b.packet(late, SYN, isn3))
+    send(b.packet(late, ACK, isn3 + 1, cookie3 + 1))
+    b.reads(["OCCUPANCY", "CNT_RELEASE5", "CNT_DROP_OPENING"], at[0] + 40)
+
+    expected = ["cookie valid", "SYN on opening", "opening", "opening", "opening", "established", "tracked",
+                "tracked", "tracked", "tracked", "tracked", "tracked", "establish again", "tracked", "tracked",
+                "tracked", "tracked", "tracked", "tracked", "tracked",
+                "cookie valid", "established", "tracked", "reused",
+                "learned", "SYN on tracked", "tracked", "tracked", "tracked", "tracked",
+                "cookie valid", "untracked", "opening"]
+
+    def check(result):
+        expect(reasons_of(result) == expected, f"reasons {reasons_of(result)}")
+    b.check(check)
+
+
+@generator
+def refresh_rule(b, idle_ms=800, close_ms=400):
+    """Headers of an OPEN and of a CLOSING flow refresh the expiry only when less than seven eighths of
+    the timeout remains; software reads show the expiry after each."""
+    start = b.setup(IDLE_MS=idle_ms, CLOSE_MS=close_ms)
+    conn = b.connection("flow", start)
+    isn = b.rng.getrandbits(32)
+    cookie = b.cookie(conn, isn, 0, 1460, 7, True)
+    b.raw(start, b.packet(conn, ACK, isn + 1, cookie + 1))
+    b.raw(start + 4, b.packet(conn, SYN | ACK, 7, isn + 1, inbound=False), inside=True)
+    at = start + 10
+    for step in (50, idle_ms // 8 - 3, 10, idle_ms // 8 + 5, 1):
+        at += step
+        b.raw(at, b.packet(conn, ACK | PSH, isn + 1, cookie + 1))
+        at = op_results(b, sw_op(b, 3, raw_tuple(conn), at + 2) + 30) + 4
+    b.raw(at, b.packet(conn, RST, isn + 1))
+    for step in (20, close_ms // 8 + 2, 3):
+        at += step
+        b.raw(at, b.packet(conn, RST, isn + 1))
+        at = op_results(b, sw_op(b, 3, raw_tuple(conn), at + 2) + 30) + 4
+    b.reads(["OCCUPANCY"], at + 20)
+
+
 def build(case):
     name = case["name"]
     builder = Builder(name, case.get("profile", "full"), case.get("seed", 1))
