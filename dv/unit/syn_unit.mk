@@ -18,7 +18,8 @@ syn_unit_src = $(if $(filter syn_sip_%,$(1)),$(SYN_SIP_SRC),$(SYN_FLOW_SRC))
 syn_unit_top = $(if $(filter syn_sip_%,$(1)),tb_syn_sip,tb_syn_flow)
 syn_unit_args = $(if $(filter syn_sip_%,$(1)),+vectors=$(SYN_UNIT_DIR)/$(1)/vectors.txt)
 
-.PHONY: syn-unit syn-unit-sip syn-unit-flow $(addprefix syn-unit-,$(SYN_UNIT_RUNS))
+.PHONY: syn-unit syn-unit-sip syn-unit-flow $(addprefix syn-unit-,$(SYN_UNIT_RUNS)) \
+        $(addprefix syn-unit-record-,$(SYN_UNIT_RUNS))
 
 syn-unit: syn-unit-sip syn-unit-flow
 
@@ -26,15 +27,16 @@ syn-unit-sip: $(addprefix syn-unit-,$(SYN_SIP_RUNS))
 
 syn-unit-flow: $(addprefix syn-unit-,$(SYN_FLOW_RUNS))
 
-# the engine's vectors come from the siphash24 package, which checks itself against the paper's vector
-$(addprefix syn-unit-,$(SYN_SIP_RUNS)): syn-unit-%: $(SYN_UNIT_DIR)/%/vectors.txt
+# the engine's vectors come from the model's hash, which must agree with the siphash24 package
+$(addprefix syn-unit-record-,$(SYN_SIP_RUNS)): syn-unit-record-%: $(SYN_UNIT_DIR)/%/vectors.txt
 
-$(SYN_UNIT_DIR)/%/vectors.txt: dv/unit/syn_sip/sip_vectors.py
+$(SYN_UNIT_DIR)/%/vectors.txt: dv/unit/syn_sip/sip_vectors.py dv/syn/model/syn_sip.py
 	@mkdir -p $(dir $@)
 	python3 dv/unit/syn_sip/sip_vectors.py --out $@ --count $(SYN_SIP_VECTORS) --seed 1
 
-# each run records PASS or FAIL in its result.txt and fails on FAIL
-$(addprefix syn-unit-,$(SYN_UNIT_RUNS)): syn-unit-%:
+# a run records PASS or FAIL in its result.txt, which the scenario runner reads with the known
+# failures, and syn-unit-<run> fails on FAIL
+$(addprefix syn-unit-record-,$(SYN_UNIT_RUNS)): syn-unit-record-%:
 	@mkdir -p $(SYN_UNIT_DIR)/$*
 	@rm -f $(SYN_UNIT_DIR)/$*/result.txt
 	@if $(SYN_UNIT_VLT) --top-module $(call syn_unit_top,$*) --Mdir $(SYN_UNIT_DIR)/$* -o tb \
@@ -47,4 +49,6 @@ $(addprefix syn-unit-,$(SYN_UNIT_RUNS)): syn-unit-%:
 	     > $(SYN_UNIT_DIR)/$*/result.txt; fi; \
 	 else echo "FAIL unit_$* build error" > $(SYN_UNIT_DIR)/$*/result.txt; fi
 	@cat $(SYN_UNIT_DIR)/$*/result.txt
+
+$(addprefix syn-unit-,$(SYN_UNIT_RUNS)): syn-unit-%: syn-unit-record-%
 	@grep -q '^PASS' $(SYN_UNIT_DIR)/$*/result.txt

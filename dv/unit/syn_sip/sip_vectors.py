@@ -1,21 +1,33 @@
 #!/usr/bin/env python3
-"""Writes SipHash-2-4 vectors for the proxy's flow hash and MAC, computed by the siphash24 package.
+"""Writes SipHash-2-4 vectors of the proxy's model for its flow hash and MAC, each one also computed
+by the siphash24 package.
 
 Each line holds the key (KEY[127:0] in hex), the 45-byte MAC message (byte 0 first), the flow hash
 of its first 36 bytes and the MAC of all 45 bytes. The testbench reads the file with $fscanf.
 """
 import argparse
+import os
 import random
 import sys
 
 import siphash24
 
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "syn", "model"))
+
+import syn_sip  # noqa: E402
+
 FLOW_BYTES = 36
 MAC_BYTES = 45
 
 
+# the model's hash, which the package must agree with
 def sip(key, message):
-    return int.from_bytes(siphash24.siphash24(message, key=key).digest(), "little")
+    model = syn_sip.siphash24(int.from_bytes(key, "little"), message)
+    package = int.from_bytes(siphash24.siphash24(message, key=key).digest(), "little")
+    if model != package:
+        raise SystemExit("model and siphash24 differ on key %s message %s" % (key.hex(), message.hex()))
+    return model
 
 
 def mapped(address):
@@ -48,11 +60,11 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
-    # the published vector of the SipHash paper guards the package before anything is written
+    # the vector printed in the appendix of "SipHash: a fast short-input PRF" guards both
     paper_key = bytes(range(16))
     paper_message = bytes(range(15))
     if sip(paper_key, paper_message) != 0xA129CA6149BE45E5:
-        print("siphash24 disagrees with the SipHash paper's vector")
+        print("the model disagrees with the SipHash paper's vector")
         return 1
 
     rng = random.Random(args.seed)
