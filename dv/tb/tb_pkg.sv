@@ -7,6 +7,9 @@ package tb_pkg;
   localparam longint HANG_CYCLES = 20_000;
   localparam longint NOT_CHECKED = -1;
 
+  // expected values are held at the widest stream, and at least an AXI read beat wide
+  localparam int VALUE_W = (EVENT_W > 128) ? EVENT_W : 128;
+
   // stimulus records
   typedef struct {
     longint cycle;
@@ -95,13 +98,13 @@ package tb_pkg;
     return 1;
   endfunction
 
-  function automatic bit parse_hex(string token, int digits, output logic [127:0] value);
+  function automatic bit parse_hex(string token, int digits, output logic [VALUE_W-1:0] value);
     logic [3:0] nibble;
     value = '0;
     if (token.len() == 0 || token.len() > digits) return 0;
     for (int i = 0; i < token.len(); i++) begin
       if (!hex_digit(token.getc(i), nibble)) return 0;
-      value = {value[123:0], nibble};
+      value = {value[VALUE_W-5:0], nibble};
     end
     return 1;
   endfunction
@@ -141,8 +144,8 @@ package tb_pkg;
     string name;
     show_e show;
     longint cycles[$];
-    logic [127:0] values[$];
-    logic [127:0] masks[$];
+    logic [VALUE_W-1:0] values[$];
+    logic [VALUE_W-1:0] masks[$];
     int unsigned index;
 
     function new(string stream, show_e style);
@@ -151,7 +154,7 @@ package tb_pkg;
       index = 0;
     endfunction
 
-    function void add(longint cycle, logic [127:0] value, logic [127:0] mask);
+    function void add(longint cycle, logic [VALUE_W-1:0] value, logic [VALUE_W-1:0] mask);
       cycles.push_back(cycle);
       values.push_back(value);
       masks.push_back(mask);
@@ -161,22 +164,22 @@ package tb_pkg;
       return cycles.size();
     endfunction
 
-    function string text(longint cycle, logic [127:0] value);
+    function string text(longint cycle, logic [VALUE_W-1:0] value);
       string cycle_text;
       cycle_text = (cycle == NOT_CHECKED) ? "-" : $sformatf("%0d", cycle);
       case (show)
-        SHOW_VERDICT: return $sformatf("(%s, %04h)", cycle_text, value[15:0]);
-        SHOW_EVENT: return $sformatf("(%s, %032h)", cycle_text, value);
+        SHOW_VERDICT: return $sformatf("(%s, %h)", cycle_text, value[VERDICT_W-1:0]);
+        SHOW_EVENT: return $sformatf("(%s, %h)", cycle_text, value[EVENT_W-1:0]);
         SHOW_WRITE: return $sformatf("(%s, %0d)", cycle_text, value[1:0]);
         SHOW_READ: return $sformatf("(%s, %0d %08h)", cycle_text, value[33:32], value[31:0]);
         default: return $sformatf("(%s)", cycle_text);
       endcase
     endfunction
 
-    function void observe(longint cycle, logic [127:0] value);
+    function void observe(longint cycle, logic [VALUE_W-1:0] value);
       longint expected_cycle;
-      logic [127:0] expected_value;
-      logic [127:0] mask;
+      logic [VALUE_W-1:0] expected_value;
+      logic [VALUE_W-1:0] mask;
       string expected_text;
       string seen_text;
 

@@ -11,11 +11,11 @@ module tb_stream #(
     input logic [SEQ_W-1:0] i_verdict_seq
 );
   logic [LATENCY-1:0] accept_history;
-  logic [          SEQ_W-1:0] verdict_seq;
-  logic                       verdict_clean;
-  logic                       input_opened;
-  logic                       desc_accept;
-  logic                       verdict_take;
+  logic [  SEQ_W-1:0] verdict_seq;
+  logic               verdict_clean;
+  logic               input_opened;
+  logic               desc_accept;
+  logic               verdict_take;
 
   assign desc_accept  = i_desc_valid && i_desc_ready;
   assign verdict_take = i_verdict_valid && i_verdict_ready;

@@ -157,7 +157,7 @@ module tb_top;
     longint last;
     longint line_cycle;
     logic [DESC_W-1:0] desc;
-    logic [127:0] value;
+    logic [VALUE_W-1:0] value;
     logic [63:0] number;
     logic [11:0] addr;
     logic [31:0] data;
@@ -254,7 +254,7 @@ module tb_top;
     string tokens[$];
     longint last;
     longint line_cycle;
-    logic [127:0] value;
+    logic [VALUE_W-1:0] value;
     logic [63:0] number;
     bit ok;
 
@@ -292,11 +292,12 @@ module tb_top;
               (line_cycle == NOT_CHECKED || line_cycle >= last) && parse_dec(tokens[2], number) &&
               number < 4;
           if (ok && tokens[0] == "B" && tokens.size() == 3) begin
-            write_responses.add(line_cycle, 128'(number[1:0]), 128'h3);
+            write_responses.add(line_cycle, VALUE_W'(number[1:0]), VALUE_W'(3));
           end else if (ok && tokens[0] == "R" && tokens.size() == 4 && parse_hex(
                   tokens[3], 8, value
               )) begin
-            read_responses.add(line_cycle, 128'({number[1:0], value[31:0]}), 128'h3_ffff_ffff);
+            read_responses.add(line_cycle, VALUE_W'({number[1:0], value[31:0]}),
+                               VALUE_W'(34'h3_ffff_ffff));
           end else begin
             ok = 0;
           end
@@ -416,13 +417,13 @@ module tb_top;
     end
 
     if (m_axis_verdict_tvalid && m_axis_verdict_tready)
-      verdicts.observe(c, 128'(m_axis_verdict_tdata));
-    if (m_axis_event_tvalid && m_axis_event_tready) events.observe(c, m_axis_event_tdata);
+      verdicts.observe(c, VALUE_W'(m_axis_verdict_tdata));
+    if (m_axis_event_tvalid && m_axis_event_tready) events.observe(c, VALUE_W'(m_axis_event_tdata));
 
     if (awvalid && awready) aw_done = 1;
     if (wvalid && wready) w_done = 1;
     if (bvalid && bready) begin
-      write_responses.observe(c, 128'(bresp));
+      write_responses.observe(c, VALUE_W'(bresp));
       if (write_active && aw_done && w_done) begin
         void'(writes.pop_front());
         write_active = 0;
@@ -431,7 +432,7 @@ module tb_top;
 
     if (arvalid && arready) ar_done = 1;
     if (rvalid && rready) begin
-      read_responses.observe(c, 128'({rresp, rdata}));
+      read_responses.observe(c, VALUE_W'({rresp, rdata}));
       if (read_active && ar_done) begin
         void'(reads.pop_front());
         read_active = 0;

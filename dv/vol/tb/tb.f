@@ -1,7 +1,8 @@
 +incdir+dv/vol/tb
 dv/tb/tb_pkg.sv
 dv/tb/tb_top.sv
-dv/vol/tb/tb_vol_stream.sv
+dv/tb/tb_stream.sv
+dv/vol/tb/tb_vol_bind.sv
 dv/vol/tb/tb_vol_power.sv
 formal/vol/shm_vol_shadow.sv
 formal/vol/shm_vol_props.sv
