@@ -82,8 +82,11 @@ def unit_results(paths):
         for parts in lines:
             if parts[0] == "PASS" and len(parts) >= 2:
                 out.append((parts[1], True, "unit"))
+            elif parts[0] == "FAIL" and len(parts) >= 2 and parts[2:] == ["build", "error"]:
+                out.append((parts[1], False, "build error"))
             elif parts[0] == "FAIL" and len(parts) >= 2:
-                out.append((parts[1], False, " ".join(parts[2:]) or "unit"))
+                # a unit run that ran and failed may be listed as a known failure, as a scenario may
+                out.append((parts[1], False, "FAIL " + (" ".join(parts[2:]) or "unit")))
             else:
                 out.append(("unit", False, f"unparsed line {' '.join(parts)!r} in {path}"))
     return out
@@ -239,14 +242,15 @@ def main(args, selfcheck, worker):
         ready.sort(key=lambda entry: -stimulus_size(entry[1]))
         results += jobserver.run_all(lambda entry: run_one(args, binaries, entry), ready, args.jobs)
 
-    results += unit_results(args.unit_results)
+    units = unit_results(args.unit_results)
+    results += units
 
     # a listed scenario whose simulation fails is reported but not counted, one that passes counts as a
     # failure, and a generation error, missing simulator or time-out is never taken for the listed failure
     if args.generate_only:
         known = {}
     if not args.only and not args.profile:
-        names = {case["name"] for case in cases}
+        names = {case["name"] for case in cases} | {name for name, _, _ in units}
         results += [(name, False, "listed as a known failure but no such case") for name in known if name not in names]
     passed = 0
     failures = []

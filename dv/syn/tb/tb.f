@@ -1,0 +1,6 @@
++incdir+dv/syn/tb
+dv/tb/tb_pkg.sv
+dv/tb/tb_top.sv
+dv/tb/tb_stream.sv
+dv/syn/tb/tb_syn_bind.sv
+dv/syn/tb/tb_syn_records.sv
