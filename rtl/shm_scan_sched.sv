@@ -7,7 +7,8 @@ module shm_scan_sched #(
     parameter int RECS = 4,
     parameter int HDR_RECS = 2,
     parameter int SW_RECS = 2,
-    parameter int ROOM_LIMIT = 32
+    parameter int ROOM_LIMIT = 32,
+    parameter bit SCAN_ROOM = 1'b0
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -87,9 +88,11 @@ module shm_scan_sched #(
 
   // slot arbitration
   // nothing is injected in a reset cycle, because the pipeline drops it
+  // With SCAN_ROOM every scan op may release a whole set, so a due op waits for room instead
+  // of running without its table part.
   always_comb begin
     free_slot   = i_rst_n && i_init_done && !i_hdr_accept;
-    scan_ready  = (scan_due_r != '0) && (scan_recent_r == '0);
+    scan_ready  = (scan_due_r != '0) && (scan_recent_r == '0) && (!SCAN_ROOM || room_scan_long);
     sw_inject   = free_slot && i_sw_pending && room_sw;
     scan_inject = free_slot && !sw_inject && scan_ready;
     scan_long   = scan_inject && room_scan_long;
