@@ -108,8 +108,12 @@ in learn mode, and for a service in protect mode while the grace period
 runs. The grace period starts at every commit that puts a service into
 protect mode or changes the enable, family, prefix, prefix length or port
 range of a service that is in protect mode after the commit, and lasts
-``GRACE_MS`` of the committed bank. A new start replaces a running grace
-period. Every item samples the grace flag at S0.
+``GRACE_MS`` of the committed bank. The grace flag is set from the cycle in
+which the committed bank becomes active, and is clear again from the cycle in
+which the millisecond clock has advanced ``GRACE_MS`` times since then, so a
+``GRACE_MS`` of 0 starts no grace period.
+A new start replaces a running grace period. Every item samples the grace
+flag at S0.
 
 In bypass mode no cookie is issued and nothing is learned, but the table is
 still looked up, so flows already tracked stay translated until they close or
@@ -154,11 +158,13 @@ its bits 22:0. The option byte and the parity are covered by the MAC, so a
 cookie is valid only for the same flow, initial sequence number and options,
 in its own slot and the next one.
 
-The slot number is a 32-bit counter. It advances by one when the current slot
-length (``SLOT_SEC`` of the active bank, 1 to 64 seconds, times 1,000 ms) has
-elapsed on the block's millisecond clock since the last advance. A new slot
-length applies from the next advance, so a commit never moves the slot of a
-cookie already issued. Every item samples the slot number at S0.
+The slot number is a 32-bit counter that is zero after reset. It advances
+by one on the millisecond tick at which the current slot length
+(``SLOT_SEC`` x 1,000 ms, 1 to 64 seconds) has elapsed since the last
+advance, or since reset for the first one. The length is taken from the
+active bank at every advance and while initialization runs, so a new
+``SLOT_SEC`` applies from the next advance and a commit never moves the slot
+of a cookie already issued. Every item samples the slot number at S0.
 
 SipHash messages
 ----------------
@@ -401,23 +407,66 @@ Maintenance
 
 Initialization writes every set of the four sub-tables with empty rows, one
 set of every sub-table per cycle (1,024 cycles at the full size), before the
-input opens.
+input opens. Initialization item i is injected in cycle i after reset (cycle
+0 is the first cycle with ``i_rst_n`` high) and writes set i. Initialization
+is done from cycle N + 21, where N is the number of sets, when the last
+initialization write has reached the table at S21. ``o_s_axis_desc_tready``
+can rise from then on, and scan ops and software ops wait for it.
+
+In a cycle without an accepted header the first of these that applies is
+injected at S0:
+
+#. Before initialization is done, the next initialization item.
+#. A pending software op, if the event room rule allows 2 records.
+#. A due scan op, at least 4 cycles after the previous scan op, if the event
+   room rule allows 4 records. Otherwise the op stays due.
+
+The event room rule admits an item with a worst case of w records in cycle c
+when the event FIFO count at the start of cycle c, plus the worst cases of
+all items accepted or injected in cycles c - 21 to c - 1, plus w, is at most
+64. The worst cases are 2 for a header or a software op, 4 for a scan op and
+0 for an initialization item. Unlike the other blocks' scan ops, a proxy scan
+op has no part that runs without records, so a due op waits for room instead.
+Scan ops fall due once per ``SCAN_INTERVAL`` cycles (4 to 2,048) of the
+active bank, on the timer and saturating due counter of the other blocks
+(15), and ``CNT_SCAN_WAIT`` counts the cycles in which an op is due and none
+is injected.
 
 A scan op visits one set of one sub-table and releases every valid entry
 that is expired at its own millisecond time, with a release record each
 (cause idle expiry for OPEN and PASSTHRU, handshake expiry for OPENING,
-closed for CLOSING). A pass is 4,096 scan ops, sub-table by sub-table. Scan
-ops follow the shared schedule: one is due every ``SCAN_INTERVAL`` cycles
-(4 to 2,048), due ops are taken at least four cycles apart in free cycles,
-and an op is injected only when the event FIFO has room for its worst-case
-records (four) after those of every item in flight (two per header, two per
-software op). An expired entry is released within one pass plus 64 cycles
-of its expiry while no run of accepted headers and software ops is longer
-than 15 cycles or the scan interval minus 4, the premise of the other blocks.
+closed for CLOSING). Scan op p of a pass visits sub-table p / N, set p mod
+N, so a pass is 4,096 scan ops at the full size, sub-table by sub-table,
+and the next pass starts again at sub-table 0, set 0.
 
-A clear (``CTRL.clear``) makes the next full pass, started at the next pass
-boundary, release every valid entry it visits with cause clear.
-``STATUS.clear`` is set from the request until that pass ends.
+An entry expires in the first cycle in which it is valid and not live at the
+millisecond clock. It is released in the cycle in which the scan op that
+removes it writes the table at S21. Every expired entry is released at most
+one pass (4N x ``SCAN_INTERVAL`` cycles) plus 35 cycles after it expires,
+provided that from its expiry until its release:
+
+* no run of consecutive cycles in which a header is accepted or a software
+  op is injected is longer than 15 cycles or longer than
+  ``SCAN_INTERVAL`` - 4 cycles, and
+* the event FIFO holds at most 18 records whenever a scan op is due, so the
+  room rule admits it with every stage full of headers.
+
+The 35 cycles are the 21 cycles from S0 to the write at S21 and up to 15
+cycles in which a due scan op waits for a free cycle, less one cycle because
+the previous visit to the set comes before the expiry. When a commit changes
+the scan interval while an entry waits, the bound uses the largest interval
+in force from the cycle before the expiry until the release. Outside the
+premise scan ops wait and are never lost, and the bound holds only when free
+cycles and room come.
+
+A clear (``CTRL.clear``) requests one clear pass. The clear pass is the next
+pass whose first scan op (sub-table 0, set 0) is injected in a cycle after
+the request, and every scan op of that pass releases every valid entry it
+visits, expired or not, with cause clear. A request during a clear pass
+requests a further pass. ``STATUS.clear`` is set from the request until the
+last scan op of the clear pass has been injected. The table is empty 21
+cycles later, unless headers or software ops inserted entries into sets that
+the pass had already visited.
 
 Software ops go through the indirect registers and free pipeline slots, one
 outstanding, and are hashed by the same engine: insert by tuple (proxied OPEN
