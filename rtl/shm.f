@@ -13,6 +13,7 @@ rtl/shm_time_base.sv
 rtl/shm_scan_sched.sv
 rtl/shm_sweep.sv
 rtl/shm_verdict_out.sv
+rtl/shm_verdict_check.sv
 rtl/shm_age.sv
 rtl/shm_axil_slave.sv
 rtl/shm_cfg_bus.sv

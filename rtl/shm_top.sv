@@ -500,48 +500,18 @@ module shm_top
   assign o_s_axi_cfg_rvalid  = i_rst_n && axi_rvalid;
 
 `ifndef SYNTHESIS
-  // verdict order and latency bookkeeping
-  logic             verdict_stall;
-  logic [SEQ_W-1:0] out_seq;
-  logic [SEQ_W-1:0] expected_seq_r;
-  logic [     31:0] cycle_r;
-  logic [     31:0] stall_count_r;
-  logic [     31:0] accept_cycle   [2**SEQ_W];
-  logic [     31:0] accept_stalls  [2**SEQ_W];
-
-  assign verdict_stall = o_m_axis_verdict_tvalid && !i_m_axis_verdict_tready;
-  assign out_seq = o_m_axis_verdict_tdata[VERDICT_W-1-:SEQ_W];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      expected_seq_r <= '0;
-      cycle_r        <= '0;
-      stall_count_r  <= '0;
-    end else begin
-      cycle_r <= cycle_r + 1;
-      if (verdict_stall) begin
-        stall_count_r <= stall_count_r + 1;
-      end
-      if (o_m_axis_verdict_tvalid && i_m_axis_verdict_tready) begin
-        expected_seq_r <= expected_seq_r + 1'b1;
-      end
-    end
-    if (hdr_accept) begin
-      accept_cycle[seq_r]  <= cycle_r;
-      accept_stalls[seq_r] <= stall_count_r;
-    end
-  end
-
-  verdict_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_axis_verdict_tvalid |-> out_seq == expected_seq_r);
-
-  // without a stall since its acceptance a verdict leaves exactly VERDICT_LATENCY cycles later
-  fixed_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_axis_verdict_tvalid && i_m_axis_verdict_tready &&
-    (accept_stalls[out_seq] == stall_count_r)
-    |-> cycle_r - accept_cycle[out_seq] == VERDICT_LATENCY);
+  shm_verdict_check #(
+      .SEQ_W  (SEQ_W),
+      .LATENCY(VERDICT_LATENCY)
+  ) u_verdict_check (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_accept               (hdr_accept),
+      .i_accept_seq           (seq_r),
+      .i_m_axis_verdict_tvalid(o_m_axis_verdict_tvalid),
+      .i_m_axis_verdict_tready(i_m_axis_verdict_tready),
+      .i_verdict_seq          (o_m_axis_verdict_tdata[VERDICT_W-1-:SEQ_W])
+  );
 
   listed_skips_sketch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
