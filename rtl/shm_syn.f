@@ -7,6 +7,7 @@ rtl/shm_time_base.sv
 rtl/shm_scan_sched.sv
 rtl/shm_sweep.sv
 rtl/shm_verdict_out.sv
+rtl/shm_verdict_check.sv
 rtl/shm_evt.sv
 rtl/shm_syn_pkg.sv
 rtl/shm_syn_class.sv
