@@ -8,11 +8,13 @@ rtl/shm_scan_sched.sv
 rtl/shm_sweep.sv
 rtl/shm_verdict_out.sv
 rtl/shm_evt.sv
+rtl/shm_bank_commit.sv
 rtl/shm_syn_pkg.sv
 rtl/shm_syn_class.sv
 rtl/shm_syn_sip.sv
 rtl/shm_syn_decide.sv
 rtl/shm_syn_flow.sv
 rtl/shm_syn_age.sv
+rtl/shm_syn_cfg_regs.sv
 rtl/shm_syn_cfg.sv
 rtl/shm_syn_top.sv

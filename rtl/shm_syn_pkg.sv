@@ -94,6 +94,7 @@ package shm_syn_pkg;
   localparam int SCAN_PENDING_MAX = 15;
   localparam int EVT_COUNT_W = $clog2(EFIFO_DEPTH + 1);
   localparam int EVT_LOST_W = $clog2(RECS_PER_ITEM + 1);
+  localparam int REC_COUNT_W = $clog2(RECS_PER_ITEM + 1);
 
   // descriptor
   typedef struct packed {
@@ -328,6 +329,32 @@ package shm_syn_pkg;
     logic [SCAN_INTERVAL_W-1:0]   scan_interval;
   } cfg_bank_t;
 
+  // settings after reset
+  localparam service_t SERVICE_RESET = '{
+      enable: 1'b0,
+      mode: MODE_BYPASS,
+      ipv4: 1'b0,
+      prefix_len: 8'd0,
+      prefix: '0,
+      port_lo: '0,
+      port_hi: '0,
+      mss: 16'd1460,
+      wscale: '0
+  };
+
+  localparam cfg_bank_t CFG_BANK_RESET = '{
+      service: {SERVICES{SERVICE_RESET}},
+      port_inside: '0,
+      mss_table: {16'd1460, 16'd1452, 16'd1440, 16'd1400, 16'd1360, 16'd1300, 16'd1220, 16'd536},
+      handshake_ms: TIMEOUT_W'(5000),
+      idle_ms: TIMEOUT_W'(300000),
+      close_ms: TIMEOUT_W'(10000),
+      scan_interval: SCAN_INTERVAL_W'(64)
+  };
+
+  localparam logic [TIMEOUT_W-1:0] GRACE_MS_RESET = TIMEOUT_W'(10000);
+  localparam logic [SLOT_SEC_W-1:0] SLOT_SEC_RESET = SLOT_SEC_W'(8);
+
   // pipeline items
   typedef enum logic [1:0] {
     ITEM_HDR  = 2'd0,
@@ -433,6 +460,14 @@ package shm_syn_pkg;
   localparam int CFG_STRB_W = CFG_DATA_W / 8;
   localparam int AXI_PROT_W = 3;
   localparam int AXI_RESP_W = 2;
+  localparam int STICKY_W = 3;
+  localparam int STICKY_EVT_LOST = 0;
+  localparam int STICKY_TIME_STEP = 1;
+  localparam int STICKY_KEY_REFUSED = 2;
+
+  // counters at 0x400, 0x440 and 0x480, in address order
+  localparam int COUNTERS = 11;
+  localparam int DROP_COUNTERS = 7;
 
   // helpers
   function automatic logic expiry_live(logic [MS_BITS-1:0] expiry, logic [MS_BITS-1:0] now);
