@@ -701,7 +701,103 @@ fields keep their values until the next op completes. A commit write
 Register timing
 ---------------
 
-The register slave is the scan detector's, with the same timing. A write
-takes effect at the end of its handshake cycle and ``bvalid`` rises in the
-next cycle. The R beat of a read whose AR handshake is in cycle a carries
-the registers as they are in cycle a.
+The register slave is the scan detector's, with the same timing. It takes a
+write when ``awvalid`` and ``wvalid`` are both high and no write response is
+waiting, so ``awready`` and ``wready`` rise together. The write takes effect
+at the end of that cycle and ``bvalid`` rises in the next cycle. A read is
+taken when ``arvalid`` is high and no read response is waiting. The R beat of
+a read whose AR handshake is in cycle a carries the registers as they are in
+cycle a, and ``rvalid`` rises in cycle a + 1. The value is held while
+``rready`` is low. A read taken in the cycle of a write to the same register
+returns the old value.
+
+A field that changes at the end of cycle c holds the new value in cycle c + 1,
+so a read whose AR handshake is in cycle c + 1 or later returns it. In the
+table, t is the cycle in which an item is accepted or injected (S0). Counters
+and results are taken from the item at S21, after its commit at S20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Event
+     - First read with the new value
+   * - ``CNT_HEADERS``
+     - Descriptor accepted in cycle t
+     - t + 1
+   * - ``CNT_COOKIES_SENT``, ``CNT_COOKIES_VALID``, ``CNT_COOKIES_FAILED``,
+       ``CNT_OPENED``, ``CNT_ESTABLISHED``, ``CNT_DROP_*``
+     - Verdict of a header accepted in cycle t
+     - t + 22
+   * - ``CNT_REFUSED``, ``CNT_LEARNED``, ``CNT_RELEASE`` c
+     - Refused insert or record of an item of cycle t
+     - t + 22
+   * - ``OCCUPANCY``
+     - Entry made valid or invalid by an item of cycle t
+     - t + 22
+   * - ``CNT_EVT_LOSS``, ``STICKY[0]``
+     - Record of an item of cycle t dropped at the FIFO entry at the end of
+       cycle t + 21
+     - t + 22
+   * - ``OP_STATUS`` result and entry fields, ``OP_RES_*``
+     - Software op injected in cycle t
+     - t + 22
+   * - ``OP_STATUS[0]``, ``STATUS[2]`` set, ``OP_STATUS[1]`` clear,
+       ``OP_CMD``
+     - ``OP_CMD`` write taken in cycle w
+     - w + 1
+   * - ``OP_STATUS[0]``, ``STATUS[2]`` clear, ``OP_STATUS[1]`` set
+     - Software op injected in cycle t
+     - t + 22
+   * - ``CNT_SCAN_WAIT``
+     - Cycle c in which due scan ops wait and none is injected
+     - c + 1
+   * - ``CNT_TIME_STEP``, ``STICKY[1]``
+     - Cycle c in which ``i_time_ns`` has stepped against cycle c - 1
+     - c + 1
+   * - ``STICKY[2]``
+     - Refused key commit, ``CTRL`` write taken in cycle w
+     - w + 1
+   * - ``STICKY`` clear
+     - ``STICKY`` write taken in cycle w, for a flag not set again in cycle w
+     - w + 1
+   * - ``MS_NOW``
+     - Millisecond tick in cycle c
+     - c + 1
+   * - ``SLOT_NOW``
+     - Slot advance in cycle c
+     - c + 1
+   * - ``STATUS[0]``
+     - Initialization done
+     - The first cycle in which the input can be open
+   * - ``STATUS[1]`` set
+     - ``CTRL`` write with bit 0 taken in cycle w
+     - w + 1
+   * - ``STATUS[1]`` clear, ``STATUS[3]``
+     - Commit applied at the end of cycle p
+     - p + 1
+   * - ``STATUS[4]`` set
+     - Commit that starts the grace period, applied at the end of cycle p
+     - p + 1
+   * - ``STATUS[5]`` set
+     - ``CTRL`` write with bit 2 taken in cycle w
+     - w + 1
+
+A configuration commit taken in cycle w is applied at the end of the first
+cycle p after w in which no item of the bank that is not active is in
+flight. An item is in flight from its S1 to its S20. Every item accepted or
+injected in cycle p + 1 or later sees the new bank, and every earlier item
+the old one. A grace period started by the commit runs from cycle p + 1.
+
+A key commit (``CTRL[1]``) is decided in the cycle w in which its write is
+taken. It is accepted when, in cycle w, every enabled service of the active
+bank is in bypass mode, ``OCCUPANCY`` reads zero, no configuration commit is
+pending, no software op is busy and no item of the bank that is not active
+is in flight. The new key is used by every item accepted or injected in
+cycle w + 1 or later. Items still in flight can then only be lookups of
+bypass services in an empty table, whose outcome the key does not change.
+Otherwise the key is kept and ``STICKY[2]`` is set. The write response is
+OKAY in both cases.
+
+A clear request (``CTRL[2]``) taken in cycle w reaches the scanner in cycle
+w + 1, and ``STATUS[5]`` reads 1 from cycle w + 1 until the clear pass ends.

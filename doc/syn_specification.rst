@@ -435,7 +435,9 @@ bank's settings, so every header sees all old or all new settings. A commit
 waits until no item of the older bank is in flight. The SipHash key has its
 own commit, which is accepted only while every enabled service is in bypass
 mode and the table holds no valid entry, and is refused with a sticky status
-bit otherwise.
+bit otherwise. So that no insert can still be in flight, it is also refused
+while a configuration commit is pending, a software op is busy or an item of
+the older bank is in flight.
 
 To change the key: put every service in bypass mode and commit, request a
 clear, wait until ``OCCUPANCY`` reads zero, write and commit the key, and
