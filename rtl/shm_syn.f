@@ -9,6 +9,7 @@ rtl/shm_sweep.sv
 rtl/shm_verdict_out.sv
 rtl/shm_verdict_check.sv
 rtl/shm_evt.sv
+rtl/shm_bank_commit.sv
 rtl/shm_syn_pkg.sv
 rtl/shm_syn_class.sv
 rtl/shm_syn_sip.sv
@@ -16,5 +17,6 @@ rtl/shm_syn_decide.sv
 rtl/shm_syn_flow_commit.sv
 rtl/shm_syn_flow.sv
 rtl/shm_syn_age.sv
+rtl/shm_syn_cfg_regs.sv
 rtl/shm_syn_cfg.sv
 rtl/shm_syn_top.sv
