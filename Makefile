@@ -92,6 +92,7 @@ include syn/pnr.mk
 include formal/formal.mk
 include formal/vol/vol_formal.mk
 include dv/vol/vol.mk
+include syn/syn_lint.mk
 
 test: unit-results tb
 	python3 dv/run_tests.py --sim $(abspath $(BUILD))/tb/Vtb_top --sim-formal $(abspath $(BUILD))/tb_formal/Vtb_top \

@@ -248,8 +248,6 @@ package shm_syn_pkg;
     logic [MS_BITS-1:0] expiry;
   } flow_entry_t;
 
-  localparam int ENTRY_W = $bits(flow_entry_t);
-
   typedef flow_entry_t [WAYS-1:0] flow_row_t;
 
   localparam int ROW_W = $bits(flow_row_t);
