@@ -54,28 +54,28 @@ module shm_syn_top
 
   // what every stage carries
   typedef struct packed {
-    item_kind_e       kind;
-    logic [SEQ_W-1:0] seq;
-    logic             bank;
+    item_kind_e        kind;
+    logic [SEQ_W-1:0]  seq;
+    logic              bank;
+    logic [SIDE_W-1:0] side;
   } tag_t;
 
   // context that the flow table takes at its read stage
   typedef struct packed {
     logic [MS_BITS-1:0]    ms;
+    logic                  slot_parity;
     logic                  grace;
     logic                  clear;
     logic [SCAN_POS_W-1:0] maint_pos;
-    logic [SIDE_W-1:0]     side;
   } body_t;
 
   // what the verdict and the counters need of the item info after the flow has it
   typedef struct packed {
-    row_e              row;
-    logic              outbound;
-    logic [SVC_W-1:0]  service;
-    logic              lookup;
-    mode_e             mode;
-    logic [SIDE_W-1:0] side;
+    row_e             row;
+    logic             outbound;
+    logic [SVC_W-1:0] service;
+    logic             lookup;
+    mode_e            mode;
   } tail_t;
 
   // unit connections
@@ -155,7 +155,6 @@ module shm_syn_top
 
   logic       [          SEQ_W-1:0] seq_r;
   logic       [         SIDE_W-1:0] side_count_r;
-  logic       [         SIDE_W-1:0] side_mid           [STAGE_READ+1:STAGE_FLOW_INFO];
   logic       [     INFLIGHT_W-1:0] hdr_inflight;
   item_ctx_t                        flow_ctx;
 
@@ -188,7 +187,7 @@ module shm_syn_top
     if (hdr_accept) begin
       desc_r <= desc_t'(i_s_axis_desc_tdata);
     end
-    if (item_valid) begin
+    if (hdr_accept) begin
       slot_r <= age_ctx.slot;
     end
   end
@@ -198,15 +197,16 @@ module shm_syn_top
     tag_in[1].kind = age_ctx.kind;
     tag_in[1].seq  = hdr_accept ? seq_r : '0;
     tag_in[1].bank = active_bank;
+    tag_in[1].side = side_count_r;
     for (int k = 2; k <= STAGE_LAST; k++) begin
       tag_in[k] = tag[k-1];
     end
 
     body_in[1].ms = age_ctx.ms;
+    body_in[1].slot_parity = age_ctx.slot[0];
     body_in[1].grace = age_ctx.grace;
     body_in[1].clear = age_ctx.clear;
     body_in[1].maint_pos = age_ctx.maint_pos;
-    body_in[1].side = side_count_r;
     for (int k = 2; k <= STAGE_READ; k++) begin
       body_in[k] = body[k-1];
     end
@@ -221,7 +221,6 @@ module shm_syn_top
     tail_in[STAGE_FLOW_INFO+1].service = info[STAGE_FLOW_INFO].service;
     tail_in[STAGE_FLOW_INFO+1].lookup = info[STAGE_FLOW_INFO].lookup;
     tail_in[STAGE_FLOW_INFO+1].mode = info[STAGE_FLOW_INFO].mode;
-    tail_in[STAGE_FLOW_INFO+1].side = side_mid[STAGE_FLOW_INFO];
     for (int k = STAGE_FLOW_INFO + 2; k <= STAGE_OUT; k++) begin
       tail_in[k] = tail[k-1];
     end
@@ -265,18 +264,6 @@ module shm_syn_top
     end
 
     assign body[k] = body_r;
-  end
-
-  for (genvar k = STAGE_READ + 1; k <= STAGE_FLOW_INFO; k++) begin : g_side
-    logic [SIDE_W-1:0] side_r;
-
-    always_ff @(posedge i_clk) begin
-      if (valid_r[k-1]) begin
-        side_r <= (k == STAGE_READ + 1) ? body[STAGE_READ].side : side_mid[k-1];
-      end
-    end
-
-    assign side_mid[k] = side_r;
   end
 
   for (genvar k = STAGE_INFO + 1; k <= STAGE_FLOW_INFO; k++) begin : g_info
@@ -364,19 +351,21 @@ module shm_syn_top
   ) u_side (
       .i_clk    (i_clk),
       .i_rd_en  (side_rd_en),
-      .i_rd_addr(tail[STAGE_SIDE_READ].side),
+      .i_rd_addr(tag[STAGE_SIDE_READ].side),
       .o_rd_data(side_rd_data),
       .i_wr_en  (side_wr_en),
-      .i_wr_addr(body[STAGE_INFO].side),
+      .i_wr_addr(tag[STAGE_INFO].side),
       .i_wr_data(class_tuple),
       .i_wr_mask('1)
   );
 
   // s17 to s21 flow table
+  // only the slot parity reaches the flow table, which puts it into the cookie of a SYN
   always_comb begin
     flow_ctx = '0;
     flow_ctx.kind = tag[STAGE_READ].kind;
     flow_ctx.ms = body[STAGE_READ].ms;
+    flow_ctx.slot[0] = body[STAGE_READ].slot_parity;
     flow_ctx.bank = tag[STAGE_READ].bank;
     flow_ctx.grace = body[STAGE_READ].grace;
     flow_ctx.clear = body[STAGE_READ].clear;
