@@ -161,10 +161,11 @@ in its own slot and the next one.
 The slot number is a 32-bit counter that is zero after reset. It advances
 by one on the millisecond tick at which the current slot length
 (``SLOT_SEC`` x 1,000 ms, 1 to 64 seconds) has elapsed since the last
-advance, or since reset for the first one. The length is taken from the
-active bank at every advance and while initialization runs, so a new
-``SLOT_SEC`` applies from the next advance and a commit never moves the slot
-of a cookie already issued. Every item samples the slot number at S0.
+advance, or since reset for the first one. The first slot has the reset
+length of 8 seconds. At every advance the next length is taken from the
+active bank, so a new ``SLOT_SEC`` applies from the next advance and a
+commit never moves the slot of a cookie already issued. Every item samples
+the slot number at S0.
 
 SipHash messages
 ----------------
@@ -481,7 +482,8 @@ Configuration
 Software writes shadow registers and commits them. The block keeps two
 active banks. Every item samples the active bank at S0 and sees only that
 bank's settings, so every header sees all old or all new settings. A commit
-waits until no item of the older bank is in flight. The SipHash key has its
+waits until no item of the older bank is between S1 and S21, the stage of
+its records. The SipHash key has its
 own commit, which is accepted only while every enabled service is in bypass
 mode and the table holds no valid entry, and is refused with a sticky status
 bit otherwise. So that no insert can still be in flight, it is also refused

@@ -34,6 +34,7 @@ module shm_syn_age
   // slot length in milliseconds
   localparam int SLOT_MS_W = $clog2(SLOT_SEC_MAX * 1000 + 1);
   localparam logic [SLOT_MS_W-1:0] MS_PER_SEC = SLOT_MS_W'(1000);
+  localparam logic [SLOT_MS_W-1:0] SLOT_MS_RESET = SLOT_MS_W'(SLOT_SEC_RESET * 1000);
 
   localparam logic [SCAN_POS_W-1:0] SCAN_POS_LAST = SCAN_POS_W'(SCAN_OPS - 1);
 
@@ -108,8 +109,7 @@ module shm_syn_age
   );
 
   // slot counter
-  // The length is taken at every advance and until initialization ends, so a commit never
-  // moves the slot of a cookie already issued.
+  // the length is taken only at an advance, so a commit never moves the slot of an issued cookie
   always_comb begin
     slot_len_set = SLOT_MS_W'(i_slot_sec) * MS_PER_SEC;
     slot_advance = ms_tick && ((slot_elapsed_r + SLOT_MS_W'(1)) >= slot_len_r);
@@ -123,10 +123,6 @@ module shm_syn_age
       slot_len_nxt = slot_len_set;
     end else if (ms_tick) begin
       slot_elapsed_nxt = slot_elapsed_r + SLOT_MS_W'(1);
-    end
-
-    if (!init_done_r) begin
-      slot_len_nxt = slot_len_set;
     end
   end
 
@@ -247,7 +243,7 @@ module shm_syn_age
       init_count_r <= '0;
       init_done_r <= 1'b0;
       slot_r <= '0;
-      slot_len_r <= '0;
+      slot_len_r <= SLOT_MS_RESET;
       slot_elapsed_r <= '0;
       grace_left_r <= '0;
       clear_pending_r <= 1'b0;
@@ -301,8 +297,7 @@ module shm_syn_age
   a_slot_step :
   assert property ((slot_nxt == slot_r) || ((slot_nxt == slot_r + SLOT_BITS'(1)) && ms_tick));
   a_slot_len_range :
-  assert property (init_done_r |-> (slot_len_r >= MS_PER_SEC) &&
-                   (slot_len_r <= SLOT_MS_W'(SLOT_SEC_MAX * 1000)));
+  assert property ((slot_len_r >= MS_PER_SEC) && (slot_len_r <= SLOT_MS_W'(SLOT_SEC_MAX * 1000)));
   a_grace_counts_down :
   assert property (!i_grace_start && !ms_tick |=> $stable(grace_left_r));
 

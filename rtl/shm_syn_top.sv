@@ -290,14 +290,14 @@ module shm_syn_top
     assign tail[k] = tail_r;
   end
 
-  // headers and bank users in flight
+  // headers and bank users in flight, the latter up to the records at s21
   always_comb begin
     hdr_inflight  = '0;
     bank_inflight = '0;
     for (int k = 1; k <= STAGE_LAST; k++) begin
       hdr_inflight += INFLIGHT_W'(valid_r[k] && (tag[k].kind == ITEM_HDR));
     end
-    for (int k = 1; k <= STAGE_FLOW_INFO; k++) begin
+    for (int k = 1; k <= STAGE_OUT; k++) begin
       if (valid_r[k]) begin
         bank_inflight[tag[k].bank] = 1'b1;
       end
