@@ -2,6 +2,7 @@ module shm_evt #(
     parameter  int WIDTH   = 128,
     parameter  int DEPTH   = 64,
     parameter  int LANES   = 4,
+    parameter  bit USE_RAM = 1'b0,
     localparam int COUNT_W = $clog2(DEPTH + 1),
     localparam int LOST_W  = $clog2(LANES + 1)
 ) (
@@ -42,9 +43,6 @@ module shm_evt #(
   logic [TAKE_W-1:0] offered;
   logic [TAKE_W-1:0] taken;
   logic pop;
-  logic [BANKS-1:0] bank_select_r;
-  logic [ROWS-1:0] row_select_r;
-  logic [BANKS-1:0][WIDTH-1:0] bank_head;
   logic [WIDTH-1:0] head;
 
   // records that fit
@@ -82,55 +80,141 @@ module shm_evt #(
     end
   end
 
-  // one-hot copies of the read pointer
-  // The head is an and-or of the entries under these selects, which maps to about a third
-  // of the cells of a multiplexer tree on the binary pointer (the library has no mux cell).
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bank_select_r <= BANKS'(1);
-      row_select_r  <= ROWS'(1);
-    end else if (pop) begin
-      bank_select_r <= {bank_select_r[BANKS-2:0], bank_select_r[BANKS-1]};
-      if (bank_select_r[BANKS-1]) begin
-        row_select_r <= {row_select_r[ROWS-2:0], row_select_r[ROWS-1]};
-      end
-    end
-  end
-
   // interleaved banks
   // entry n sits in bank n modulo BANKS, so the records of one cycle land in different banks
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic [WIDTH-1:0] mem[ROWS];
+  logic [BANKS-1:0] bank_write;
+  logic [BANKS-1:0][ROW_W-1:0] bank_row;
+  logic [BANKS-1:0][WIDTH-1:0] bank_data;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_lane
     logic [BANK_W-1:0] lane;
     logic row_carry;
-    logic [ROW_W-1:0] row;
-    logic write;
 
     assign lane = BANK_W'(b) - wr_ptr_r[BANK_W-1:0];
     assign row_carry = lane > ~wr_ptr_r[BANK_W-1:0];
-    assign row = wr_ptr_r[PTR_W-1:BANK_W] + ROW_W'(row_carry);
-    assign write = TAKE_W'(lane) < taken;
-
-    always_ff @(posedge i_clk) begin
-      if (write) begin
-        mem[row] <= i_rec[lane];
-      end
-    end
-
-    always_comb begin
-      bank_head[b] = '0;
-      for (int r = 0; r < ROWS; r++) begin
-        bank_head[b] |= {WIDTH{row_select_r[r]}} & mem[r];
-      end
-    end
+    assign bank_row[b] = wr_ptr_r[PTR_W-1:BANK_W] + ROW_W'(row_carry);
+    assign bank_write[b] = TAKE_W'(lane) < taken;
+    assign bank_data[b] = i_rec[lane];
   end
 
-  // head
-  always_comb begin
-    head = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      head |= {WIDTH{bank_select_r[b]}} & bank_head[b];
+  if (!USE_RAM) begin : g_flops
+    logic [BANKS-1:0] bank_select_r;
+    logic [ROWS-1:0] row_select_r;
+    logic [BANKS-1:0][WIDTH-1:0] bank_head;
+
+    // one-hot copies of the read pointer
+    // The head is an and-or of the entries under these selects, which maps to about a third
+    // of the cells of a multiplexer tree on the binary pointer (the library has no mux cell).
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        bank_select_r <= BANKS'(1);
+        row_select_r  <= ROWS'(1);
+      end else if (pop) begin
+        bank_select_r <= {bank_select_r[BANKS-2:0], bank_select_r[BANKS-1]};
+        if (bank_select_r[BANKS-1]) begin
+          row_select_r <= {row_select_r[ROWS-2:0], row_select_r[ROWS-1]};
+        end
+      end
     end
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      logic [WIDTH-1:0] mem[ROWS];
+
+      always_ff @(posedge i_clk) begin
+        if (bank_write[b]) begin
+          mem[bank_row[b]] <= bank_data[b];
+        end
+      end
+
+      always_comb begin
+        bank_head[b] = '0;
+        for (int r = 0; r < ROWS; r++) begin
+          bank_head[b] |= {WIDTH{row_select_r[r]}} & mem[r];
+        end
+      end
+    end
+
+    // head
+    always_comb begin
+      head = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        head |= {WIDTH{bank_select_r[b]}} & bank_head[b];
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_selects_match_pointer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (bank_select_r == BANKS'(1) << rd_ptr_r[BANK_W-1:0]) &&
+      (row_select_r == ROWS'(1) << rd_ptr_r[PTR_W-1:BANK_W]));
+`endif
+
+  end else begin : g_ram
+    logic [COUNT_W-1:0] old_left;
+    logic head_load;
+    logic head_from_ram;
+    logic head_from_write;
+    logic [BANK_W-1:0] next_bank;
+    logic [BANKS-1:0] bank_read;
+    logic [BANKS-1:0][WIDTH-1:0] bank_rd_data;
+    logic bypass_r;
+    logic [BANK_W-1:0] head_bank_r;
+    logic [WIDTH-1:0] bypass_data_r;
+
+    // The wrapper returns a read one cycle late, so the next head is read while the current one
+    // leaves. A record written into an empty FIFO is taken from the write lanes instead, because
+    // the read in its cycle would see the old row. Reset gates the enables, because the pointers
+    // hold power-up values until the first reset edge.
+    always_comb begin
+      old_left = count_r - COUNT_W'(pop);
+      head_load = pop || (count_r == '0);
+      head_from_ram = head_load && (old_left != '0);
+      head_from_write = head_load && (old_left == '0) && (taken != '0);
+      next_bank = rd_ptr_nxt[BANK_W-1:0];
+      for (int b = 0; b < BANKS; b++) begin
+        bank_read[b] = i_rst_n && head_from_ram && (next_bank == BANK_W'(b));
+      end
+    end
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      shm_rf_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(WIDTH)
+      ) u_rows (
+          .i_clk    (i_clk),
+          .i_rd_en  (bank_read[b]),
+          .i_rd_addr(rd_ptr_nxt[PTR_W-1:BANK_W]),
+          .o_rd_data(bank_rd_data[b]),
+          .i_wr_en  (i_rst_n && bank_write[b]),
+          .i_wr_addr(bank_row[b]),
+          .i_wr_data(bank_data[b]),
+          .i_wr_mask('1)
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        bypass_r <= 1'b0;
+        head_bank_r <= '0;
+      end else if (head_from_ram || head_from_write) begin
+        bypass_r <= head_from_write;
+        head_bank_r <= next_bank;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (head_from_write) begin
+        bypass_data_r <= i_rec[0];
+      end
+    end
+
+    assign head = bypass_r ? bypass_data_r : bank_rd_data[head_bank_r];
+
+`ifndef SYNTHESIS
+    a_head_bank_matches_pointer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (count_r != '0) && !bypass_r |-> head_bank_r == rd_ptr_r[BANK_W-1:0]);
+`endif
   end
 
   // valid drops in the first reset cycle, before the count clears
@@ -155,9 +239,6 @@ module shm_evt #(
   assert property ((wr_ptr_r - rd_ptr_r) == count_r[PTR_W-1:0]);
   a_loss_only_when_full :
   assert property ((o_lost != '0) |-> (COUNT_W'(taken) == free_count));
-  a_selects_match_pointer :
-  assert property ((bank_select_r == BANKS'(1) << rd_ptr_r[BANK_W-1:0]) &&
-                   (row_select_r == ROWS'(1) << rd_ptr_r[PTR_W-1:BANK_W]));
   a_tvalid_held :
   assert property (o_m_axis_event_tvalid && !i_m_axis_event_tready |=> o_m_axis_event_tvalid);
   a_tdata_stable :

@@ -461,9 +461,10 @@ module shm_syn_top
 
   // events
   shm_evt #(
-      .WIDTH(EVENT_W),
-      .DEPTH(EFIFO_DEPTH),
-      .LANES(RECS_PER_ITEM)
+      .WIDTH  (EVENT_W),
+      .DEPTH  (EFIFO_DEPTH),
+      .LANES  (RECS_PER_ITEM),
+      .USE_RAM(1'b1)
   ) u_evt (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
