@@ -235,7 +235,8 @@ gets a release record first (cause replacement). When all four candidate
 sets hold only live entries the insert is refused. A header is then dropped
 with reason table full (a learning header is passed with reason learn
 refused), the refusal is counted, and an overflow record with the tuple is
-written unless one was already written in the same millisecond.
+written unless one was already written in the same millisecond. A refused
+software insert is counted and recorded in the same way.
 
 A write sets the expiry to now plus the timeout of the new phase whenever the
 phase changes: ``HANDSHAKE_MS`` for OPENING, ``IDLE_MS`` for OPEN and
@@ -265,7 +266,8 @@ Inbound rows:
      - CLOSING
    * - SYN
      - protect: SYNACK [cookie sent]; otherwise PASS [untracked]
-     - SYNACK [SYN on opening], no write
+     - protect: SYNACK [SYN on opening]; otherwise PASS [untracked]; no
+       write
      - FORWARD [SYN on tracked], no write
      - PASS [SYN on tracked], no write
      - protect: SYNACK [SYN on closing]; otherwise as its kind [SYN on

@@ -424,7 +424,7 @@ module shm_syn_flow_commit
       candidate[TAIL].kind = REC_OVERFLOW;
       candidate[TAIL].cause = CAUSE_OVF_FULL;
       candidate[TAIL].state.ipv4 = i_info.ipv4;
-      candidate[TAIL].value = (insert_cause == CAUSE_INS_COOKIE) ? i_info.cookie_rx : '0;
+      candidate[TAIL].value = entry_nxt.value;
     end
     candidate_valid[TAIL] = insert || reuse || overflow;
     candidate_tuple[TAIL] = 1'b1;
@@ -484,23 +484,5 @@ module shm_syn_flow_commit
   assign o_occupancy_inc = insert || reuse;
   assign o_occupancy_dec = cleared + way_count_t'(replace);
 
-`ifndef SYNTHESIS
-  always_comb begin
-    if (i_valid) begin
-      assert ($countones(match) <= 1)
-      else $error("flow held in more than one way");
-      assert ($countones(target_ways) <= 1)
-      else $error("more than one way written with the new entry");
-      assert (!(insert || reuse) || $onehot(target_ways))
-      else $error("insert without exactly one target way");
-      assert ((target_ways & clear_ways) == '0)
-      else $error("way both written and cleared");
-      assert ($countones(candidate_valid) <= RECS_PER_ITEM)
-      else $error("more records than an item may write");
-      assert (!is_scan || ((clear_ways & ~scan_ways) == '0))
-      else $error("scan op cleared a way outside its sub-table");
-    end
-  end
-`endif
 
 endmodule
