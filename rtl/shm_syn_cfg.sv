@@ -48,8 +48,8 @@ module shm_syn_cfg
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [  RECS_PER_ITEM-1:0] i_rec_valid,
     input  logic                             i_refused,
-    input  logic       [    REC_COUNT_W-1:0] i_occupancy_inc,
-    input  logic       [    REC_COUNT_W-1:0] i_occupancy_dec,
+    input  logic                             i_occupancy_inc,
+    input  logic       [            WAY_W:0] i_occupancy_dec,
     output logic       [          OCC_W-1:0] o_occupancy,
     // status from the age unit and the event FIFO
     input  logic                             i_init_done,
@@ -65,7 +65,7 @@ module shm_syn_cfg
 
   localparam int DATA_W = CFG_DATA_W;
   localparam int BANK_W = SLOT_SEC_W + TIMEOUT_W + $bits(cfg_bank_t);
-  localparam int ADD_W = REC_COUNT_W;
+  localparam int ADD_W = $clog2(RECS_PER_ITEM + 1);
 
   // counters in address order
   localparam int CNT_HEADERS = 0;
@@ -442,7 +442,7 @@ module shm_syn_cfg
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occupancy_r <= '0;
-    end else if (i_occupancy_inc != i_occupancy_dec) begin
+    end else if ((WAY_W + 1)'(i_occupancy_inc) != i_occupancy_dec) begin
       occupancy_r <= occupancy_r + OCC_W'(i_occupancy_inc) - OCC_W'(i_occupancy_dec);
     end
   end

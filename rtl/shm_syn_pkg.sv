@@ -94,7 +94,6 @@ package shm_syn_pkg;
   localparam int SCAN_PENDING_MAX = 15;
   localparam int EVT_COUNT_W = $clog2(EFIFO_DEPTH + 1);
   localparam int EVT_LOST_W = $clog2(RECS_PER_ITEM + 1);
-  localparam int REC_COUNT_W = $clog2(RECS_PER_ITEM + 1);
 
   // descriptor
   typedef struct packed {
