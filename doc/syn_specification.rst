@@ -385,7 +385,10 @@ An item accepted or injected in cycle t is at stage Sk in cycle t + k.
        number, bank and grace flag (``shm_syn_age``)
    * - S1, S2
      - Classification, tuple, options, cookie fields, message words
-       (``shm_syn_class``), tuple into the side buffer
+       (``shm_syn_class``)
+   * - S3
+     - Tuple into the side buffer, which returns it at S21 for the
+       records
    * - S3 to S18
      - SipRounds, round r in stage S(r+2); flow hash at S17, MAC at S19
        (``shm_syn_sip``)
@@ -399,8 +402,10 @@ An item accepted or injected in cycle t is at stage Sk in cycle t + k.
        insert choice, records
    * - S21
      - Table writes, records into the event FIFO
-   * - S21, S22
-     - Verdict formation and the verdict FIFO
+   * - S21
+     - Verdict formation
+   * - S22, S23
+     - Verdict registers, then the verdict FIFO or the port
 
 The verdict of a header accepted in cycle t is valid in cycle t + 23 when
 ``i_m_axis_verdict_tready`` is high, for every header.
