@@ -574,17 +574,19 @@ detector's values are given below and the meter's differ only where noted.
      - ``ADDR_W`` (12), ``DATA_W`` (32)
      - AXI4-Lite handshakes and responses
    * - ``shm_evt``
-     - ``WIDTH`` (128), ``DEPTH`` (64), ``LANES`` (4)
+     - ``WIDTH`` (128), ``DEPTH`` (64), ``LANES`` (4), ``USE_RAM`` (0)
      - Event FIFO that takes up to ``LANES`` records a cycle in four
        interleaved banks, with the loss count and flow rules of the interface
-       document (Event flow control)
+       document (Event flow control). With ``USE_RAM`` the banks are
+       ``shm_rf_1r1w`` instances, and the port behaves the same.
    * - ``shm_scan_sched``
      - ``INTERVAL_W`` (12), ``PENDING_MAX`` (15), ``GAP`` (4), ``COUNT_W``
        (7), ``STAGES`` (9), ``RECS`` (4), ``HDR_RECS`` (2), ``SW_RECS`` (2),
-       ``ROOM_LIMIT`` (32)
+       ``ROOM_LIMIT`` (32), ``SCAN_ROOM`` (0)
      - Scan timer, due counter, scan spacing, event room rule and the choice
        of a software op or a scan op for a free cycle, as in Maintenance and
-       slot arbitration
+       slot arbitration. With ``SCAN_ROOM`` every scan op is long, and a due
+       op waits until the room rule allows ``RECS`` records.
    * - ``shm_sweep``
      - ``SETS`` (8,192, meter N), ``TABLE_SETS`` (1,024, meter 256),
        ``AGE_W`` (8, meter 7), ``AGE_LIMIT`` (128, meter 64), ``AGE_MAX``
