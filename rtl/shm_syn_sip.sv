@@ -20,6 +20,7 @@ module shm_syn_sip
   localparam int WORD_M5_MAC = 6;
   localparam int FLOW_WORDS = 5;
   localparam int MAC_WORDS = 6;
+  localparam int SHARED_WORDS = SHARED_ROUNDS / 2;
   localparam int FIRST_CARRY = STAGE_ROUND0 + 1;
   localparam int BRANCHES = 2;
   localparam int BRANCH_FLOW = 0;
@@ -32,8 +33,8 @@ module shm_syn_sip
   localparam logic [HASH_W-1:0] INIT_V2 = 64'h6c7967656e657261;
   localparam logic [HASH_W-1:0] INIT_V3 = 64'h7465646279746573;
 
-  if (WORDS != 7) begin : g_msg_check
-    $error("sip_msg_t must hold seven message words");
+  if (WORDS != 7 || SHARED_WORDS != 4) begin : g_msg_check
+    $error("sip_msg_t must hold seven message words, four of them shared");
   end
   if (2 * FLOW_WORDS + 4 != FLOW_ROUNDS || 2 * MAC_WORDS + 4 != MAC_ROUNDS) begin : g_round_check
     $error("round counts disagree with the message lengths");
@@ -79,16 +80,19 @@ module shm_syn_sip
     return v;
   endfunction
 
-  function automatic int word_of_round(int round, int first_word);
-    return (round <= 8) ? (round - 1) / 2 : first_word + (round - 9) / 2;
+  // place of a word in its message, so word k is absorbed by rounds 2k+1 and 2k+2
+  function automatic int word_place(int word);
+    case (word)
+      WORD_M4_FLOW, WORD_M4_MAC: return SHARED_WORDS;
+      WORD_M5_MAC:               return SHARED_WORDS + 1;
+      default:                   return word;
+    endcase
   endfunction
 
-  function automatic int last_stage_of_word(int word);
-    case (word)
-      WORD_M4_FLOW, WORD_M4_MAC: return STAGE_ROUND0 + 9;
-      WORD_M5_MAC:               return STAGE_ROUND0 + 11;
-      default:                   return STAGE_ROUND0 + 2 * word + 1;
-    endcase
+  function automatic int word_of_round(int round, int first_word);
+    int place;
+    place = (round - 1) / 2;
+    return (place < SHARED_WORDS) ? place : first_word + place - SHARED_WORDS;
   endfunction
 
   logic   [                   WORDS-1:0][HASH_W-1:0] msg_words;
@@ -119,7 +123,7 @@ module shm_syn_sip
 
   // message words, each carried to the stage of its second round
   for (genvar w = 0; w < WORDS; w++) begin : g_word
-    localparam int LAST = last_stage_of_word(w);
+    localparam int LAST = STAGE_ROUND0 + 2 * word_place(w) + 1;
     localparam bit FOR_MAC = (w == WORD_M4_MAC) || (w == WORD_M5_MAC);
 
     logic [LAST:STAGE_ROUND0][HASH_W-1:0] at_stage;
