@@ -375,12 +375,14 @@ An item accepted or injected in cycle t is at stage Sk in cycle t + k.
    * - S0
      - Accept a header or inject an op, sample the millisecond time, slot
        number, bank and grace flag (``shm_syn_age``)
-   * - S1, S2
-     - Classification, tuple, options, cookie fields, message words
-       (``shm_syn_class``), tuple into the side buffer
+   * - S1
+     - Port class, service match in both directions, row, cookie fields and
+       MSS compares (``shm_syn_class``)
+   * - S2
+     - Tuple, MSS index and the message words of both hashes
    * - S3 to S18
      - SipRounds, round r in stage S(r+2); flow hash at S17, MAC at S19
-       (``shm_syn_sip``)
+       (``shm_syn_sip``). The tuple is written into the side buffer at S3.
    * - S17
      - Read issue on the four sub-tables
    * - S18, S19
