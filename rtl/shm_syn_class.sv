@@ -97,7 +97,7 @@ module shm_syn_class
 
   assign s1_header = (i_kind == ITEM_HDR);
   assign s1_tcp = s1_header && (i_desc.protocol == PROTO_TCP) && i_desc.tcp_present;
-  assign s1_outside = (i_desc.ingress_port >= PORT_W'(CLASS_PORTS)) ||
+  assign s1_outside = (|(i_desc.ingress_port >> CLASS_PORT_W)) ||
       !i_port_inside[i_desc.ingress_port[CLASS_PORT_W-1:0]];
   assign s1_syn = i_desc.flags[FLAG_SYN];
   assign s1_ack = i_desc.flags[FLAG_ACK];
@@ -234,21 +234,13 @@ module shm_syn_class
   end
 
   // s1 addresses, a software op oriented like an inbound header
+  endpoints_t s1_sw_flow;
+  endpoints_t s1_hdr_flow;
   endpoints_t s1_flow;
 
-  always_comb begin
-    if (i_kind == ITEM_SW) begin
-      s1_flow.src_addr = i_sw.client_addr;
-      s1_flow.dst_addr = i_sw.server_addr;
-      s1_flow.src_port = i_sw.client_port;
-      s1_flow.dst_port = i_sw.server_port;
-    end else begin
-      s1_flow.src_addr = i_desc.src_addr;
-      s1_flow.dst_addr = i_desc.dst_addr;
-      s1_flow.src_port = i_desc.src_port;
-      s1_flow.dst_port = i_desc.dst_port;
-    end
-  end
+  assign s1_sw_flow = {i_sw.client_addr, i_sw.server_addr, i_sw.client_port, i_sw.server_port};
+  assign s1_hdr_flow = {i_desc.src_addr, i_desc.dst_addr, i_desc.src_port, i_desc.dst_port};
+  assign s1_flow = (i_kind == ITEM_SW) ? s1_sw_flow : s1_hdr_flow;
 
   // s2 registers
   logic                         s2_valid_r;
