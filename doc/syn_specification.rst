@@ -401,9 +401,7 @@ An item accepted or injected in cycle t is at stage Sk in cycle t + k.
      - Commit: exact state, decision (``shm_syn_decide``), row update,
        insert choice, records
    * - S21
-     - Table writes, records into the event FIFO
-   * - S21
-     - Verdict formation
+     - Table writes, records into the event FIFO, verdict formation
    * - S22, S23
      - Verdict registers, then the verdict FIFO or the port
 
