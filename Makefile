@@ -92,6 +92,7 @@ include syn/pnr.mk
 include formal/formal.mk
 include formal/vol/vol_formal.mk
 include dv/vol/vol.mk
+include syn/syn_lint.mk
 include dv/syn/syn.mk
 
 test: unit-results tb
