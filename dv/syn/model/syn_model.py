@@ -2,6 +2,7 @@ from collections import deque
 from dataclasses import dataclass
 
 import syn_sip
+from cycle_parts import EventFifo, ScanSchedule, TimeBase, VerdictPort
 from syn_params import (
     PROFILES, M16, M32, M64, M128, ID_VALUE, REG, COUNTERS, DROP_COUNTERS, DROP_REASONS, REASONS, RSN,
     HANDSHAKE_MS_RESET, IDLE_MS_RESET, CLOSE_MS_RESET, GRACE_MS_RESET, SLOT_SEC_RESET, SCAN_INTERVAL_RESET,
@@ -258,9 +259,8 @@ class CycleModel:
         self.base = first_cycle
         self.table.clear()
         self.pipe = {}
-        self.vfifo = deque()
-        self.efifo = deque()
-        self.hold = False
+        self.verdict_port = VerdictPort(self.prof.vfifo_depth)
+        self.efifo = EventFifo(self.prof.efifo_depth)
         self.seq = 0
 
         self.shadow = reset_shadow()
@@ -291,18 +291,13 @@ class CycleModel:
         self.sticky = 0
         self.landing = {}
 
-        self.ms = 0
-        self.boundary = 0
-        self.prev_time = 0
-        self.first = True
+        self.time_base = TimeBase(self.prof.ns_per_ms, self.prof.step_limit_ns)
         self.slot = 0
         self.slot_ms = 0
         self.slot_len = SLOT_SEC_RESET
         self.grace_left = 0
 
-        self.scan_timer = 0
-        self.scan_pending = 0
-        self.last_scan = None
+        self.scan = ScanSchedule(self.prof.scan_gap, self.prof.scan_pending_max)
         self.scan_pos = 0
         self.clear_requested = False
         self.clear_running = False
@@ -369,11 +364,6 @@ class CycleModel:
         start, ns, inc = self.times[self.time_idx]
         return (ns + (cycle - start) * inc) & M64
 
-    @staticmethod
-    def signed64(value):
-        value &= M64
-        return value - (1 << 64) if value >> 63 else value
-
     # registers
 
     def status_word(self, cycle):
@@ -421,7 +411,7 @@ class CycleModel:
         elif name == "OCCUPANCY":
             value = self.occupancy
         elif name == "MS_NOW":
-            value = self.ms
+            value = self.time_base.ms
         elif name == "SLOT_NOW":
             value = self.slot
         else:
@@ -545,7 +535,7 @@ class CycleModel:
 
     def new_item(self, kind, cycle):
         item = Item(kind, cycle)
-        item.ms = self.ms
+        item.ms = self.time_base.ms
         item.slot = self.slot
         item.bank = self.active
         item.grace = self.grace_left > 0
@@ -678,8 +668,8 @@ class CycleModel:
 
             k = cycle - self.base
             init_done = k >= prof.init_done_cycle
-            vstart = len(self.vfifo)
-            estart = len(self.efifo)
+            vstart = self.verdict_port.begin_cycle()
+            estart = self.efifo.begin_cycle()
             sticky_set = 0
             if self.landing:
                 self.land(cycle)
@@ -707,23 +697,11 @@ class CycleModel:
                 write_ready = 1 << 62
 
             # time base
-            tick = False
-            step = False
-            if self.first:
-                self.boundary = (time_ns + prof.ns_per_ms) & M64
-            else:
-                delta = self.signed64(time_ns - self.prev_time)
-                if delta < 0 or delta > prof.step_limit_ns:
-                    step = True
-                    self.boundary = (time_ns + prof.ns_per_ms) & M64
-                    self.count("CNT_TIME_STEP", cycle + 1)
-                    sticky_set |= 2
-                    res.trace["step"].append(cycle)
-                elif self.signed64(time_ns - self.boundary) >= 0:
-                    tick = True
-                    self.boundary = (self.boundary + prof.ns_per_ms) & M64
-            self.first = False
-            self.prev_time = time_ns
+            tick, step = self.time_base.sample(time_ns)
+            if step:
+                self.count("CNT_TIME_STEP", cycle + 1)
+                sticky_set |= 2
+                res.trace["step"].append(cycle)
 
             # commit waits for the items of the bank it overwrites
             commit_apply = False
@@ -736,39 +714,21 @@ class CycleModel:
                 self.commit_item(item)
 
             # S21 records into the event FIFO
-            if estart and eready:
-                value = self.efifo.popleft()
+            value = self.efifo.pop(eready)
+            if value is not None:
                 res.events.append((cycle, value))
             item = pipe.get(cycle - prof.record_stage)
             if item is not None:
-                free = prof.efifo_depth - estart
-                for value in item.outcome.records:
-                    if free > 0:
-                        self.efifo.append(value)
-                        free -= 1
-                    else:
-                        self.count("CNT_EVT_LOSS", item.cycle + VISIBLE_S21)
-                        res.lost.append((cycle, value))
-                        sticky_set |= 1
+                for value in self.efifo.push(item.outcome.records):
+                    self.count("CNT_EVT_LOSS", item.cycle + VISIBLE_S21)
+                    res.lost.append((cycle, value))
+                    sticky_set |= 1
 
             # verdict port
             item = pipe.get(cycle - prof.verdict_latency)
-            new_verdict = item if item is not None and item.kind == "hdr" else None
-            valid = False
-            if vstart:
-                valid = True
-                if vready:
-                    self.emit_verdict(cycle, self.vfifo.popleft())
-                if new_verdict is not None:
-                    self.vfifo.append(new_verdict)
-            elif new_verdict is not None:
-                valid = True
-                if vready:
-                    self.emit_verdict(cycle, new_verdict)
-                else:
-                    self.vfifo.append(new_verdict)
-            stall = valid and not vready
-            assert len(self.vfifo) <= prof.vfifo_depth, "verdict FIFO overflow"
+            sent = self.verdict_port.step(item if item is not None and item.kind == "hdr" else None, vready)
+            if sent is not None:
+                self.emit_verdict(cycle, sent)
 
             # S0 arbitration
             injected = None
@@ -779,7 +739,7 @@ class CycleModel:
             elif init_done:
                 in_flight = sum(1 for d in range(1, prof.verdict_latency + 1)
                                 if (cycle - d) in pipe and pipe[cycle - d].kind == "hdr")
-                tready = (not self.hold) and vstart + in_flight < prof.vfifo_depth
+                tready = (not self.verdict_port.hold) and vstart + in_flight < prof.vfifo_depth
                 presented = self.desc_q and max(self.desc_q[0][0], desc_ready) <= cycle
                 if tready and presented:
                     _, desc, _ = self.desc_q.popleft()
@@ -794,14 +754,13 @@ class CycleModel:
                 else:
                     room = estart + sum(pipe[cycle - d].worst for d in range(1, prof.record_stage + 1)
                                         if (cycle - d) in pipe)
-                    gap_ok = self.last_scan is None or cycle - self.last_scan >= prof.scan_gap
                     if self.op_pending and room + prof.sw_recs <= prof.maint_limit:
                         injected = self.new_item("sw", cycle)
                         injected.sw = self.op_operands
                         injected.worst = prof.sw_recs
                         self.op_pending = False
                         res.trace["sw"].append(cycle)
-                    elif self.scan_pending and gap_ok and room + prof.scan_recs <= prof.maint_limit:
+                    elif self.scan.ready(cycle) and room + prof.scan_recs <= prof.maint_limit:
                         injected = self.new_item("scan", cycle)
                         injected.maint_pos = self.scan_pos
                         if self.scan_pos == 0 and self.clear_requested:
@@ -810,7 +769,7 @@ class CycleModel:
                         injected.clear = self.clear_running
                         injected.worst = prof.scan_recs
                         scan_injected = True
-                        self.last_scan = cycle
+                        self.scan.taken(cycle)
                         res.trace["scan"].append((cycle, self.scan_pos, injected.clear))
             if injected is not None:
                 pipe[cycle] = injected
@@ -823,8 +782,8 @@ class CycleModel:
                 self.apply_write(cycle, write_action)
 
             # end of cycle: millisecond clock, slot counter and grace timer
+            self.time_base.end_cycle()
             if tick:
-                self.ms = (self.ms + 1) & M32
                 res.trace["tick"].append(cycle)
                 if self.slot_ms + 1 >= self.slot_len * 1000:
                     self.slot = (self.slot + 1) & M32
@@ -841,12 +800,8 @@ class CycleModel:
                 if self.scan_pos == prof.scan_ops - 1 and self.clear_running:
                     self.clear_running = False
                 self.scan_pos = (self.scan_pos + 1) % prof.scan_ops
-            if init_done:
-                due = self.scan_timer + 1 >= self.banks[self.active].scan_interval
-                self.scan_timer = 0 if due else self.scan_timer + 1
-                if self.scan_pending and not scan_injected:
-                    self.count("CNT_SCAN_WAIT", cycle + 1)
-                self.scan_pending = min(prof.scan_pending_max, self.scan_pending + due - scan_injected)
+            if init_done and self.scan.end_cycle(self.banks[self.active].scan_interval, scan_injected):
+                self.count("CNT_SCAN_WAIT", cycle + 1)
 
             # end of cycle: commit
             if commit_apply:
@@ -861,13 +816,14 @@ class CycleModel:
                     res.trace["grace"].append(cycle)
 
             self.sticky |= sticky_set
-            self.hold = stall or (self.hold and vstart != 0)
+            self.verdict_port.end_cycle()
 
             old_cycle = cycle - prof.verdict_latency
             pipe.pop(old_cycle, None)
 
             if auto_end:
-                busy = (any(item.kind in ("hdr", "sw") for item in pipe.values()) or self.vfifo or (self.efifo and eready) or self.desc_q or self.writes or self.reads
+                busy = (any(item.kind in ("hdr", "sw") for item in pipe.values()) or len(self.verdict_port)
+                        or (len(self.efifo) and eready) or self.desc_q or self.writes or self.reads
                         or self.b_due or self.r_due or self.op_pending or self.op_busy
                         or self.resets or cycle < self.last_stim_cycle() or (hook is not None and hook.busy()))
                 if busy:
