@@ -4,12 +4,12 @@ from dataclasses import dataclass
 import syn_sip
 from cycle_parts import EventFifo, ScanSchedule, TimeBase, VerdictPort
 from syn_params import (
-    PROFILES, M16, M32, M64, M128, ID_VALUE, REG, COUNTERS, DROP_COUNTERS, DROP_REASONS, REASONS, RSN,
+    PROFILES, M16, M32, M64, ID_VALUE, REG, COUNTERS, DROP_COUNTERS, DROP_REASONS, REASONS,
     HANDSHAKE_MS_RESET, IDLE_MS_RESET, CLOSE_MS_RESET, GRACE_MS_RESET, SLOT_SEC_RESET, SCAN_INTERVAL_RESET,
     MSS_TABLE_RESET, SVC_ADVERTISE_RESET, MODE_LEARN, MODE_PROTECT, PROTO_TCP, FIN, SYN, RST, ACK,
     ROW_IN_SYN, ROW_IN_ACK, ROW_IN_RST, ROW_IN_OTHER, ROW_OUT_SYNACK, ROW_OUT_RST, ROW_OUT_OTHER, ROW_NONE,
     COL_NONE, ACT_PASS, ACT_DROP, ACT_SYNACK, ACT_OPEN, REC_INSERT, REC_RELEASE, INS_LEARNED, REL_CAUSES,
-    OP_INSERT, OP_READ, ipv4_mapped, parse_desc, pack_verdict,
+    ipv4_mapped, parse_desc, pack_verdict,
 )
 from syn_table import FlowTable, Outcome
 

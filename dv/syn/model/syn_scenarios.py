@@ -5,8 +5,8 @@ import syn_sip
 from syn_model import CycleModel, make_cookie, mss_index
 from syn_table import FlowTable
 from syn_params import (
-    PROFILES, REG, M32, FIN, SYN, RST, ACK, PSH, MODE_BYPASS, MODE_LEARN, MODE_PROTECT, MSS_TABLE_RESET, RSN,
-    REASONS, ACTION_NAMES, REC_INSERT, REC_RELEASE, REC_OVERFLOW, ROW_NONE, ipv4_mapped, unpack_verdict,
+    PROFILES, REG, M32, FIN, SYN, RST, ACK, PSH, MODE_BYPASS, MODE_LEARN, MODE_PROTECT, MSS_TABLE_RESET,
+    REASONS, REC_INSERT, REC_RELEASE, REC_OVERFLOW, ipv4_mapped, unpack_verdict,
     unpack_record,
 )
 from syn_tcp import Connection, Network, Packet

@@ -1,11 +1,16 @@
+import os
+import sys
 from collections import deque
 
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+
+from cycle_parts import EventFifo, ScanSchedule, TimeBase, VerdictPort  # noqa: E402
 from vol_params import (
     PROFILES, M32, M64, ID_VALUE, MODE_RESET, WINDOW_MS_RESET, HOLD_MS_RESET, SCAN_INTERVAL_RESET, RATE_RESET,
     TOLERANCE_RESET, ACTION_RESET, REC_INSERT, REC_RELEASE, RSN_CONFORM, RSN_EXCEED, RSN_DETECTED,
     register_map, profile_reg,
 )
-from vol_tables import Item, Tables
+from vol_tables import Item, Tables  # noqa: E402
 
 # first cycle a register shows a change, counted from the acceptance of the item behind it
 VISIBLE = {
@@ -99,9 +104,8 @@ class CycleModel:
         self.pipe = {}
         self.worst = {}
         self.accepted_at = {}
-        self.vfifo = deque()
-        self.efifo = deque()
-        self.hold = False
+        self.verdict_port = VerdictPort(prof.vfifo_depth)
+        self.efifo = EventFifo(prof.efifo_depth)
         self.seq = 0
 
         self.shadow = {"MODE": MODE_RESET, "WINDOW_MS": WINDOW_MS_RESET, "THRESHOLD": prof.threshold_reset,
@@ -135,17 +139,11 @@ class CycleModel:
         self.sticky = 0
         self.landing = {}
 
-        self.ms = 0
-        self.boundary = 0
-        self.prev_time = 0
-        self.first = True
-        self.now = 0
+        self.time_base = TimeBase(prof.ns_per_ms, prof.step_limit_ns, prof.clock_step_ns)
         self.wcount = 0
         self.epoch = 0
 
-        self.scan_timer = 0
-        self.scan_pending = 0
-        self.last_scan = None
+        self.scan = ScanSchedule(prof.scan_gap, prof.scan_pending_max)
         self.cms_ptr = 0
         self.pol_ptr = 0
         self.age_cur = 0
@@ -153,6 +151,14 @@ class CycleModel:
 
         self.b_due = None
         self.r_due = None
+
+    @property
+    def ms(self):
+        return self.time_base.ms
+
+    @property
+    def now(self):
+        return self.time_base.now
 
     def staged_bank(self):
         return Bank(self.shadow, self.profile_shadow)
@@ -405,11 +411,6 @@ class CycleModel:
         start, ns, inc = self.times[self.time_idx]
         return (ns + (cycle - start) * inc) & M64
 
-    @staticmethod
-    def signed64(value):
-        value &= M64
-        return value - (1 << 64) if value >> 63 else value
-
     # items
 
     def new_item(self, kind, cycle):
@@ -508,8 +509,8 @@ class CycleModel:
 
             k = cycle - self.base
             init_done = k >= prof.init_done_cycle
-            vstart = len(self.vfifo)
-            estart = len(self.efifo)
+            vstart = self.verdict_port.begin_cycle()
+            estart = self.efifo.begin_cycle()
             sticky_set = 0
             if self.landing:
                 self.land(cycle)
@@ -537,25 +538,11 @@ class CycleModel:
                 write_ready = 1 << 62
 
             # time base
-            tick = False
-            step = False
-            delta = 0
-            if self.first:
-                self.boundary = (time_ns + prof.ns_per_ms) & M64
-            else:
-                delta = self.signed64(time_ns - self.prev_time)
-                if delta < 0 or delta > prof.step_limit_ns:
-                    step = True
-                    self.boundary = (time_ns + prof.ns_per_ms) & M64
-                    self.count("CNT_TIME_STEP", cycle + 1)
-                    sticky_set |= 4
-                    res.trace["step"].append(cycle)
-                elif self.signed64(time_ns - self.boundary) >= 0:
-                    tick = True
-                    self.boundary = (self.boundary + prof.ns_per_ms) & M64
-            first = self.first
-            self.first = False
-            self.prev_time = time_ns
+            tick, step = self.time_base.sample(time_ns)
+            if step:
+                self.count("CNT_TIME_STEP", cycle + 1)
+                sticky_set |= 4
+                res.trace["step"].append(cycle)
 
             # commit and window end
             commit_apply = False
@@ -587,18 +574,14 @@ class CycleModel:
 
             # S9 records and software result
             item = pipe.get(cycle - prof.record_stage)
-            if estart and eready:
-                res.events.append((cycle, self.efifo.popleft()))
+            value = self.efifo.pop(eready)
+            if value is not None:
+                res.events.append((cycle, value))
             if item is not None:
-                free = prof.efifo_depth - estart
-                for value in item.records:
-                    if free > 0:
-                        self.efifo.append(value)
-                        free -= 1
-                    else:
-                        self.count("CNT_EVT_LOSS", item.cycle + VISIBLE["CNT_EVT_LOSS"])
-                        res.trace["lost"].append((cycle, value))
-                        sticky_set |= 1
+                for value in self.efifo.push(item.records):
+                    self.count("CNT_EVT_LOSS", item.cycle + VISIBLE["CNT_EVT_LOSS"])
+                    res.trace["lost"].append((cycle, value))
+                    sticky_set |= 1
                 if item.kind == "sw":
                     self.op_status.update(item.result)
                     self.op_status["done"] = 1
@@ -607,21 +590,9 @@ class CycleModel:
             # S11 verdict port
             item = pipe.get(cycle - prof.verdict_latency)
             new_verdict = (item.cycle, item.verdict) if item is not None and item.kind == "hdr" else None
-            valid = False
-            if vstart:
-                valid = True
-                if vready:
-                    self.emit_verdict(cycle, self.vfifo.popleft())
-                if new_verdict is not None:
-                    self.vfifo.append(new_verdict)
-            elif new_verdict is not None:
-                valid = True
-                if vready:
-                    self.emit_verdict(cycle, new_verdict)
-                else:
-                    self.vfifo.append(new_verdict)
-            stall = valid and not vready
-            assert len(self.vfifo) <= prof.vfifo_depth, "verdict FIFO overflow"
+            sent = self.verdict_port.step(new_verdict, vready)
+            if sent is not None:
+                self.emit_verdict(cycle, sent)
 
             # S0 arbitration
             injected = None
@@ -632,7 +603,7 @@ class CycleModel:
                 injected.maint_set = k % prof.pol_sets
             elif init_done:
                 in_flight = sum(self.accepted_at.get(cycle - d, 0) for d in range(1, prof.pipe_last + 1))
-                tready = (not self.hold) and vstart + in_flight < prof.vfifo_depth
+                tready = (not self.verdict_port.hold) and vstart + in_flight < prof.vfifo_depth
                 presented = self.desc_q and max(self.desc_q[0][0], desc_ready) <= cycle
                 if tready and presented:
                     _, desc, _ = self.desc_q.popleft()
@@ -654,14 +625,14 @@ class CycleModel:
                         injected.worst = 2
                         self.op_pending = False
                         res.trace["sw"].append(cycle)
-                    elif self.scan_pending and (self.last_scan is None or cycle - self.last_scan >= prof.scan_gap):
+                    elif self.scan.ready(cycle):
                         injected = self.new_item("scan", cycle)
                         injected.scan_pol = room + 4 <= prof.efifo_maint_limit
                         injected.maint_index = self.cms_ptr
                         injected.maint_set = self.pol_ptr
                         injected.worst = 4 if injected.scan_pol else 0
                         scan_injected = True
-                        self.last_scan = cycle
+                        self.scan.taken(cycle)
                         res.trace["scan"].append((cycle, injected.maint_index,
                                                   injected.maint_set if injected.scan_pol else None, room))
             if injected is not None:
@@ -677,10 +648,8 @@ class CycleModel:
                 self.apply_write(cycle, write_action)
 
             # end of cycle: monotonic clock, millisecond clock and windows
-            if not first:
-                self.now = (self.now + (prof.clock_step_ns if step else delta)) & M64
+            self.time_base.end_cycle()
             if tick:
-                self.ms = (self.ms + 1) & M32
                 res.trace["tick"].append(cycle)
             if window_end:
                 res.trace["window_end"].append(cycle)
@@ -712,12 +681,8 @@ class CycleModel:
                     self.pol_ptr = (self.pol_ptr + 1) % prof.pol_sets
 
             # end of cycle: scan timer
-            if init_done:
-                due = self.scan_timer + 1 >= self.banks[self.active].scan_interval
-                self.scan_timer = 0 if due else self.scan_timer + 1
-                if self.scan_pending and not scan_injected:
-                    self.count("CNT_SCAN_WAIT", cycle + 1)
-                self.scan_pending = min(prof.scan_pending_max, self.scan_pending + due - scan_injected)
+            if init_done and self.scan.end_cycle(self.banks[self.active].scan_interval, scan_injected):
+                self.count("CNT_SCAN_WAIT", cycle + 1)
 
             # end of cycle: commit
             if commit_apply:
@@ -727,7 +692,7 @@ class CycleModel:
                 res.trace["commit"].append(cycle)
 
             self.sticky |= sticky_set
-            self.hold = stall or (self.hold and vstart != 0)
+            self.verdict_port.end_cycle()
 
             # retire
             old = cycle - prof.pipe_last
@@ -736,7 +701,7 @@ class CycleModel:
             self.accepted_at.pop(old, None)
 
             if auto_end:
-                busy = (pipe or self.vfifo or (self.efifo and eready) or self.desc_q or self.writes
+                busy = (pipe or len(self.verdict_port) or (len(self.efifo) and eready) or self.desc_q or self.writes
                         or self.reads or self.b_due or self.r_due or self.op_pending or self.op_busy or self.landing
                         or reset_ranges or cycle < last_stim)
                 if busy:
