@@ -229,38 +229,58 @@ the macros that the unit must instantiate. Results go to
 ``build/syn_unit/<module>``, and the target fails on the same conditions as
 ``make synth``.
 
-The SipHash engine was synthesized in this way at 3,000 ps. A run takes
-about 7 minutes. Every adder of the rounds is the synthesizer's own, mapped
-onto the Kogge-Stone carry network of the flow, and the round stage meets
-the clock with it, so no parallel-prefix adder has been written out.
+The SipHash engine and the classification unit were synthesized in this way
+at 3,000 ps. A run of the engine takes about 8 minutes and one of the
+classification unit about 4. Every adder of the rounds is the synthesizer's
+own, mapped onto the Kogge-Stone carry network of the flow, and the round
+stage meets the clock with it, so no parallel-prefix adder has been written
+out.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - ``shm_syn_sip``
+     - ``shm_syn_class``
    * - cells
-     - 68,663
+     - 69,559
+     - 22,580
    * - flops
      - 8,158
+     - 1,008
    * - area
-     - 9,887.1 µm²
+     - 10,004.3 µm²
+     - 2,756.3 µm²
    * - worst slack
-     - +119.8 ps (no failing endpoint)
+     - +191.1 ps
+     - +1,300.6 ps
    * - worst slack between registers
-     - +566.4 ps
+     - +555.4 ps
+     - +1,819.5 ps
+
+Neither unit has a failing endpoint. An earlier run of the engine, on RTL
+that differed only in the layout of its generate blocks, gave 68,663 cells,
++119.8 ps and +566.4 ps, so the figures move by about 70 ps and 1% of cells
+from run to run.
 
 .. list-table::
    :header-rows: 1
 
    * - Slack
      - Path
-   * - +119.8 ps
+   * - +191.1 ps
      - ``i_key`` through the initial state and round 1 into the round 1
        register, within the 2,400 ps that the input delay leaves
-   * - +566.4 ps
-     - the round 8 register through the absorb of word 4 and round 9 into
-       the round 9 register of the flow branch, the worst round stage
+   * - +555.4 ps
+     - the round 2 register through the absorb of word 1 and round 3 into
+       the round 3 register, the worst round stage
+   * - +1,300.6 ps
+     - ``i_services`` (a prefix length) through the mask, the prefix compare
+       and the lowest-index pick into the S2 item info of
+       ``shm_syn_class``
+   * - +1,819.5 ps
+     - the S2 item info through the slot and sequence number decrements into
+       the S3 message words of ``shm_syn_class``
 
 Every round stage holds two 64-bit additions in series with their XORs and
 rotations, and a stage that absorbs a message word or starts finalization
@@ -268,6 +288,12 @@ adds one XOR level. Round 1 is the only stage fed from the ports. In the
 block, ``i_msg`` comes straight from the S3 register of ``shm_syn_class``
 and ``i_key`` from the key register of ``shm_syn_cfg``, so the input delay
 of 600 ps is pessimistic for it.
+
+The engine holds 8,158 flops because the state of all four lanes (256 bits)
+is registered at each of the 8 shared and 6 plus 8 branch stages, and the
+message words are carried until their second round. In the classification
+unit the S3 tuple and the first four message words hold the same bits in
+another byte order, and synthesis keeps one copy of them.
 
 Gate-level run
 --------------
