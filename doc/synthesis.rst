@@ -230,11 +230,11 @@ the macros that the unit must instantiate. Results go to
 ``make synth``.
 
 The SipHash engine and the classification unit were synthesized in this way
-at 3,000 ps. A run of the engine takes about 8 minutes and one of the
-classification unit about 4. Every adder of the rounds is the synthesizer's
-own, mapped onto the Kogge-Stone carry network of the flow, and the round
-stage meets the clock with it, so no parallel-prefix adder has been written
-out.
+at 3,000 ps. On a shared machine a run of the engine took about 9 minutes
+and one of the classification unit about 3. Every adder of the rounds is the
+synthesizer's own, mapped onto the Kogge-Stone carry network of the flow,
+and the round stage meets the clock with it, so no parallel-prefix adder has
+been written out.
 
 .. list-table::
    :header-rows: 1
