@@ -269,6 +269,58 @@ block, ``i_msg`` comes straight from the S3 register of ``shm_syn_class``
 and ``i_key`` from the key register of ``shm_syn_cfg``, so the input delay
 of 600 ps is pessimistic for it.
 
+The flow table (``shm_syn_flow`` with ``shm_syn_flow_commit`` and
+``shm_syn_decide``) was synthesized in the same way at 3,000 ps with
+``SYN_UNIT_MACROS=fakeram7_256x256``. The run took about 24 minutes on a
+shared machine. Each of the four sub-tables is two copies of four by two
+``fakeram7_256x256``, so the unit holds 64 macros, and the live bits of the
+copies are flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``shm_syn_flow``
+   * - cells
+     - 132,445
+   * - flops
+     - 13,995
+   * - macros
+     - 64 ``fakeram7_256x256``
+   * - area
+     - 191,966.6 µm², of which 15,846.0 µm² standard cells
+   * - worst slack
+     - +776.3 ps (no failing endpoint)
+   * - worst slack between registers
+     - +1,140.5 ps
+   * - worst slack of the commit stage
+     - +1,207.5 ps
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack
+     - Path
+   * - +776.3 ps
+     - ``i_close_ms`` through the refresh limit and the compare of one way
+       into its S20 refresh figure, within the 2,400 ps that the input
+       delay leaves
+   * - +1,140.5 ps
+     - the S21 write set through the S19 forward select, the expiry
+       difference and the refresh compare into an S20 refresh figure
+   * - +1,207.5 ps
+     - the S21 write flag through the forward select of the figures, the
+       available-way counts, the insert choice and the released entry into
+       the S21 record register (the path into the row written at S21 has
+       +1,374.5 ps)
+
+The commit stage takes 1,784.0 ps, against the 2,300 ps that the plan
+allows. Its logic alone is about 24,500 cells and 2,320 µm²
+(``UNIT=shm_syn_flow_commit``). That run stops at timing because the module
+has no clock, so its figures are the synthesis statistics only. The
+commit-stage slacks were read with ``report_checks`` in OpenSTA from every
+register to the S21 registers of the ``shm_syn_flow`` netlist.
+
 Gate-level run
 --------------
 
