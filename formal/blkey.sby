@@ -8,7 +8,7 @@ timeout 1200
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D SHM_SIZE_FORMAL -D CHECK_BLKEY -D WARM_START -D NARROW_DATA --top shm_formal shm_pkg.sv shm_hash_pkg.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_remainder.sv shm_key.sv shm_hash.sv shm_bl.sv shm_sketch.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_age.sv shm_axil_slave.sv shm_cfg_bus.sv shm_cfg.sv shm_evt.sv shm_top.sv shm_shadow.sv shm_formal.sv
+read_slang -D SYNTHESIS -D SHM_SIZE_FORMAL -D CHECK_BLKEY -D WARM_START -D NARROW_DATA --top shm_formal shm_pkg.sv shm_hash_pkg.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_remainder.sv shm_key.sv shm_hash.sv shm_bl.sv shm_sketch.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_age.sv shm_axil_slave.sv shm_bank_commit.sv shm_cfg_bus.sv shm_cfg.sv shm_evt.sv shm_top.sv shm_shadow.sv shm_formal.sv
 cutpoint w:u_dut.hash_out w:u_dut.key_out w:u_dut.other_key_out w:u_dut.counted_out
 cutpoint w:u_dut.evt_count w:u_dut.bl_occupancy
 cutpoint w:u_dut.u_age.init_count_r w:u_dut.u_age.init_done_r
@@ -32,6 +32,7 @@ prep -top shm_formal
 ../rtl/shm_verdict_out.sv
 ../rtl/shm_age.sv
 ../rtl/shm_axil_slave.sv
+../rtl/shm_bank_commit.sv
 ../rtl/shm_cfg_bus.sv
 ../rtl/shm_cfg.sv
 ../rtl/shm_evt.sv

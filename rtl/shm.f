@@ -15,6 +15,7 @@ rtl/shm_sweep.sv
 rtl/shm_verdict_out.sv
 rtl/shm_age.sv
 rtl/shm_axil_slave.sv
+rtl/shm_bank_commit.sv
 rtl/shm_cfg_bus.sv
 rtl/shm_cfg.sv
 rtl/shm_evt.sv

@@ -84,12 +84,14 @@ module shm_cfg
   // configuration
   cfg_bank_t                                       shadow_r;
   cfg_bank_t                                       shadow_nxt;
-  cfg_bank_t                                       staging_r;
-  cfg_bank_t     [      CFG_BANKS-1:0]             bank_cfg_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the mode fields of the stage are compared
+  cfg_bank_t                                       staging;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cfg_bank_t     [      CFG_BANKS-1:0]             bank_cfg;
   cfg_bank_t                                       active;
-  logic                                            bank_r;
-  logic                                            commit_pending_r;
-  logic                                            commit_pending_nxt;
+  logic                                            bank;
+  logic                                            commit_pending;
+  logic                                            commit_ready;
   logic                                            commit_write;
   logic                                            commit_mode_change;
   logic                                            commit_apply;
@@ -97,13 +99,14 @@ module shm_cfg
   // salts
   logic          [         DATA_W-1:0]             wsalt_lo_r;
   logic          [         DATA_W-1:0]             wsalt_hi_r;
-  logic          [         SALT_W-1:0]             wsalt_stage_r;
-  logic          [         WSALTS-1:0][SALT_W-1:0] wsalt_r;
-  logic                                            wsalt_sel_r;
-  logic                                            wsalt_pending_r;
-  logic                                            wsalt_pending_nxt;
-  logic                                            wsalt_write;
+  /* verilator lint_off UNUSEDSIGNAL */  // a salt stage needs no compare, and its apply strobe no logic
+  logic          [         SALT_W-1:0]             wsalt_staged;
   logic                                            wsalt_apply;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [         WSALTS-1:0][SALT_W-1:0] wsalt;
+  logic                                            wsalt_sel;
+  logic                                            wsalt_pending;
+  logic                                            wsalt_write;
   logic          [         DATA_W-1:0]             bsalt_lo_r;
   logic          [         DATA_W-1:0]             bsalt_hi_r;
   logic          [    BSALT_GEN_W-1:0]             bsalt_gen_r;
@@ -202,62 +205,36 @@ module shm_cfg
   end
 
   // commit
-  assign active = bank_cfg_r[bank_r];
   assign commit_write = write_ok && (write_target == TARGET_CTRL) && wdata[0];
-  assign commit_mode_change = (staging_r.v4_prefix24 != active.v4_prefix24) ||
-      (staging_r.v6_fold128 != active.v6_fold128) || (staging_r.field != active.field);
+  assign commit_mode_change = (staging.v4_prefix24 != active.v4_prefix24) ||
+      (staging.v6_fold128 != active.v6_fold128) || (staging.field != active.field);
 
   // a key or field change must also wait for a tick, so the new window starts on it
-  assign commit_apply = commit_pending_r && !i_bank_inflight[!bank_r] &&
-      (!commit_mode_change || i_ms_tick);
-  assign commit_pending_nxt = (commit_pending_r && !commit_apply) || commit_write;
+  assign commit_ready = !i_bank_inflight[!bank] && (!commit_mode_change || i_ms_tick);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      commit_pending_r <= 1'b0;
-      bank_r <= 1'b0;
-    end else begin
-      commit_pending_r <= commit_pending_nxt;
-      bank_r <= bank_r ^ commit_apply;
-    end
-  end
+  shm_bank_commit #(
+      .WIDTH($bits(cfg_bank_t)),
+      .RESET(BANK_RESET)
+  ) u_commit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_stage     (commit_write),
+      .i_stage_data(shadow_r),
+      .i_apply_ok  (commit_ready),
+      .o_pending   (commit_pending),
+      .o_apply     (commit_apply),
+      .o_staged    (staging),
+      .o_sel       (bank),
+      .o_bank      (bank_cfg)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      staging_r <= BANK_RESET;
-    end else if (commit_write) begin
-      staging_r <= shadow_r;
-    end
-  end
-
-  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_bank
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        bank_cfg_r[b] <= BANK_RESET;
-      end else if (commit_apply && (bank_r != 1'(b))) begin
-        bank_cfg_r[b] <= staging_r;
-      end
-    end
-  end
-
-  assign o_bank_cfg = bank_cfg_r;
-  assign o_bank = bank_r;
+  assign active = bank_cfg[bank];
+  assign o_bank_cfg = bank_cfg;
+  assign o_bank = bank;
   assign o_mode_flip = commit_apply && commit_mode_change;
 
   // window salt
   assign wsalt_write = write_ok && (write_target == TARGET_CTRL) && wdata[1];
-  assign wsalt_apply = wsalt_pending_r && i_window_end;
-  assign wsalt_pending_nxt = (wsalt_pending_r && !i_window_end) || wsalt_write;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wsalt_pending_r <= 1'b0;
-      wsalt_sel_r <= 1'b0;
-    end else begin
-      wsalt_pending_r <= wsalt_pending_nxt;
-      wsalt_sel_r <= wsalt_sel_r ^ wsalt_apply;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -273,27 +250,23 @@ module shm_cfg
     end
   end
 
-  // a stage written in a window-end cycle is kept for the next end, after the older stage is applied
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wsalt_stage_r <= '0;
-    end else if (wsalt_write) begin
-      wsalt_stage_r <= {wsalt_hi_r, wsalt_lo_r};
-    end
-  end
+  shm_bank_commit #(
+      .WIDTH(SALT_W)
+  ) u_wsalt (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_stage     (wsalt_write),
+      .i_stage_data({wsalt_hi_r, wsalt_lo_r}),
+      .i_apply_ok  (i_window_end),
+      .o_pending   (wsalt_pending),
+      .o_apply     (wsalt_apply),
+      .o_staged    (wsalt_staged),
+      .o_sel       (wsalt_sel),
+      .o_bank      (wsalt)
+  );
 
-  for (genvar s = 0; s < WSALTS; s++) begin : g_wsalt
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        wsalt_r[s] <= '0;
-      end else if (wsalt_apply && (wsalt_sel_r != 1'(s))) begin
-        wsalt_r[s] <= wsalt_stage_r;
-      end
-    end
-  end
-
-  assign o_wsalt = wsalt_r;
-  assign o_wsalt_sel = wsalt_sel_r;
+  assign o_wsalt = wsalt;
+  assign o_wsalt_sel = wsalt_sel;
 
   // blacklist salt
   assign bsalt_write = write_ok &&
@@ -435,11 +408,11 @@ module shm_cfg
   always_comb begin
     view = '0;
     view.init_done = i_init_done;
-    view.commit_pending = commit_pending_r;
-    view.wsalt_pending = wsalt_pending_r;
+    view.commit_pending = commit_pending;
+    view.wsalt_pending = wsalt_pending;
     view.op_busy = op_busy_r;
     view.op_done = op_done_r;
-    view.bank = bank_r;
+    view.bank = bank;
     view.sticky = sticky_r;
     view.shadow = shadow_r;
     view.active = active;
@@ -476,7 +449,7 @@ module shm_cfg
   a_mode_flip_on_tick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_flip |-> i_ms_tick);
   a_flip_needs_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit_pending_r |=> $stable(o_bank));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit_pending |=> $stable(o_bank));
 
   // software ops
   a_sw_cmd_stable :

@@ -4,6 +4,7 @@ rtl/shm_ram_1rw.sv
 rtl/shm_rf_1r1w.sv
 rtl/shm_ram_1r1w.sv
 rtl/shm_axil_slave.sv
+rtl/shm_bank_commit.sv
 rtl/shm_time_base.sv
 rtl/shm_scan_sched.sv
 rtl/shm_sweep.sv

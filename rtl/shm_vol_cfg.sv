@@ -135,12 +135,14 @@ module shm_vol_cfg
   // configuration
   cfg_bank_t                                shadow_r;
   cfg_bank_t                                shadow_nxt;
-  cfg_bank_t                                staging_r;
-  cfg_bank_t [   CFG_BANKS-1:0]             bank_cfg_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the mode fields of the stage are compared
+  cfg_bank_t                                staging;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cfg_bank_t [   CFG_BANKS-1:0]             bank_cfg;
   cfg_bank_t                                active;
-  logic                                     bank_r;
-  logic                                     commit_pending_r;
-  logic                                     commit_pending_nxt;
+  logic                                     bank;
+  logic                                     commit_pending;
+  logic                                     commit_ready;
   logic                                     commit_write;
   logic                                     commit_mode_change;
   logic                                     commit_apply;
@@ -148,13 +150,14 @@ module shm_vol_cfg
   // salts
   logic      [      DATA_W-1:0]             wsalt_lo_r;
   logic      [      DATA_W-1:0]             wsalt_hi_r;
-  logic      [      SALT_W-1:0]             wsalt_stage_r;
-  logic      [      WSALTS-1:0][SALT_W-1:0] wsalt_r;
-  logic                                     wsalt_sel_r;
-  logic                                     wsalt_pending_r;
-  logic                                     wsalt_pending_nxt;
-  logic                                     wsalt_write;
+  /* verilator lint_off UNUSEDSIGNAL */  // a salt stage needs no compare, and its apply strobe no logic
+  logic      [      SALT_W-1:0]             wsalt_staged;
   logic                                     wsalt_apply;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [      WSALTS-1:0][SALT_W-1:0] wsalt;
+  logic                                     wsalt_sel;
+  logic                                     wsalt_pending;
+  logic                                     wsalt_write;
   logic      [      DATA_W-1:0]             psalt_lo_r;
   logic      [      DATA_W-1:0]             psalt_hi_r;
   logic      [ PSALT_GEN_W-1:0]             psalt_gen_r;
@@ -250,11 +253,11 @@ module shm_vol_cfg
       .o_read_data           (read_data),
       .o_read_error          (read_error),
       .i_init_done           (i_init_done),
-      .i_commit_pending      (commit_pending_r),
-      .i_wsalt_pending       (wsalt_pending_r),
+      .i_commit_pending      (commit_pending),
+      .i_wsalt_pending       (wsalt_pending),
       .i_op_busy             (op_busy_r),
       .i_op_done             (op_done_r),
-      .i_bank                (bank_r),
+      .i_bank                (bank),
       .i_sticky              (sticky_r),
       .i_shadow              (shadow_r),
       .i_active              (active),
@@ -334,63 +337,37 @@ module shm_vol_cfg
   end
 
   // commit
-  assign active = bank_cfg_r[bank_r];
   assign commit_write = write_ctrl && wdata[0];
-  assign commit_mode_change = (staging_r.direction != active.direction) ||
-      (staging_r.metric != active.metric) || (staging_r.v4_len != active.v4_len) ||
-      (staging_r.v6_len != active.v6_len);
+  assign commit_mode_change = (staging.direction != active.direction) ||
+      (staging.metric != active.metric) || (staging.v4_len != active.v4_len) ||
+      (staging.v6_len != active.v6_len);
 
   // a key or metric change must also wait for a tick, so the new window starts on it
-  assign commit_apply = commit_pending_r && !i_bank_inflight[!bank_r] &&
-      (!commit_mode_change || i_ms_tick);
-  assign commit_pending_nxt = (commit_pending_r && !commit_apply) || commit_write;
+  assign commit_ready = !i_bank_inflight[!bank] && (!commit_mode_change || i_ms_tick);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      commit_pending_r <= 1'b0;
-      bank_r <= 1'b0;
-    end else begin
-      commit_pending_r <= commit_pending_nxt;
-      bank_r <= bank_r ^ commit_apply;
-    end
-  end
+  shm_bank_commit #(
+      .WIDTH($bits(cfg_bank_t)),
+      .RESET(BANK_RESET)
+  ) u_commit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_stage     (commit_write),
+      .i_stage_data(shadow_r),
+      .i_apply_ok  (commit_ready),
+      .o_pending   (commit_pending),
+      .o_apply     (commit_apply),
+      .o_staged    (staging),
+      .o_sel       (bank),
+      .o_bank      (bank_cfg)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      staging_r <= BANK_RESET;
-    end else if (commit_write) begin
-      staging_r <= shadow_r;
-    end
-  end
-
-  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_bank
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        bank_cfg_r[b] <= BANK_RESET;
-      end else if (commit_apply && (bank_r != 1'(b))) begin
-        bank_cfg_r[b] <= staging_r;
-      end
-    end
-  end
-
-  assign o_bank_cfg = bank_cfg_r;
-  assign o_bank = bank_r;
+  assign active = bank_cfg[bank];
+  assign o_bank_cfg = bank_cfg;
+  assign o_bank = bank;
   assign o_mode_flip = commit_apply && commit_mode_change;
 
   // window salt
   assign wsalt_write = write_ctrl && wdata[1];
-  assign wsalt_apply = wsalt_pending_r && i_window_end;
-  assign wsalt_pending_nxt = (wsalt_pending_r && !i_window_end) || wsalt_write;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wsalt_pending_r <= 1'b0;
-      wsalt_sel_r <= 1'b0;
-    end else begin
-      wsalt_pending_r <= wsalt_pending_nxt;
-      wsalt_sel_r <= wsalt_sel_r ^ wsalt_apply;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -406,27 +383,23 @@ module shm_vol_cfg
     end
   end
 
-  // a stage written in a window-end cycle is kept for the next end, after the older stage is applied
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wsalt_stage_r <= '0;
-    end else if (wsalt_write) begin
-      wsalt_stage_r <= {wsalt_hi_r, wsalt_lo_r};
-    end
-  end
+  shm_bank_commit #(
+      .WIDTH(SALT_W)
+  ) u_wsalt (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_stage     (wsalt_write),
+      .i_stage_data({wsalt_hi_r, wsalt_lo_r}),
+      .i_apply_ok  (i_window_end),
+      .o_pending   (wsalt_pending),
+      .o_apply     (wsalt_apply),
+      .o_staged    (wsalt_staged),
+      .o_sel       (wsalt_sel),
+      .o_bank      (wsalt)
+  );
 
-  for (genvar s = 0; s < WSALTS; s++) begin : g_wsalt
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        wsalt_r[s] <= '0;
-      end else if (wsalt_apply && (wsalt_sel_r != 1'(s))) begin
-        wsalt_r[s] <= wsalt_stage_r;
-      end
-    end
-  end
-
-  assign o_wsalt = wsalt_r;
-  assign o_wsalt_sel = wsalt_sel_r;
+  assign o_wsalt = wsalt;
+  assign o_wsalt_sel = wsalt_sel;
 
   // policer salt
   assign psalt_write = write_psalt_lo || write_psalt_hi;
@@ -589,9 +562,9 @@ module shm_vol_cfg
   a_mode_flip_on_tick :
   assert property (o_mode_flip |-> i_ms_tick);
   a_flip_needs_commit :
-  assert property (!commit_pending_r |=> $stable(o_bank));
+  assert property (!commit_pending |=> $stable(o_bank));
   a_commit_write_not_pending :
-  assert property (commit_write |-> !commit_pending_r);
+  assert property (commit_write |-> !commit_pending);
 
   // software ops
   a_sw_cmd_stable :

@@ -273,7 +273,7 @@ bind shm_age shm_cover_age u_cover (
 bind shm_cfg shm_cover_cfg u_cover (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_commit_waits(commit_pending_r && i_bank_inflight[!bank_r]),
+    .i_commit_waits(commit_pending && i_bank_inflight[!bank]),
     .i_mode_flip   (o_mode_flip),
     .i_wsalt_apply (wsalt_apply)
 );

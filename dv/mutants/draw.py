@@ -23,6 +23,7 @@ UNITS = {
     "rtl/shm_sweep.sv": "top:all",
     "rtl/shm_age.sv": "top:all",
     "rtl/shm_axil_slave.sv": "top:all",
+    "rtl/shm_bank_commit.sv": "top:all",
     "rtl/shm_cfg_bus.sv": "top:all",
     "rtl/shm_cfg.sv": "top:all",
     "rtl/shm_evt.sv": "top:all",

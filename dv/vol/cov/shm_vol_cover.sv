@@ -254,7 +254,7 @@ bind shm_vol_top shm_vol_cover u_cover (
 bind shm_vol_cfg shm_vol_cover_cfg u_cover (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_wsalt_pending(wsalt_pending_r),
+    .i_wsalt_pending(wsalt_pending),
     .i_window_end   (i_window_end)
 );
 

@@ -317,16 +317,15 @@ and corner are in `doc/synthesis.rst`.
   by the scenario `expired_beside_free` and the `vol_decide` proof.
 - Light-prefix estimates on the detection trace peak at 30 to 34 against a
   threshold of 50, so the light-prefix figure is far from its limit.
-- Some logic still repeats between the blocks: the configuration bank
-  commit and window-salt staging of `shm_cfg` and `shm_vol_cfg` (about 90
-  lines) and their salt generation counter, the table forwarding of `shm_bl`
-  and `shm_vol_pol` and of `shm_sketch` and `shm_vol_cms` (one scheme on
-  different row types and rules), and the pipeline skeleton of the two tops
-  (stage registers, in-flight counts, sequence counter) with its
+- Some logic still repeats between the blocks: the salt generation counter
+  of `shm_cfg` and `shm_vol_cfg`, the software op handshake (busy, pending
+  and done flags) of the three configuration units, the table forwarding of
+  `shm_bl` and `shm_vol_pol` and of `shm_sketch` and `shm_vol_cms` (one
+  scheme on different row types and rules), and the pipeline skeleton of the
+  two tops (stage registers, in-flight counts, sequence counter) with its
   simulation-only verdict order and latency checks, which is built on each
-  block's own item type. A shared bank commit and salt stage module
-  was not built because both blocks' suites and commit proofs would have to
-  run again.
+  block's own item type. The configuration bank commit and the window-salt
+  stage are one shared module, `shm_bank_commit`.
 - At full size the release-bound checkers of both blocks
   (`formal/shm_shadow.sv`, `formal/vol/shm_vol_shadow.sv`) visit 16 sets a
   cycle, so a late release is reported up to 63 cycles (meter 15) after the
