@@ -16,6 +16,7 @@ rtl/shm_verdict_out.sv
 rtl/shm_verdict_check.sv
 rtl/shm_age.sv
 rtl/shm_axil_slave.sv
+rtl/shm_bank_commit.sv
 rtl/shm_cfg_bus.sv
 rtl/shm_cfg.sv
 rtl/shm_evt.sv
