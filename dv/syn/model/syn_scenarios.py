@@ -1388,6 +1388,76 @@ def refresh_rule(b, idle_ms=800, close_ms=400):
     b.reads(["OCCUPANCY"], at + 20)
 
 
+
+@generator
+def fuzz(b, flows=9, cycles=6000, busy=0.85, sw_every=150, inc=250_000):
+    """Random headers of a few flows in almost every cycle, with timeouts short enough that entries
+    expire, are reused and are replaced while scan ops and software ops take the free cycles. Every
+    item of a flow meets the items in flight on its own sets at every distance."""
+    services = [{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81},
+                {"mode": MODE_BYPASS, "port_lo": 82, "port_hi": 82}]
+    start = b.setup(services=services, inc=inc, HANDSHAKE_MS=40, IDLE_MS=60, CLOSE_MS=30, SCAN_INTERVAL=4)
+    rng = b.rng
+    table = []
+    for index in range(flows):
+        conn = b.connection(f"f{index}", start, server=rng.randrange(1, 4))
+        conn.server_port = 80 if index % 3 else 80 + (index // 3) % 3
+        isn = rng.getrandbits(32)
+        options = [(1460, 7, True), (536, None, False)]
+        cookies = [b.cookie(conn, isn, 0, *option) for option in options]
+        table.append((conn, isn, cookies, rng.getrandbits(32)))
+    at = start
+    next_sw = start + sw_every
+    while at < start + cycles:
+        if at >= next_sw:
+            conn, isn, cookies, server_isn = rng.choice(table)
+            op = rng.choice([1, 1, 2, 2, 3])
+            command = sw_op(b, op, raw_tuple(conn), at, value=rng.getrandbits(32), learned=rng.random() < 0.3)
+            op_results(b, command + 26)
+            b.reads(["OCCUPANCY", "CNT_REFUSED"], command + 30)
+            next_sw = command + sw_every
+        if rng.random() < busy:
+            conn, isn, cookies, server_isn = rng.choice(table)
+            cookie = rng.choice(cookies)
+            kind = rng.randrange(12)
+            inside = kind >= 7
+            if kind == 0:
+                packet = b.packet(conn, SYN, isn, mss=1460, wscale=7, sack_ok=True)
+            elif kind in (1, 2):
+                packet = b.packet(conn, ACK, isn + 1, cookie + 1)
+            elif kind == 3:
+                packet = b.packet(conn, ACK | PSH, isn + 1 + rng.randrange(0, 3000), cookie + 1 + rng.randrange(0, 3000))
+            elif kind == 4:
+                packet = b.packet(conn, ACK | FIN, isn + 1, cookie + 1 + rng.randrange(0, 3000))
+            elif kind == 5:
+                packet = b.packet(conn, RST, isn + 1)
+            elif kind == 6:
+                packet = b.packet(conn, rng.choice([FIN, SYN | ACK, 0]), isn + 1, 0)
+            elif kind == 7:
+                packet = b.packet(conn, SYN | ACK, server_isn, isn + 1, inbound=False)
+            elif kind in (8, 9):
+                packet = b.packet(conn, ACK | PSH, server_isn + 1, isn + 1, inbound=False)
+            elif kind == 10:
+                packet = b.packet(conn, ACK | FIN, server_isn + 1, isn + 1, inbound=False)
+            else:
+                packet = b.packet(conn, RST, server_isn + 1, 0, inbound=False)
+            b.raw(at, packet, inside)
+        at += 1
+    b.reads(["OCCUPANCY", "CNT_HEADERS", "CNT_REFUSED", "CNT_OPENED", "CNT_ESTABLISHED", "CNT_LEARNED"],
+            start + cycles + 400)
+
+    def check(result):
+        seen = set(reasons_of(result))
+        for reason in ("cookie valid", "established", "tracked", "learned", "reused", "client reset",
+                       "server reset"):
+            expect(reason in seen, f"no verdict with reason {reason}")
+        causes = {r["cause"] for r in records(result, REC_RELEASE)}
+        # a full-size pass takes longer than the run, so only the small table shows scan releases
+        wanted = {0, 1, 2, 7} if b.prof.sets == 1 else {5, 7}
+        expect(wanted <= causes, f"release causes {sorted(causes)}")
+    b.check(check)
+
+
 def build(case):
     name = case["name"]
     builder = Builder(name, case.get("profile", "full"), case.get("seed", 1))
