@@ -165,3 +165,117 @@ class VerdictPort:
 
     def __len__(self):
         return len(self.fifo)
+
+
+class StimulusIntake:
+    """The stimulus lines of the shared testbench as a cycle model takes them. A request belongs to the
+    segment after the last RST line above it."""
+
+    def parse(self, lines):
+        self.times = []
+        self.desc_q = deque()
+        self.vr = []
+        self.er = []
+        self.writes = deque()
+        self.reads = deque()
+        self.resets = []
+        self.end_line = None
+        self.segment_count = 0
+        for line in lines:
+            self.add_line(line)
+        for name in ("times", "vr", "er", "resets"):
+            seq = getattr(self, name)
+            if [x[0] for x in seq] != sorted(x[0] for x in seq):
+                raise ValueError(f"{name} lines not sorted")
+
+    def add_line(self, line):
+        """Takes one line. A closed-loop generator may add lines for the current cycle or later while
+        the model runs."""
+        tag = line[0]
+        segment = self.segment_count
+        if tag == "T":
+            self.times.append((line[1], line[2] & M64, line[3]))
+        elif tag == "H":
+            self.desc_q.append((line[1], line[2], segment))
+        elif tag == "VR":
+            self.vr.append((line[1], line[2]))
+        elif tag == "ER":
+            self.er.append((line[1], line[2]))
+        elif tag == "W":
+            strb = line[4] if len(line) > 4 else 0xF
+            self.writes.append((line[1], line[2], line[3], strb, segment))
+        elif tag == "RD":
+            self.reads.append((line[1], line[2], segment))
+        elif tag == "RST":
+            self.resets.append((line[1], line[2]))
+            self.segment_count += 1
+        elif tag == "END":
+            self.end_line = line[1]
+        elif tag != "#":
+            raise ValueError(f"unknown stimulus line {line!r}")
+
+    def drop_before(self, segment):
+        """Requests listed above a reset line are dropped, presented or not."""
+        for queue in (self.desc_q, self.writes, self.reads):
+            while queue and queue[0][-1] < segment:
+                queue.popleft()
+
+    def last_stim_cycle(self):
+        cycles = [0]
+        for seq in (self.times, self.desc_q, self.vr, self.er, self.writes, self.reads):
+            if seq:
+                cycles.append(seq[-1][0])
+        for cycle, length in self.resets:
+            cycles.append(cycle + length)
+        return max(cycles)
+
+    def time_at(self, cycle):
+        while self.time_idx + 1 < len(self.times) and self.times[self.time_idx + 1][0] <= cycle:
+            self.time_idx += 1
+        if self.time_idx < 0 or self.times[self.time_idx][0] > cycle:
+            return 0
+        start, ns, inc = self.times[self.time_idx]
+        return (ns + (cycle - start) * inc) & M64
+
+
+class RegisterPort:
+    """Timing of the shared AXI4-Lite slave as the testbench drives it: one read and one write at a time,
+    the response in the next cycle, and the next request presented in the cycle after the response."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.r_due = None
+        self.b_due = None
+        self.hold_off()
+
+    def hold_off(self):
+        self.read_ready = 0
+        self.write_ready = 0
+
+    def respond(self, cycle, out):
+        if self.r_due is not None:
+            out.append(self.r_due)
+            self.r_due = None
+            self.read_ready = cycle + 1
+        if self.b_due is not None:
+            out.append(self.b_due)
+            self.b_due = None
+            self.write_ready = cycle + 1
+
+    def take_read(self, reads, cycle):
+        if reads and max(reads[0][0], self.read_ready) <= cycle:
+            self.read_ready = 1 << 62
+            return reads.popleft()
+        return None
+
+    def take_write(self, writes, cycle):
+        if writes and max(writes[0][0], self.write_ready) <= cycle:
+            self.write_ready = 1 << 62
+            return writes.popleft()
+        return None
+
+    @property
+    def busy(self):
+        return self.r_due is not None or self.b_due is not None

@@ -1,9 +1,13 @@
+import os
+import sys
 from collections import deque
 
-from shm_params import PROFILES, REG, REG_NAME, ID_VALUE, FIELD_PORT, FIELD_PAIR, PORT_PROTOCOLS, REC_INSERT
-from shm_model import Item, Tables, M32
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-M64 = (1 << 64) - 1
+from cycle_parts import EventFifo, RegisterPort, ScanSchedule, StimulusIntake, TimeBase, VerdictPort  # noqa: E402
+from shm_params import PROFILES, REG, REG_NAME, ID_VALUE, FIELD_PORT, FIELD_PAIR, PORT_PROTOCOLS, REC_INSERT  # noqa: E402
+from shm_model import Item, Tables, M32  # noqa: E402
+
 
 READ_ONLY = {
     "ID", "STATUS", "ACTIVE_MODE", "ACTIVE_WINDOW_MS", "ACTIVE_THRESHOLD", "ACTIVE_BLOCK_MS",
@@ -77,7 +81,7 @@ class Result:
         self.stats = {}
 
 
-class CycleModel:
+class CycleModel(StimulusIntake):
     def __init__(self, prof, hasher, keep_items=False, watch=()):
         if isinstance(prof, str):
             prof = PROFILES[prof]
@@ -99,9 +103,8 @@ class CycleModel:
         self.pipe = {}
         self.worst = {}
         self.accepted_at = {}
-        self.vfifo = deque()
-        self.efifo = deque()
-        self.hold = False
+        self.verdict_port = VerdictPort(prof.vfifo_depth)
+        self.efifo = EventFifo(prof.efifo_depth)
         self.seq = 0
 
         self.shadow = {"MODE": 0x10, "WINDOW_MS": 1000, "THRESHOLD": prof.threshold_reset,
@@ -134,74 +137,25 @@ class CycleModel:
         self.sticky = 0
         self.landing = {}
 
-        self.ms = 0
-        self.boundary = 0
-        self.prev_time = 0
-        self.first = True
+        self.time_base = TimeBase(prof.ns_per_ms, prof.step_limit_ns)
         self.wcount = 0
         self.epoch = 0
 
-        self.scan_timer = 0
-        self.scan_pending = 0
-        self.last_scan = None
+        self.scan = ScanSchedule(prof.scan_gap, prof.scan_pending_max)
         self.sk_ptr = 0
         self.bl_ptr = 0
         self.age_cur = 0
         self.age_prev = 0
+        self.port = RegisterPort()
+
+    @property
+    def ms(self):
+        return self.time_base.ms
 
         self.b_due = None
         self.r_due = None
 
     # stimulus
-
-    def parse(self, lines):
-        self.times = []
-        self.desc_q = deque()
-        self.vr = []
-        self.er = []
-        self.writes = deque()
-        self.reads = deque()
-        self.resets = []
-        self.end_line = None
-        # a request belongs to the segment after the last RST line above it
-        segment = 0
-        for line in lines:
-            tag = line[0]
-            if tag == "T":
-                self.times.append((line[1], line[2] & M64, line[3]))
-            elif tag == "H":
-                self.desc_q.append((line[1], line[2], segment))
-            elif tag == "VR":
-                self.vr.append((line[1], line[2]))
-            elif tag == "ER":
-                self.er.append((line[1], line[2]))
-            elif tag == "W":
-                strb = line[4] if len(line) > 4 else 0xF
-                self.writes.append((line[1], line[2], line[3], strb, segment))
-            elif tag == "RD":
-                self.reads.append((line[1], line[2], segment))
-            elif tag == "RST":
-                self.resets.append((line[1], line[2]))
-                segment += 1
-            elif tag == "END":
-                self.end_line = line[1]
-            elif tag == "#":
-                pass
-            else:
-                raise ValueError(f"unknown stimulus line {line!r}")
-        for name in ("times", "vr", "er", "resets"):
-            seq = getattr(self, name)
-            if [x[0] for x in seq] != sorted(x[0] for x in seq):
-                raise ValueError(f"{name} lines not sorted")
-
-    def last_stim_cycle(self):
-        cycles = [0]
-        for seq in (self.times, self.desc_q, self.vr, self.er, self.writes, self.reads):
-            if seq:
-                cycles.append(seq[-1][0])
-        for cycle, length in self.resets:
-            cycles.append(cycle + length)
-        return max(cycles)
 
     # register reads
 
@@ -364,21 +318,6 @@ class CycleModel:
             else:
                 self.regs[action[1]] = action[2]
 
-    # time bus
-
-    def time_at(self, cycle):
-        while self.time_idx + 1 < len(self.times) and self.times[self.time_idx + 1][0] <= cycle:
-            self.time_idx += 1
-        if self.time_idx < 0 or self.times[self.time_idx][0] > cycle:
-            return 0
-        start, ns, inc = self.times[self.time_idx]
-        return (ns + (cycle - start) * inc) & M64
-
-    @staticmethod
-    def signed64(value):
-        value &= M64
-        return value - (1 << 64) if value >> 63 else value
-
     # items
 
     def new_item(self, kind, cycle):
@@ -434,8 +373,6 @@ class CycleModel:
         self.reset(0)
         reset_ranges = deque(self.resets)
         segment = 0
-        write_ready = 0
-        read_ready = 0
         desc_ready = 0
         vready = 1
         eready = 1
@@ -459,10 +396,9 @@ class CycleModel:
                     # requests listed above the reset line are dropped, presented or not
                     res.trace["reset"].append(cycle)
                     segment += 1
-                    for queue in (self.desc_q, self.writes, self.reads):
-                        while queue and queue[0][-1] < segment:
-                            queue.popleft()
-                    write_ready = read_ready = desc_ready = 0
+                    self.drop_before(segment)
+                    self.port.hold_off()
+                    desc_ready = 0
                 if cycle == start + length - 1:
                     reset_ranges.popleft()
                     self.reset(cycle + 1)
@@ -471,53 +407,33 @@ class CycleModel:
 
             k = cycle - self.base
             init_done = k >= prof.init_done_cycle
-            vstart = len(self.vfifo)
-            estart = len(self.efifo)
+            vstart = self.verdict_port.begin_cycle()
+            estart = self.efifo.begin_cycle()
             sticky_set = 0
             self.land(cycle)
             if self.watch:
                 self.sample(cycle)
 
             # register read, value at the start of the cycle
-            if self.r_due is not None:
-                res.axi.append(self.r_due)
-                self.r_due = None
-                read_ready = cycle + 1
-            if self.b_due is not None:
-                res.axi.append(self.b_due)
-                self.b_due = None
-                write_ready = cycle + 1
+            self.port.respond(cycle, res.axi)
             read_now = None
-            if self.reads and max(self.reads[0][0], read_ready) <= cycle:
-                _, addr, _ = self.reads.popleft()
-                resp, value = self.read_register(addr, cycle)
-                read_now = ("R", cycle + 1, resp, value, addr)
-                read_ready = 1 << 62
+            request = self.port.take_read(self.reads, cycle)
+            if request is not None:
+                resp, value = self.read_register(request[1], cycle)
+                read_now = ("R", cycle + 1, resp, value, request[1])
             write_action = None
-            if self.writes and max(self.writes[0][0], write_ready) <= cycle:
-                _, addr, data, strb, _ = self.writes.popleft()
+            request = self.port.take_write(self.writes, cycle)
+            if request is not None:
+                _, addr, data, strb, _ = request
                 resp, write_action = self.decide_write(cycle, addr, data, strb)
-                self.b_due = ("B", cycle + 1, resp)
-                write_ready = 1 << 62
+                self.port.b_due = ("B", cycle + 1, resp)
 
             # time base
-            tick = False
-            step = False
-            if self.first:
-                self.boundary = (time_ns + prof.ns_per_ms) & M64
-            else:
-                delta = self.signed64(time_ns - self.prev_time)
-                if delta < 0 or delta > prof.step_limit_ns:
-                    step = True
-                    self.boundary = (time_ns + prof.ns_per_ms) & M64
-                    self.count("CNT_TIME_STEP", cycle + 1)
-                    sticky_set |= 4
-                    res.trace["step"].append(cycle)
-                elif self.signed64(time_ns - self.boundary) >= 0:
-                    tick = True
-                    self.boundary = (self.boundary + prof.ns_per_ms) & M64
-            self.first = False
-            self.prev_time = time_ns
+            tick, step = self.time_base.sample(time_ns)
+            if step:
+                self.count("CNT_TIME_STEP", cycle + 1)
+                sticky_set |= 4
+                res.trace["step"].append(cycle)
 
             # commit and window end
             commit_apply = False
@@ -550,21 +466,17 @@ class CycleModel:
             if write_action is not None and write_action[0] == "bsalt" and item is not None and any(
                     record & 0xF == REC_INSERT for record in item.records):
                 write_action = None
-                self.b_due = ("B", cycle + 1, 2)
+                self.port.b_due = ("B", cycle + 1, 2)
 
             # S9 records, table writes, software result
             item = self.pipe.get(cycle - prof.record_stage)
-            if estart and eready:
-                res.events.append((cycle, self.efifo.popleft()))
+            record = self.efifo.pop(eready)
+            if record is not None:
+                res.events.append((cycle, record))
             if item is not None:
-                free = prof.efifo_depth - estart
-                for record in item.records:
-                    if free > 0:
-                        self.efifo.append(record)
-                        free -= 1
-                    else:
-                        self.count("CNT_EVT_LOSS", item.cycle + VISIBLE["CNT_EVT_LOSS"])
-                        sticky_set |= 1
+                for record in self.efifo.push(item.records):
+                    self.count("CNT_EVT_LOSS", item.cycle + VISIBLE["CNT_EVT_LOSS"])
+                    sticky_set |= 1
                 if item.kind == "sw":
                     self.op_status.update(item.result)
                     self.op_status["done"] = 1
@@ -573,21 +485,9 @@ class CycleModel:
             # S11 verdict port
             item = self.pipe.get(cycle - prof.verdict_latency)
             new_verdict = (item.cycle, item.verdict) if item is not None and item.kind == "hdr" else None
-            valid = False
-            if vstart:
-                valid = True
-                if vready:
-                    self.emit_verdict(cycle, self.vfifo.popleft())
-                if new_verdict is not None:
-                    self.vfifo.append(new_verdict)
-            elif new_verdict is not None:
-                valid = True
-                if vready:
-                    self.emit_verdict(cycle, new_verdict)
-                else:
-                    self.vfifo.append(new_verdict)
-            stall = valid and not vready
-            assert len(self.vfifo) <= prof.vfifo_depth, "verdict FIFO overflow"
+            sent = self.verdict_port.step(new_verdict, vready)
+            if sent is not None:
+                self.emit_verdict(cycle, sent)
 
             # S0 arbitration
             injected = None
@@ -597,7 +497,7 @@ class CycleModel:
                 injected.init_row = k
             elif init_done:
                 in_flight = sum(self.accepted_at.get(cycle - d, 0) for d in range(1, prof.pipe_last + 1))
-                tready = (not self.hold) and vstart + in_flight < prof.vfifo_depth
+                tready = (not self.verdict_port.hold) and vstart + in_flight < prof.vfifo_depth
                 presented = self.desc_q and max(self.desc_q[0][0], desc_ready) <= cycle
                 if tready and presented:
                     _, desc, _ = self.desc_q.popleft()
@@ -619,13 +519,13 @@ class CycleModel:
                         injected.worst = 2
                         self.op_pending = False
                         res.trace["sw"].append(cycle)
-                    elif self.scan_pending and (self.last_scan is None or cycle - self.last_scan >= prof.scan_gap):
+                    elif self.scan.ready(cycle):
                         injected = self.new_item("scan", cycle)
                         injected.scan_bl = room + 4 <= prof.efifo_maint_limit
                         injected.bl_ptr = self.bl_ptr
                         injected.worst = 4 if injected.scan_bl else 0
                         scan_injected = True
-                        self.last_scan = cycle
+                        self.scan.taken(cycle)
                         res.trace["scan"].append((cycle, injected.sweep_pos,
                                                   injected.bl_ptr if injected.scan_bl else None, room))
             if injected is not None:
@@ -636,13 +536,13 @@ class CycleModel:
 
             # end of cycle: register read and write
             if read_now is not None:
-                self.r_due = read_now
+                self.port.r_due = read_now
             if write_action is not None:
                 self.apply_write(cycle, write_action)
 
             # end of cycle: time base and windows
+            self.time_base.end_cycle()
             if tick:
-                self.ms = (self.ms + 1) & M32
                 res.trace["tick"].append(cycle)
             if window_end:
                 res.trace["window_end"].append(cycle)
@@ -673,12 +573,8 @@ class CycleModel:
                     self.bl_ptr = (self.bl_ptr + 1) % prof.bl_sets
 
             # end of cycle: scan timer
-            if init_done:
-                due = self.scan_timer + 1 >= self.banks[self.active].scan_interval
-                self.scan_timer = 0 if due else self.scan_timer + 1
-                if self.scan_pending and not scan_injected:
-                    self.count("CNT_SCAN_WAIT", cycle + 1)
-                self.scan_pending = min(prof.scan_pending_max, self.scan_pending + due - scan_injected)
+            if init_done and self.scan.end_cycle(self.banks[self.active].scan_interval, scan_injected):
+                self.count("CNT_SCAN_WAIT", cycle + 1)
 
             # end of cycle: commit
             if commit_apply:
@@ -688,7 +584,7 @@ class CycleModel:
                 res.trace["commit"].append(cycle)
 
             self.sticky |= sticky_set
-            self.hold = stall or (self.hold and vstart != 0)
+            self.verdict_port.end_cycle()
 
             # retire
             self.pipe.pop(cycle - prof.pipe_last, None)
@@ -696,8 +592,8 @@ class CycleModel:
             self.accepted_at.pop(cycle - prof.pipe_last, None)
 
             if auto_end:
-                busy = (self.pipe or self.vfifo or (self.efifo and eready) or self.desc_q or self.writes
-                        or self.reads or self.b_due or self.r_due or self.op_pending or self.op_busy or self.landing
+                busy = (self.pipe or len(self.verdict_port) or (len(self.efifo) and eready) or self.desc_q
+                        or self.writes or self.reads or self.port.busy or self.op_pending or self.op_busy or self.landing
                         or reset_ranges or cycle < last_stim)
                 if busy:
                     quiet_since = None

@@ -1,10 +1,9 @@
-from collections import deque
 from dataclasses import dataclass
 
 import syn_sip
-from cycle_parts import EventFifo, ScanSchedule, TimeBase, VerdictPort
+from cycle_parts import EventFifo, RegisterPort, ScanSchedule, StimulusIntake, TimeBase, VerdictPort
 from syn_params import (
-    PROFILES, M16, M32, M64, ID_VALUE, REG, COUNTERS, DROP_COUNTERS, DROP_REASONS, REASONS,
+    PROFILES, M16, M32, ID_VALUE, REG, COUNTERS, DROP_COUNTERS, DROP_REASONS, REASONS,
     HANDSHAKE_MS_RESET, IDLE_MS_RESET, CLOSE_MS_RESET, GRACE_MS_RESET, SLOT_SEC_RESET, SCAN_INTERVAL_RESET,
     MSS_TABLE_RESET, SVC_ADVERTISE_RESET, MODE_LEARN, MODE_PROTECT, PROTO_TCP, FIN, SYN, RST, ACK,
     ROW_IN_SYN, ROW_IN_ACK, ROW_IN_RST, ROW_IN_OTHER, ROW_OUT_SYNACK, ROW_OUT_RST, ROW_OUT_OTHER, ROW_NONE,
@@ -245,7 +244,7 @@ class Result:
         self.end = None
 
 
-class CycleModel:
+class CycleModel(StimulusIntake):
     def __init__(self, prof):
         if isinstance(prof, str):
             prof = PROFILES[prof]
@@ -302,67 +301,7 @@ class CycleModel:
         self.clear_requested = False
         self.clear_running = False
 
-        self.b_due = None
-        self.r_due = None
-
-    # stimulus
-
-    def parse(self, lines):
-        self.times = []
-        self.desc_q = deque()
-        self.vr = []
-        self.er = []
-        self.writes = deque()
-        self.reads = deque()
-        self.resets = []
-        self.end_line = None
-        segment = 0
-        for line in lines:
-            self.add_line(line, segment)
-            if line[0] == "RST":
-                segment += 1
-        self.segment_count = segment
-
-    def add_line(self, line, segment=None):
-        """Takes one stimulus line. A closed-loop generator adds lines while the model runs."""
-        if segment is None:
-            segment = self.segment_count
-        tag = line[0]
-        if tag == "T":
-            self.times.append((line[1], line[2] & M64, line[3]))
-        elif tag == "H":
-            self.desc_q.append((line[1], line[2], segment))
-        elif tag == "VR":
-            self.vr.append((line[1], line[2]))
-        elif tag == "ER":
-            self.er.append((line[1], line[2]))
-        elif tag == "W":
-            self.writes.append((line[1], line[2], line[3], line[4] if len(line) > 4 else 0xF, segment))
-        elif tag == "RD":
-            self.reads.append((line[1], line[2], segment))
-        elif tag == "RST":
-            self.resets.append((line[1], line[2]))
-        elif tag == "END":
-            self.end_line = line[1]
-        else:
-            raise ValueError(f"unknown stimulus line {line!r}")
-
-    def last_stim_cycle(self):
-        cycles = [0]
-        for seq in (self.times, self.desc_q, self.vr, self.er, self.writes, self.reads):
-            if seq:
-                cycles.append(seq[-1][0])
-        for cycle, length in self.resets:
-            cycles.append(cycle + length)
-        return max(cycles)
-
-    def time_at(self, cycle):
-        while self.time_idx + 1 < len(self.times) and self.times[self.time_idx + 1][0] <= cycle:
-            self.time_idx += 1
-        if self.time_idx < 0 or self.times[self.time_idx][0] > cycle:
-            return 0
-        start, ns, inc = self.times[self.time_idx]
-        return (ns + (cycle - start) * inc) & M64
+        self.port = RegisterPort()
 
     # registers
 
@@ -631,7 +570,7 @@ class CycleModel:
         self.time_idx = -1
         self.reset(0)
         segment = 0
-        write_ready = read_ready = desc_ready = 0
+        desc_ready = 0
         vready = eready = 1
         vr_idx = er_idx = 0
         quiet_since = None
@@ -655,10 +594,9 @@ class CycleModel:
                 if cycle == start:
                     res.trace["reset"].append(cycle)
                     segment += 1
-                    for queue in (self.desc_q, self.writes, self.reads):
-                        while queue and queue[0][-1] < segment:
-                            queue.popleft()
-                    write_ready = read_ready = desc_ready = 0
+                    self.drop_before(segment)
+                    self.port.hold_off()
+                    desc_ready = 0
                 if cycle == start + length - 1:
                     self.resets.pop(0)
                     self.reset(cycle + 1)
@@ -675,26 +613,18 @@ class CycleModel:
                 self.land(cycle)
 
             # register read and write, decided with the state at the start of the cycle
-            if self.r_due is not None:
-                res.axi.append(self.r_due)
-                self.r_due = None
-                read_ready = cycle + 1
-            if self.b_due is not None:
-                res.axi.append(self.b_due)
-                self.b_due = None
-                write_ready = cycle + 1
+            self.port.respond(cycle, res.axi)
             read_now = None
-            if self.reads and max(self.reads[0][0], read_ready) <= cycle:
-                _, addr, _ = self.reads.popleft()
-                resp, value = self.read_register(addr, cycle)
-                read_now = ("R", cycle + 1, resp, value, addr)
-                read_ready = 1 << 62
+            request = self.port.take_read(self.reads, cycle)
+            if request is not None:
+                resp, value = self.read_register(request[1], cycle)
+                read_now = ("R", cycle + 1, resp, value, request[1])
             write_action = None
-            if self.writes and max(self.writes[0][0], write_ready) <= cycle:
-                _, addr, data, strb, _ = self.writes.popleft()
+            request = self.port.take_write(self.writes, cycle)
+            if request is not None:
+                _, addr, data, strb, _ = request
                 resp, write_action = self.decide_write(addr, data, strb, cycle)
-                self.b_due = ("B", cycle + 1, resp)
-                write_ready = 1 << 62
+                self.port.b_due = ("B", cycle + 1, resp)
 
             # time base
             tick, step = self.time_base.sample(time_ns)
@@ -777,7 +707,7 @@ class CycleModel:
 
             # end of cycle: register read and write
             if read_now is not None:
-                self.r_due = read_now
+                self.port.r_due = read_now
             if write_action is not None:
                 self.apply_write(cycle, write_action)
 
@@ -824,7 +754,7 @@ class CycleModel:
             if auto_end:
                 busy = (any(item.kind in ("hdr", "sw") for item in pipe.values()) or len(self.verdict_port)
                         or (len(self.efifo) and eready) or self.desc_q or self.writes or self.reads
-                        or self.b_due or self.r_due or self.op_pending or self.op_busy
+                        or self.port.busy or self.op_pending or self.op_busy
                         or self.resets or cycle < self.last_stim_cycle() or (hook is not None and hook.busy()))
                 if busy:
                     quiet_since = None

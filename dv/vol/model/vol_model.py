@@ -4,9 +4,9 @@ from collections import deque
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 
-from cycle_parts import EventFifo, ScanSchedule, TimeBase, VerdictPort  # noqa: E402
+from cycle_parts import EventFifo, RegisterPort, ScanSchedule, StimulusIntake, TimeBase, VerdictPort  # noqa: E402
 from vol_params import (
-    PROFILES, M32, M64, ID_VALUE, MODE_RESET, WINDOW_MS_RESET, HOLD_MS_RESET, SCAN_INTERVAL_RESET, RATE_RESET,
+    PROFILES, M32, ID_VALUE, MODE_RESET, WINDOW_MS_RESET, HOLD_MS_RESET, SCAN_INTERVAL_RESET, RATE_RESET,
     TOLERANCE_RESET, ACTION_RESET, REC_INSERT, REC_RELEASE, RSN_CONFORM, RSN_EXCEED, RSN_DETECTED,
     register_map, profile_reg,
 )
@@ -84,7 +84,7 @@ class Result:
         self.stats = {}
 
 
-class CycleModel:
+class CycleModel(StimulusIntake):
     def __init__(self, prof, hasher, keep_items=False):
         if isinstance(prof, str):
             prof = PROFILES[prof]
@@ -149,8 +149,7 @@ class CycleModel:
         self.age_cur = 0
         self.age_prev = 0
 
-        self.b_due = None
-        self.r_due = None
+        self.port = RegisterPort()
 
     @property
     def ms(self):
@@ -162,55 +161,6 @@ class CycleModel:
 
     def staged_bank(self):
         return Bank(self.shadow, self.profile_shadow)
-
-    # stimulus
-
-    def parse(self, lines):
-        self.times = []
-        self.desc_q = deque()
-        self.vr = []
-        self.er = []
-        self.writes = deque()
-        self.reads = deque()
-        self.resets = []
-        self.end_line = None
-        # a request belongs to the segment after the last RST line above it
-        segment = 0
-        for line in lines:
-            tag = line[0]
-            if tag == "T":
-                self.times.append((line[1], line[2] & M64, line[3]))
-            elif tag == "H":
-                self.desc_q.append((line[1], line[2], segment))
-            elif tag == "VR":
-                self.vr.append((line[1], line[2]))
-            elif tag == "ER":
-                self.er.append((line[1], line[2]))
-            elif tag == "W":
-                strb = line[4] if len(line) > 4 else 0xF
-                self.writes.append((line[1], line[2], line[3], strb, segment))
-            elif tag == "RD":
-                self.reads.append((line[1], line[2], segment))
-            elif tag == "RST":
-                self.resets.append((line[1], line[2]))
-                segment += 1
-            elif tag == "END":
-                self.end_line = line[1]
-            else:
-                raise ValueError(f"unknown stimulus line {line!r}")
-        for name in ("times", "vr", "er", "resets"):
-            seq = getattr(self, name)
-            if [x[0] for x in seq] != sorted(x[0] for x in seq):
-                raise ValueError(f"{name} lines not sorted")
-
-    def last_stim_cycle(self):
-        cycles = [0]
-        for seq in (self.times, self.desc_q, self.vr, self.er, self.writes, self.reads):
-            if seq:
-                cycles.append(seq[-1][0])
-        for cycle, length in self.resets:
-            cycles.append(cycle + length)
-        return max(cycles)
 
     # register reads
 
@@ -401,16 +351,6 @@ class CycleModel:
             else:
                 self.regs[name] = action[2]
 
-    # time bus
-
-    def time_at(self, cycle):
-        while self.time_idx + 1 < len(self.times) and self.times[self.time_idx + 1][0] <= cycle:
-            self.time_idx += 1
-        if self.time_idx < 0 or self.times[self.time_idx][0] > cycle:
-            return 0
-        start, ns, inc = self.times[self.time_idx]
-        return (ns + (cycle - start) * inc) & M64
-
     # items
 
     def new_item(self, kind, cycle):
@@ -470,8 +410,6 @@ class CycleModel:
         self.reset(0)
         reset_ranges = deque(self.resets)
         segment = 0
-        write_ready = 0
-        read_ready = 0
         desc_ready = 0
         vready = 1
         eready = 1
@@ -496,10 +434,9 @@ class CycleModel:
                     # requests listed above the reset line are dropped, presented or not
                     res.trace["reset"].append(cycle)
                     segment += 1
-                    for queue in (self.desc_q, self.writes, self.reads):
-                        while queue and queue[0][-1] < segment:
-                            queue.popleft()
-                    write_ready = read_ready = desc_ready = 0
+                    self.drop_before(segment)
+                    self.port.hold_off()
+                    desc_ready = 0
                 if cycle == start + length - 1:
                     reset_ranges.popleft()
                     self.reset(cycle + 1)
@@ -516,26 +453,18 @@ class CycleModel:
                 self.land(cycle)
 
             # register read, value at the start of the cycle
-            if self.r_due is not None:
-                res.axi.append(self.r_due)
-                self.r_due = None
-                read_ready = cycle + 1
-            if self.b_due is not None:
-                res.axi.append(self.b_due)
-                self.b_due = None
-                write_ready = cycle + 1
+            self.port.respond(cycle, res.axi)
             read_now = None
-            if self.reads and max(self.reads[0][0], read_ready) <= cycle:
-                _, addr, _ = self.reads.popleft()
-                resp, value = self.read_register(addr, cycle)
-                read_now = ("R", cycle + 1, resp, value, addr)
-                read_ready = 1 << 62
+            request = self.port.take_read(self.reads, cycle)
+            if request is not None:
+                resp, value = self.read_register(request[1], cycle)
+                read_now = ("R", cycle + 1, resp, value, request[1])
             write_action = None
-            if self.writes and max(self.writes[0][0], write_ready) <= cycle:
-                _, addr, data, strb, _ = self.writes.popleft()
+            request = self.port.take_write(self.writes, cycle)
+            if request is not None:
+                _, addr, data, strb, _ = request
                 resp, write_action = self.decide_write(addr, data, strb)
-                self.b_due = ("B", cycle + 1, resp)
-                write_ready = 1 << 62
+                self.port.b_due = ("B", cycle + 1, resp)
 
             # time base
             tick, step = self.time_base.sample(time_ns)
@@ -570,7 +499,7 @@ class CycleModel:
             # policer salt write against an S8 store
             if write_action is not None and write_action[0] == "psalt" and item is not None and item.store:
                 write_action = None
-                self.b_due = ("B", cycle + 1, 2)
+                self.port.b_due = ("B", cycle + 1, 2)
 
             # S9 records and software result
             item = pipe.get(cycle - prof.record_stage)
@@ -643,7 +572,7 @@ class CycleModel:
 
             # end of cycle: register read and write
             if read_now is not None:
-                self.r_due = read_now
+                self.port.r_due = read_now
             if write_action is not None:
                 self.apply_write(cycle, write_action)
 
@@ -702,7 +631,7 @@ class CycleModel:
 
             if auto_end:
                 busy = (pipe or len(self.verdict_port) or (len(self.efifo) and eready) or self.desc_q or self.writes
-                        or self.reads or self.b_due or self.r_due or self.op_pending or self.op_busy or self.landing
+                        or self.reads or self.port.busy or self.op_pending or self.op_busy or self.landing
                         or reset_ranges or cycle < last_stim)
                 if busy:
                     quiet_since = None
