@@ -122,3 +122,49 @@ def write_files(folder, name, profile, lines, result, notes=(), desc_digits=88, 
                 handle.write(f"B {entry[1]} {entry[2]}\n")
             else:
                 handle.write(f"R {entry[1]} {entry[2]} {entry[3]:x}\n")
+
+
+class ScenarioBuilder:
+    """Writes the stimulus of one scenario. Register writes and reads each follow the one before, two
+    cycles apart at the least, as the testbench presents them."""
+
+    def __init__(self, stim):
+        self.stim = stim
+        self.wnext = 0
+        self.rnext = 0
+
+    def address(self, reg):
+        return reg
+
+    def note(self, text):
+        self.stim.note(text)
+
+    def time(self, cycle, ns, inc):
+        self.stim.t(cycle, ns & ((1 << 64) - 1), inc)
+
+    def ready(self, cycle, verdict=None, event=None):
+        if verdict is not None:
+            self.stim.vr(cycle, verdict)
+        if event is not None:
+            self.stim.er(cycle, event)
+
+    def header(self, cycle, desc):
+        self.stim.h(cycle, desc)
+
+    def write(self, reg, data, at=0, strb=0xF):
+        cycle = max(at, self.wnext)
+        self.stim.w(cycle, self.address(reg), data, strb)
+        self.wnext = cycle + 2
+        return cycle
+
+    def read(self, reg, at=0):
+        cycle = max(at, self.rnext)
+        self.stim.rd(cycle, self.address(reg))
+        self.rnext = cycle + 2
+        return cycle
+
+    def reads(self, regs, at=0):
+        cycle = None
+        for reg in regs:
+            cycle = self.read(reg, at)
+        return cycle

@@ -6,7 +6,7 @@ from shm_params import (
     REC_INSERT, REC_RELEASE, REC_OVERFLOW, RES_OK, RES_NOT_FOUND, FIELD_PORT, CAUSE_REL_EXPIRY, CAUSE_REL_REFRESH,
 )
 from shm_cycle import CycleModel
-from stimfile import Stim, make_desc
+from stimfile import ScenarioBuilder, Stim, make_desc
 
 TIME_BASE_NS = 0x0000_1234_5678_0000
 MASK32 = 0xFFFFFFFF
@@ -76,54 +76,21 @@ class Source:
         return out
 
 
-class Builder:
+class Builder(ScenarioBuilder):
     def __init__(self, name, profile, hasher, seed=1):
         self.name = name
         self.profile = profile
         self.prof = PROFILES[profile]
         self.hasher = hasher
         self.rng = random.Random(seed)
-        self.stim = Stim(profile)
-        self.wnext = 0
-        self.rnext = 0
+        super().__init__(Stim(profile))
         self.done = self.prof.init_done_cycle
         self.checks = []
         self.watch = ()
 
     # stimulus
 
-    def note(self, text):
-        self.stim.note(text)
 
-    def time(self, cycle, ns, inc):
-        self.stim.t(cycle, ns & ((1 << 64) - 1), inc)
-
-    def ready(self, cycle, verdict=None, event=None):
-        if verdict is not None:
-            self.stim.vr(cycle, verdict)
-        if event is not None:
-            self.stim.er(cycle, event)
-
-    def header(self, cycle, desc):
-        self.stim.h(cycle, desc)
-
-    def write(self, reg, data, at=0, strb=0xF):
-        cycle = max(at, self.wnext)
-        self.stim.w(cycle, reg, data, strb)
-        self.wnext = cycle + 2
-        return cycle
-
-    def read(self, reg, at=0):
-        cycle = max(at, self.rnext)
-        self.stim.rd(cycle, reg)
-        self.rnext = cycle + 2
-        return cycle
-
-    def reads(self, regs, at=0):
-        cycle = None
-        for reg in regs:
-            cycle = self.read(reg, at)
-        return cycle
 
     def configure(self, at=0, **shadow):
         for reg, value in shadow.items():

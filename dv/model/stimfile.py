@@ -4,7 +4,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 import stimulus  # noqa: E402
-from stimulus import format_stim, parse_stim, write_files  # noqa: E402,F401
+from stimulus import ScenarioBuilder, format_stim, parse_stim, write_files  # noqa: E402,F401
 from shm_params import REG  # noqa: E402
 
 

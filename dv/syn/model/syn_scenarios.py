@@ -37,15 +37,13 @@ def service_words(enable=True, mode=MODE_PROTECT, ipv4=True, prefix=SERVER_NET, 
     return ctrl, port_hi << 16 | port_lo, wscale << 16 | mss, prefix
 
 
-class Builder:
+class Builder(stimulus.ScenarioBuilder):
     def __init__(self, name, profile, seed=1):
         self.name = name
         self.profile = profile
         self.prof = PROFILES[profile]
         self.rng = random.Random(seed)
-        self.stim = SynStim(profile)
-        self.wnext = 0
-        self.rnext = 0
+        super().__init__(SynStim(profile))
         self.checks = []
         self.key = self.rng.getrandbits(128)
         self.net = None
@@ -55,38 +53,7 @@ class Builder:
 
     # stimulus
 
-    def note(self, text):
-        self.stim.note(text)
 
-    def time(self, cycle, ns, inc):
-        self.stim.t(cycle, ns & ((1 << 64) - 1), inc)
-
-    def ready(self, cycle, verdict=None, event=None):
-        if verdict is not None:
-            self.stim.vr(cycle, verdict)
-        if event is not None:
-            self.stim.er(cycle, event)
-
-    def header(self, cycle, desc):
-        self.stim.h(cycle, desc)
-
-    def write(self, reg, data, at=0, strb=0xF):
-        cycle = max(at, self.wnext)
-        self.stim.w(cycle, reg, data, strb)
-        self.wnext = cycle + 2
-        return cycle
-
-    def read(self, reg, at=0):
-        cycle = max(at, self.rnext)
-        self.stim.rd(cycle, reg)
-        self.rnext = cycle + 2
-        return cycle
-
-    def reads(self, regs, at=0):
-        cycle = None
-        for reg in regs:
-            cycle = self.read(reg, at)
-        return cycle
 
     def service(self, index, at=0, **fields):
         ctrl, ports, advertise, prefix = service_words(**fields)

@@ -8,7 +8,7 @@ from vol_params import (
     ACTION_RESET, register_map, profile_reg,
 )
 from vol_model import CycleModel
-from vol_stim import Stim, make_desc
+from vol_stim import ScenarioBuilder, Stim, make_desc
 
 TIME_BASE_NS = 0x0000_1234_5678_0000
 CHECK_REGISTERS = ("CNT_HEADERS", "CNT_CONFORM", "CNT_EXCEED", "CNT_INSERT", "CNT_RELEASE", "CNT_REFUSE",
@@ -64,7 +64,7 @@ class Prefix:
         return self.builder.hasher.pol_set(self.key(**mode), psalt)
 
 
-class Builder:
+class Builder(ScenarioBuilder):
     def __init__(self, name, profile, hasher, seed=1):
         self.name = name
         self.profile = profile
@@ -72,49 +72,16 @@ class Builder:
         self.regs = register_map(self.prof)
         self.hasher = hasher
         self.rng = random.Random(seed)
-        self.stim = Stim(profile)
-        self.wnext = 0
-        self.rnext = 0
+        super().__init__(Stim(profile))
         self.done = self.prof.init_done_cycle
         self.checks = []
 
     # stimulus
 
-    def note(self, text):
-        self.stim.note(text)
-
-    def time(self, cycle, ns, inc):
-        self.stim.t(cycle, ns & ((1 << 64) - 1), inc)
-
-    def ready(self, cycle, verdict=None, event=None):
-        if verdict is not None:
-            self.stim.vr(cycle, verdict)
-        if event is not None:
-            self.stim.er(cycle, event)
-
-    def header(self, cycle, desc):
-        self.stim.h(cycle, desc)
 
     def address(self, reg):
         return self.regs[reg] if isinstance(reg, str) else reg
 
-    def write(self, reg, data, at=0, strb=0xF):
-        cycle = max(at, self.wnext)
-        self.stim.w(cycle, self.address(reg), data, strb)
-        self.wnext = cycle + 2
-        return cycle
-
-    def read(self, reg, at=0):
-        cycle = max(at, self.rnext)
-        self.stim.rd(cycle, self.address(reg))
-        self.rnext = cycle + 2
-        return cycle
-
-    def reads(self, regs, at=0):
-        cycle = None
-        for reg in regs:
-            cycle = self.read(reg, at)
-        return cycle
 
     def set_profile(self, index, at=0, rate=None, tolerance=None, action=None):
         if rate is not None:

@@ -3,7 +3,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 
-from stimulus import Stim, format_stim, write_files  # noqa: E402,F401
+from stimulus import ScenarioBuilder, Stim, format_stim, write_files  # noqa: E402,F401
 
 M128 = (1 << 128) - 1
 
