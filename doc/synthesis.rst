@@ -279,8 +279,8 @@ from run to run.
        and the lowest-index pick into the S2 item info of
        ``shm_syn_class``
    * - +1,819.5 ps
-     - the S2 item info through the slot and sequence number decrements into
-       the S3 message words of ``shm_syn_class``
+     - the row of the S2 item info through the choice of the ACK form into
+       the slot bytes of the S3 MAC message of ``shm_syn_class``
 
 Every round stage holds two 64-bit additions in series with their XORs and
 rotations, and a stage that absorbs a message word or starts finalization
@@ -289,9 +289,10 @@ block, ``i_msg`` comes straight from the S3 register of ``shm_syn_class``
 and ``i_key`` from the key register of ``shm_syn_cfg``, so the input delay
 of 600 ps is pessimistic for it.
 
-The engine holds 8,158 flops because the state of all four lanes (256 bits)
-is registered at each of the 8 shared and 6 plus 8 branch stages, and the
-message words are carried until their second round. In the classification
+Of the 8,158 flops of the engine, 5,120 hold the four lanes (256 bits)
+after every round but the last of each branch (8 shared, 5 flow and 7 MAC
+registers), 128 the two hashes, 2,880 the message words carried to their
+second round and 30 the valid bits. In the classification
 unit the S3 tuple and the first four message words hold the same bits in
 another byte order, and synthesis keeps one copy of them.
 
