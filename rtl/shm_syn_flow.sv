@@ -63,7 +63,7 @@ module shm_syn_flow
   logic s17_scan;
   logic s17_init;
   logic s17_lookup;
-  logic [SUB_W-1:0] s17_scan_sub;
+  logic [SUB_W-1:0] s17_scan_subtable;
   set_t s17_maint_set;
   logic [SUBTABLES-1:0] s17_reads;
   logic [SUBTABLES-1:0][SET_W-1:0] s17_set;
@@ -71,7 +71,7 @@ module shm_syn_flow
   assign s17_scan = i_valid && (i_ctx.kind == ITEM_SCAN);
   assign s17_init = i_valid && (i_ctx.kind == ITEM_INIT);
   assign s17_lookup = i_valid && i_lookup && ((i_ctx.kind == ITEM_HDR) || (i_ctx.kind == ITEM_SW));
-  assign s17_scan_sub = i_ctx.maint_pos[SCAN_POS_W-1-:SUB_W];
+  assign s17_scan_subtable = i_ctx.maint_pos[SCAN_POS_W-1-:SUB_W];
 
   if (SET_BITS > 0) begin : g_maint_set
     assign s17_maint_set = i_ctx.maint_pos[SET_BITS-1:0];
@@ -81,7 +81,7 @@ module shm_syn_flow
 
   always_comb begin
     for (int t = 0; t < SUBTABLES; t++) begin
-      s17_reads[t] = s17_lookup || (s17_scan && (s17_scan_sub == SUB_W'(t)));
+      s17_reads[t] = s17_lookup || (s17_scan && (s17_scan_subtable == SUB_W'(t)));
       s17_set[t]   = (s17_scan || s17_init) ? s17_maint_set : hash_set(i_flow_hash, t);
     end
   end
@@ -167,7 +167,7 @@ module shm_syn_flow
   logic [SUBTABLES-1:0] ram_wr_en;
   flow_row_t [SUBTABLES-1:0] ram_rd_data;
 
-  for (genvar t = 0; t < SUBTABLES; t++) begin : g_sub
+  for (genvar t = 0; t < SUBTABLES; t++) begin : g_subtable
     assign ram_rd_en[t] = i_rst_n && s17_reads[t];
     assign ram_wr_en[t] = i_rst_n && s21_wr_r[t];
 

@@ -147,7 +147,7 @@ module shm_syn_flow_commit
   logic is_sw_read;
   logic is_scan;
   logic is_init;
-  logic [SUB_W-1:0] scan_sub;
+  logic [SUB_W-1:0] scan_subtable;
 
   assign is_hdr = i_valid && (i_ctx.kind == ITEM_HDR);
   assign is_sw = i_valid && (i_ctx.kind == ITEM_SW);
@@ -156,7 +156,7 @@ module shm_syn_flow_commit
   assign is_sw_read = is_sw && (i_info.sw_op == OP_READ);
   assign is_scan = i_valid && (i_ctx.kind == ITEM_SCAN);
   assign is_init = i_valid && (i_ctx.kind == ITEM_INIT);
-  assign scan_sub = i_ctx.maint_pos[SCAN_POS_W-1-:SUB_W];
+  assign scan_subtable = i_ctx.maint_pos[SCAN_POS_W-1-:SUB_W];
 
   // exact rows
   // a way written by the item one ahead either keeps its figures, is cleared, or holds that
@@ -312,7 +312,7 @@ module shm_syn_flow_commit
   always_comb begin
     for (int t = 0; t < SUBTABLES; t++) begin
       for (int w = 0; w < WAYS; w++) begin
-        scan_ways[t][w] = is_scan && (scan_sub == SUB_W'(t)) && valid[t][w] &&
+        scan_ways[t][w] = is_scan && (scan_subtable == SUB_W'(t)) && valid[t][w] &&
             (i_ctx.clear || !live[t][w]);
       end
     end
@@ -354,19 +354,19 @@ module shm_syn_flow_commit
   cell_mask_t release_ways;
   flow_entry_t released;
   flow_entry_t inserted;
-  logic [SUB_W-1:0] target_sub;
+  logic [SUB_W-1:0] target_subtable;
   logic [WAY_W-1:0] target_way;
 
   assign release_ways = replace ? target_ways : (release_hit ? hit_ways : '0);
   assign release_cell = cell_index(release_ways);
   assign released = cell_entry(row, release_ways);
   assign target_cell = cell_index(target_ways);
-  assign target_sub = SUB_W'(target_cell / CELL_W'(WAYS));
+  assign target_subtable = SUB_W'(target_cell / CELL_W'(WAYS));
   assign target_way = WAY_W'(target_cell % CELL_W'(WAYS));
 
   always_comb begin
     inserted = entry_nxt;
-    inserted.fp = i_fp[target_sub];
+    inserted.fp = i_fp[target_subtable];
   end
 
   record_t [CANDIDATES-1:0] candidate;
@@ -381,16 +381,16 @@ module shm_syn_flow_commit
     for (int w = 0; w < WAYS; w++) begin
       candidate[w] = '0;
       candidate[w].kind = REC_RELEASE;
-      candidate[w].cause = scan_cause(row[scan_sub][w].phase, i_ctx.clear);
-      candidate[w].subtable = 4'(scan_sub);
+      candidate[w].cause = scan_cause(row[scan_subtable][w].phase, i_ctx.clear);
+      candidate[w].subtable = 4'(scan_subtable);
       candidate[w].way = 4'(w);
-      candidate[w].set = REC_SET_W'(i_set[scan_sub]);
-      candidate[w].state = entry_state(row[scan_sub][w], 1'b0);
+      candidate[w].set = REC_SET_W'(i_set[scan_subtable]);
+      candidate[w].state = entry_state(row[scan_subtable][w], 1'b0);
       candidate[w].ms = i_ctx.ms;
-      candidate[w].fp = 64'(row[scan_sub][w].fp);
-      candidate[w].value = row[scan_sub][w].value;
-      candidate[w].expiry = row[scan_sub][w].expiry;
-      candidate_valid[w] = scan_ways[scan_sub][w];
+      candidate[w].fp = 64'(row[scan_subtable][w].fp);
+      candidate[w].value = row[scan_subtable][w].value;
+      candidate[w].expiry = row[scan_subtable][w].expiry;
+      candidate_valid[w] = scan_ways[scan_subtable][w];
       candidate_tuple[w] = 1'b0;
     end
 
@@ -413,9 +413,9 @@ module shm_syn_flow_commit
     if (insert || reuse) begin
       candidate[TAIL].kind = REC_INSERT;
       candidate[TAIL].cause = insert_cause;
-      candidate[TAIL].subtable = 4'(target_sub);
+      candidate[TAIL].subtable = 4'(target_subtable);
       candidate[TAIL].way = 4'(target_way);
-      candidate[TAIL].set = REC_SET_W'(i_set[target_sub]);
+      candidate[TAIL].set = REC_SET_W'(i_set[target_subtable]);
       candidate[TAIL].state = entry_state(inserted, i_info.ipv4);
       candidate[TAIL].fp = 64'(inserted.fp);
       candidate[TAIL].value = inserted.value;
@@ -451,10 +451,10 @@ module shm_syn_flow_commit
 
   // software result
   logic [CELL_W-1:0] hit_cell;
-  logic [ SUB_W-1:0] hit_sub;
+  logic [ SUB_W-1:0] hit_subtable;
 
-  assign hit_cell  = cell_index(hit_ways);
-  assign hit_sub   = SUB_W'(hit_cell / CELL_W'(WAYS));
+  assign hit_cell = cell_index(hit_ways);
+  assign hit_subtable = SUB_W'(hit_cell / CELL_W'(WAYS));
   assign o_sw_done = is_sw_insert || is_sw_delete || is_sw_read;
 
   always_comb begin
@@ -464,15 +464,15 @@ module shm_syn_flow_commit
       o_sw_resp.result = RES_FULL;
     end else if (is_sw_insert) begin
       o_sw_resp.result = hit ? RES_UPDATED : RES_OK;
-      o_sw_resp.subtable = target_sub;
+      o_sw_resp.subtable = target_subtable;
       o_sw_resp.way = target_way;
-      o_sw_resp.set = i_set[target_sub];
+      o_sw_resp.set = i_set[target_subtable];
       o_sw_resp.entry = inserted;
     end else if (hit) begin
       o_sw_resp.result = RES_OK;
-      o_sw_resp.subtable = hit_sub;
+      o_sw_resp.subtable = hit_subtable;
       o_sw_resp.way = WAY_W'(hit_cell % CELL_W'(WAYS));
-      o_sw_resp.set = i_set[hit_sub];
+      o_sw_resp.set = i_set[hit_subtable];
       o_sw_resp.entry = hit_entry;
     end
   end
@@ -480,7 +480,7 @@ module shm_syn_flow_commit
   // occupancy
   way_count_t cleared;
 
-  assign cleared = is_scan ? way_count(scan_ways[scan_sub]) : way_count_t'(release_hit);
+  assign cleared = is_scan ? way_count(scan_ways[scan_subtable]) : way_count_t'(release_hit);
   assign o_occupancy_inc = insert || reuse;
   assign o_occupancy_dec = cleared + way_count_t'(replace);
 
