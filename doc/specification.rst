@@ -573,6 +573,14 @@ detector's values are given below and the meter's differ only where noted.
    * - ``shm_axil_slave``
      - ``ADDR_W`` (12), ``DATA_W`` (32)
      - AXI4-Lite handshakes and responses
+   * - ``shm_bank_commit``
+     - ``WIDTH`` (configuration bank, or 64 for the window salt), ``RESET``
+     - Staged copy, pending flag, bank select and two banks. A stage request
+       loads the staged copy and sets the pending flag. When the flag is set
+       and the block's apply condition holds, the bank that is not selected
+       takes the staged copy and the select flips at the end of the cycle.
+       The configuration bank commit and the window-salt stage are one
+       instance each.
    * - ``shm_evt``
      - ``WIDTH`` (128), ``DEPTH`` (64), ``LANES`` (4)
      - Event FIFO that takes up to ``LANES`` records a cycle in four

@@ -938,14 +938,14 @@ test that failed for each row.
    * - Killed by
      - Rows
    * - ``bsalt_store_formal``
-     - M01, M03, M07, M17, M21, M22, M25, M26, M27, M32, M35, M38, M42,
-       M44, M48, M53, M54
+     - M01, M03, M07, M17, M21, M22, M25, M26, M32, M35, M38, M42, M44,
+       M48, M53, M54
    * - ``collector_stall_sweep``
-     - M19, M33, M36, M37, M43, M50, M52
+     - M19, M24, M27, M33, M36, M37, M43, M50, M52
    * - ``release_random_formal_1``
      - M29, M39, M40, M46, M49
    * - ``counter_reads_formal``
-     - M15, M18, M24
+     - M15, M18
    * - ``starve_formal``
      - M05, M34
    * - ``random_formal_2``
@@ -956,6 +956,14 @@ test that failed for each row.
      - M12, M30, M31, M45
    * - RAM wrapper unit testbench
      - M08
+
+When the configuration bank commit and the window-salt stage became the
+shared module ``shm_bank_commit``, the lines of M24 (the stage register's
+reset) and M27 (the pending flag's and bank select's reset) moved into it
+with their rows. The meter's row V28 kept its line under a new number. The
+three rows were then run again alone with ``run.py --only``, and all three
+were killed: M24 and M27 first by ``collector_stall_sweep``, V28 by
+``count_saturation`` as before.
 
 One row is waived as equivalent: M04, the credit term of the descriptor
 ready, which counts other items. The hold flag already closes the input

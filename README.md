@@ -15,8 +15,8 @@ The repository also holds the first companion block, the volumetric meter
 (`shm_vol_top`, see Volumetric meter below). Each block has its own package,
 file list, top, documents, model and tests, and builds and tests without the
 other's units. Both use one copy of the shared modules: the RAM wrappers and
-macro models, the FIFO, the event FIFO, the AXI4-Lite slave, the millisecond
-time base, the remainder network with its generator
+macro models, the FIFO, the event FIFO, the AXI4-Lite slave, the bank commit
+(`shm_bank_commit`), the millisecond time base, the remainder network with its generator
 (`scripts/gen_hash_pkg.py`), the scan schedule (`shm_scan_sched`), the sweep
 (`shm_sweep`) and the verdict output (`shm_verdict_out`). One file-driven
 testbench (`dv/tb`) and one scenario runner serve both blocks, with the block
