@@ -10,7 +10,12 @@ module tb_syn_records
   localparam logic [ADDR_W-1:0] MAPPED_MASK = {{80{1'b1}}, 16'hffff, 32'h0};
   localparam logic [ADDR_W-1:0] MAPPED = {80'h0, 16'hffff, 32'h0};
 
+  /* verilator lint_off UNUSEDSIGNAL */  // any value and time are allowed
   record_t record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [SUB_W-1:0] subtable;
+  logic    [SET_W-1:0] set;
+  logic    [WAY_W-1:0] way;
   logic    take;
   logic    is_insert;
   logic    is_release;
@@ -25,6 +30,9 @@ module tb_syn_records
   logic    [FP_W-1:0] held_fp[SUBTABLES][SETS][WAYS];
 
   assign record = record_t'(i_event);
+  assign subtable = record.subtable[SUB_W-1:0];
+  assign set = record.set[SET_W-1:0];
+  assign way = record.way[WAY_W-1:0];
   assign take = i_event_valid && i_event_ready;
   assign is_insert = record.kind == REC_INSERT;
   assign is_release = record.kind == REC_RELEASE;
@@ -60,10 +68,10 @@ module tb_syn_records
     end else begin
       if (i_event_valid && !i_event_ready) kept_up <= 1'b0;
       if (take && in_range && is_insert) begin
-        taken[record.subtable][record.set][record.way]   <= 1'b1;
-        held_fp[record.subtable][record.set][record.way] <= record.fp[FP_W-1:0];
+        taken[subtable][set][way]   <= 1'b1;
+        held_fp[subtable][set][way] <= record.fp[FP_W-1:0];
       end
-      if (take && in_range && is_release) taken[record.subtable][record.set][record.way] <= 1'b0;
+      if (take && in_range && is_release) taken[subtable][set][way] <= 1'b0;
     end
   end
 
@@ -84,13 +92,13 @@ module tb_syn_records
 
   insert_into_free_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && kept_up && in_range && is_insert |-> !taken[record.subtable][record.set][record.way]);
+      take && kept_up && in_range && is_insert |-> !taken[subtable][set][way]);
 
   release_of_inserted_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take && kept_up && in_range && is_release |->
-      taken[record.subtable][record.set][record.way] &&
-      held_fp[record.subtable][record.set][record.way] == record.fp[FP_W-1:0]);
+      taken[subtable][set][way] &&
+      held_fp[subtable][set][way] == record.fp[FP_W-1:0]);
 endmodule
 
 bind shm_syn_top tb_syn_records u_records (
