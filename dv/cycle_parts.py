@@ -181,6 +181,9 @@ class StimulusIntake:
         self.resets = []
         self.end_line = None
         self.segment_count = 0
+        self.time_idx = -1
+        self.level_idx = [0, 0]
+        self.levels = [1, 1]
         for line in lines:
             self.add_line(line)
         for name in ("times", "vr", "er", "resets"):
@@ -213,6 +216,14 @@ class StimulusIntake:
             self.end_line = line[1]
         elif tag != "#":
             raise ValueError(f"unknown stimulus line {line!r}")
+
+    def ready_levels(self, cycle):
+        """Verdict ready and event ready in a cycle; both are high until a VR or ER line says otherwise."""
+        for index, seq in enumerate((self.vr, self.er)):
+            while self.level_idx[index] < len(seq) and seq[self.level_idx[index]][0] <= cycle:
+                self.levels[index] = seq[self.level_idx[index]][1]
+                self.level_idx[index] += 1
+        return self.levels[0], self.levels[1]
 
     def drop_before(self, segment):
         """Requests listed above a reset line are dropped, presented or not."""
@@ -263,6 +274,24 @@ class RegisterPort:
             out.append(self.b_due)
             self.b_due = None
             self.write_ready = cycle + 1
+
+    def step(self, cycle, reads, writes, out, read, decide):
+        """One cycle of the slave: due responses, then a read and a write taken with the state at the
+        start of the cycle. read(addr) gives (resp, value) and decide(addr, data, strb) gives (resp,
+        action). Returns the R beat for the next cycle and the write's action for the end of this one."""
+        self.respond(cycle, out)
+        read_now = None
+        request = self.take_read(reads, cycle)
+        if request is not None:
+            resp, value = read(request[1])
+            read_now = ("R", cycle + 1, resp, value, request[1])
+        action = None
+        request = self.take_write(writes, cycle)
+        if request is not None:
+            _, addr, data, strb, _ = request
+            resp, action = decide(addr, data, strb)
+            self.b_due = ("B", cycle + 1, resp)
+        return read_now, action
 
     def take_read(self, reads, cycle):
         if reads and max(reads[0][0], self.read_ready) <= cycle:

@@ -4,8 +4,12 @@ from collections import deque
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from cycle_parts import EventFifo, RegisterPort, ScanSchedule, StimulusIntake, TimeBase, VerdictPort  # noqa: E402
-from shm_params import PROFILES, REG, REG_NAME, ID_VALUE, FIELD_PORT, FIELD_PAIR, PORT_PROTOCOLS, REC_INSERT  # noqa: E402
+from cycle_parts import (  # noqa: E402
+    EventFifo, RegisterPort, ScanSchedule, StimulusIntake, TimeBase, VerdictPort,
+)
+from shm_params import (  # noqa: E402
+    PROFILES, REG, REG_NAME, ID_VALUE, FIELD_PORT, FIELD_PAIR, PORT_PROTOCOLS, REC_INSERT,
+)
 from shm_model import Item, Tables, M32  # noqa: E402
 
 
@@ -368,25 +372,16 @@ class CycleModel(StimulusIntake):
         limit = self.last_stim_cycle() + 4000 if auto_end else end
         res = Result()
         self.res = res
-        self.time_idx = -1
         self.sampled = {}
         self.reset(0)
         reset_ranges = deque(self.resets)
         segment = 0
         desc_ready = 0
-        vready = 1
-        eready = 1
-        vr_idx = er_idx = 0
         quiet_since = None
         last_stim = self.last_stim_cycle()
         cycle = 0
         while cycle <= limit:
-            while vr_idx < len(self.vr) and self.vr[vr_idx][0] <= cycle:
-                vready = self.vr[vr_idx][1]
-                vr_idx += 1
-            while er_idx < len(self.er) and self.er[er_idx][0] <= cycle:
-                eready = self.er[er_idx][1]
-                er_idx += 1
+            vready, eready = self.ready_levels(cycle)
             time_ns = self.time_at(cycle)
 
             # reset
@@ -415,18 +410,10 @@ class CycleModel(StimulusIntake):
                 self.sample(cycle)
 
             # register read, value at the start of the cycle
-            self.port.respond(cycle, res.axi)
-            read_now = None
-            request = self.port.take_read(self.reads, cycle)
-            if request is not None:
-                resp, value = self.read_register(request[1], cycle)
-                read_now = ("R", cycle + 1, resp, value, request[1])
-            write_action = None
-            request = self.port.take_write(self.writes, cycle)
-            if request is not None:
-                _, addr, data, strb, _ = request
-                resp, write_action = self.decide_write(cycle, addr, data, strb)
-                self.port.b_due = ("B", cycle + 1, resp)
+            read_now, write_action = self.port.step(cycle, self.reads, self.writes, res.axi,
+                                                    lambda addr: self.read_register(addr, cycle),
+                                                    lambda addr, data, strb: self.decide_write(cycle, addr, data,
+                                                                                               strb))
 
             # time base
             tick, step = self.time_base.sample(time_ns)
@@ -593,7 +580,8 @@ class CycleModel(StimulusIntake):
 
             if auto_end:
                 busy = (self.pipe or len(self.verdict_port) or (len(self.efifo) and eready) or self.desc_q
-                        or self.writes or self.reads or self.port.busy or self.op_pending or self.op_busy or self.landing
+                        or self.writes or self.reads or self.port.busy or self.op_pending or self.op_busy
+                        or self.landing
                         or reset_ranges or cycle < last_stim)
                 if busy:
                     quiet_since = None

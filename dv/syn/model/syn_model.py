@@ -89,7 +89,8 @@ def grace_needed(old, new):
     """A commit starts the grace period when it puts a service into protect mode or changes the match
     fields of a service that is in protect mode afterwards."""
     for before, after in zip(old.services, new.services):
-        if after.mode == MODE_PROTECT and (before.mode != MODE_PROTECT or before.match_fields() != after.match_fields()):
+        changed = before.mode != MODE_PROTECT or before.match_fields() != after.match_fields()
+        if after.mode == MODE_PROTECT and changed:
             return True
     return False
 
@@ -567,12 +568,9 @@ class CycleModel(StimulusIntake):
         auto_end = end is None
         res = Result()
         self.res = res
-        self.time_idx = -1
         self.reset(0)
         segment = 0
         desc_ready = 0
-        vready = eready = 1
-        vr_idx = er_idx = 0
         quiet_since = None
         pipe = self.pipe
         cycle = 0
@@ -580,12 +578,7 @@ class CycleModel(StimulusIntake):
         while limit is None or cycle <= limit:
             if hook is not None:
                 hook(self, cycle)
-            while vr_idx < len(self.vr) and self.vr[vr_idx][0] <= cycle:
-                vready = self.vr[vr_idx][1]
-                vr_idx += 1
-            while er_idx < len(self.er) and self.er[er_idx][0] <= cycle:
-                eready = self.er[er_idx][1]
-                er_idx += 1
+            vready, eready = self.ready_levels(cycle)
             time_ns = self.time_at(cycle)
 
             # reset
@@ -613,18 +606,9 @@ class CycleModel(StimulusIntake):
                 self.land(cycle)
 
             # register read and write, decided with the state at the start of the cycle
-            self.port.respond(cycle, res.axi)
-            read_now = None
-            request = self.port.take_read(self.reads, cycle)
-            if request is not None:
-                resp, value = self.read_register(request[1], cycle)
-                read_now = ("R", cycle + 1, resp, value, request[1])
-            write_action = None
-            request = self.port.take_write(self.writes, cycle)
-            if request is not None:
-                _, addr, data, strb, _ = request
-                resp, write_action = self.decide_write(addr, data, strb, cycle)
-                self.port.b_due = ("B", cycle + 1, resp)
+            read_now, write_action = self.port.step(cycle, self.reads, self.writes, res.axi,
+                                                    lambda addr: self.read_register(addr, cycle),
+                                                    lambda addr, data, strb: self.decide_write(addr, data, strb, cycle))
 
             # time base
             tick, step = self.time_base.sample(time_ns)

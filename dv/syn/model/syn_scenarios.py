@@ -321,7 +321,8 @@ def cookie_replaced(b):
         values = [(REASONS[v["reason"]], v["value"]) for _, _, v in verdicts(result)]
         expect(values[2] == ("cookie valid", first), f"first ACK: {values[2]}")
         expect(values[3] == ("open again", second) and values[5] == ("open again", first), "open again values")
-        expect(values[6] == ("established", (server_isn - first) & M32), f"offset against the stored cookie: {values[6]}")
+        expect(values[6] == ("established", (server_isn - first) & M32),
+               f"offset against the stored cookie: {values[6]}")
     b.check(check)
 
 
@@ -1393,7 +1394,8 @@ def fuzz(b, flows=9, cycles=6000, busy=0.85, sw_every=150, inc=250_000):
             elif kind in (1, 2):
                 packet = b.packet(conn, ACK, isn + 1, cookie + 1)
             elif kind == 3:
-                packet = b.packet(conn, ACK | PSH, isn + 1 + rng.randrange(0, 3000), cookie + 1 + rng.randrange(0, 3000))
+                packet = b.packet(conn, ACK | PSH, isn + 1 + rng.randrange(0, 3000),
+                                  cookie + 1 + rng.randrange(0, 3000))
             elif kind == 4:
                 packet = b.packet(conn, ACK | FIN, isn + 1, cookie + 1 + rng.randrange(0, 3000))
             elif kind == 5:

@@ -406,25 +406,16 @@ class CycleModel(StimulusIntake):
         limit = self.last_stim_cycle() + 4000 if auto_end else end
         res = Result()
         self.res = res
-        self.time_idx = -1
         self.reset(0)
         reset_ranges = deque(self.resets)
         segment = 0
         desc_ready = 0
-        vready = 1
-        eready = 1
-        vr_idx = er_idx = 0
         quiet_since = None
         last_stim = self.last_stim_cycle()
         pipe = self.pipe
         cycle = 0
         while cycle <= limit:
-            while vr_idx < len(self.vr) and self.vr[vr_idx][0] <= cycle:
-                vready = self.vr[vr_idx][1]
-                vr_idx += 1
-            while er_idx < len(self.er) and self.er[er_idx][0] <= cycle:
-                eready = self.er[er_idx][1]
-                er_idx += 1
+            vready, eready = self.ready_levels(cycle)
             time_ns = self.time_at(cycle)
 
             # reset
@@ -453,18 +444,9 @@ class CycleModel(StimulusIntake):
                 self.land(cycle)
 
             # register read, value at the start of the cycle
-            self.port.respond(cycle, res.axi)
-            read_now = None
-            request = self.port.take_read(self.reads, cycle)
-            if request is not None:
-                resp, value = self.read_register(request[1], cycle)
-                read_now = ("R", cycle + 1, resp, value, request[1])
-            write_action = None
-            request = self.port.take_write(self.writes, cycle)
-            if request is not None:
-                _, addr, data, strb, _ = request
-                resp, write_action = self.decide_write(addr, data, strb)
-                self.port.b_due = ("B", cycle + 1, resp)
+            read_now, write_action = self.port.step(cycle, self.reads, self.writes, res.axi,
+                                                    lambda addr: self.read_register(addr, cycle),
+                                                    lambda addr, data, strb: self.decide_write(addr, data, strb))
 
             # time base
             tick, step = self.time_base.sample(time_ns)
