@@ -1,0 +1,550 @@
+SYN-cookie proxy verification
+=============================
+
+The proxy is verified against one transaction-level reference model, written
+in Python from the SYN-cookie proxy specification and the SYN-cookie proxy
+interface document by engineers who did not read the RTL. A scenario runs
+every connection closed-loop through the model, a model of the packet editor
+and TCP endpoint models at both ends. The model writes the stimulus and every
+handshake that the proxy must make into files, and the directed SystemVerilog
+testbench that the other blocks use (``tb_top``) drives them into
+``shm_syn_top`` under Verilator and compares every handshake with its cycle.
+The SipHash engine and the flow table also have unit testbenches of their own.
+
+Reference model
+---------------
+
+The model lives in ``dv/syn/model`` and needs Python 3.11, NumPy and, for its
+self-check, the ``siphash24`` package.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``syn_params.py``
+     - Size profiles (full, layout, formal), constants of ``shm_syn_pkg``,
+       codes of rows, columns, actions, reasons, records and ops, the
+       register map, and the packing of descriptors, verdicts and records
+   * - ``syn_sip.py``
+     - SipHash-2-4, the flow and MAC messages byte by byte, the message
+       words of the engine, and a NumPy form for many messages at once
+   * - ``syn_table.py``
+     - Flow table and state table, changed by one item at a time: headers,
+       software ops, scan ops and initialization writes
+   * - ``syn_model.py``
+     - Classification, cookies, and the cycle scheduler around the table
+       with the register file, the banks, the slot counter, the grace timer
+       and the scanner
+   * - ``syn_tcp.py``
+     - Packet editor, TCP endpoints and the network that joins them to the
+       model
+   * - ``syn_scenarios.py``
+     - Scenario generators and the checks that each scenario reaches its case
+   * - ``syn_selfcheck.py``
+     - SipHash self-check
+   * - ``syn_cells.py``
+     - Lists the state table cells that each scenario reaches
+
+The parts that do not depend on the block are shared with the scan detector's
+and the meter's models: ``dv/cycle_parts.py`` holds the time base, the scan
+schedule, the event FIFO, the verdict port, the intake of stimulus lines and
+the timing of the register slave, and ``dv/stimulus.py`` holds the writer of
+the test files and the stimulus methods of the scenario builders.
+
+The table model is sequential. Items change it one at a time in acceptance
+order, which is what the specification defines as the result of forwarding
+and of the exact state at the commit stage, so the model keeps no pipeline of
+rows. Each item is decided in its S20 cycle with the settings of the bank it
+sampled at S0, its millisecond time, slot number and grace flag, and the key
+in force in its S0 cycle. A header is classified, its flow hash and its
+cookies are computed, and the state table cell of its row and of the live
+entry of its flow gives the verdict and the table change, with the insert
+rules of the specification.
+
+The scheduler steps one cycle at a time and places every item at S0 by the
+slot rules of the specification: initialization items in cycles 0 to N - 1,
+descriptors from cycle N + 21 by the ready rule, then a pending software op
+and a due scan op under the event room rule. Records enter the event FIFO at
+the end of S21 with free entries counted at the start of the cycle, counters,
+``OCCUPANCY`` and software results are visible from t + 22, and the verdict
+reaches the port or the verdict FIFO at t + 23. Each register change is
+scheduled for the cycle in which the interface document (Register timing)
+makes it visible, so every read has an expected value.
+
+Where the documents leave a choice open, the model takes these readings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reading in the model
+   * - Descriptor ready
+     - As in the meter: ready in cycle c when initialization is done, the
+       hold flag is clear, and the verdict FIFO count plus the headers
+       accepted in cycles c - 23 to c - 1 is below 32
+   * - Commit in flight
+     - A commit waits for the items of the older bank in S1 to S20, as the
+       interface document states. The specification's Configuration section
+       names S21.
+   * - Slot length
+     - The length of the next slot is taken at each advance from the bank
+       active in that cycle, before a commit applied in the same cycle
+   * - Software insert over a live entry
+     - Rewrites the entry in place as OPEN or PASSTHRU with expiry now plus
+       ``IDLE_MS``, FIN flags clear, result updated, and no record
+   * - Software results
+     - A delete reports the place and the removed entry. Not found reports
+       zero in every field.
+   * - Learning insert
+     - The new PASSTHRU entry has both FIN flags clear, also when the
+       inserting header carries FIN
+   * - CLOSING reached by an RST
+     - The verdict reports column CLOSING with the reason of the OPEN or
+       PASSTHRU column that handles the header
+   * - Clear during a clear pass
+     - Requests one further pass, which starts at the next pass boundary
+
+SipHash self-check
+------------------
+
+``python3 dv/syn/model/syn_selfcheck.py`` stops with an error when any of
+these fails:
+
+* the 64 outputs for key 00 to 0f and messages 00, 00 01, up to 63 bytes,
+  published with the reference implementation of "SipHash: a fast
+  short-input PRF" (Aumasson and Bernstein), and the 15-byte example of the
+  paper's appendix,
+* the model against the ``siphash24`` package on random keys and messages of
+  0 to 79 bytes, the 36-byte and 45-byte lengths among them,
+* the byte order of addresses, ports, initial sequence number, option byte
+  and slot in the messages, and the length byte of the last word,
+* the flow hash and the MAC recomputed from the state after the four shared
+  words, as the engine branches, and the NumPy form against the scalar one.
+
+``dv/syn/run_tests.py`` runs the same check on 200 random messages before it
+generates anything and generates nothing if it fails.
+
+Editor and endpoint models
+--------------------------
+
+The editor model carries out a verdict on the packet that produced it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Packets the editor sends
+   * - PASS
+     - The packet, unchanged, to the side it was going to
+   * - DROP
+     - None
+   * - SYNACK
+     - A SYN-ACK to the client with sequence number ``value``,
+       acknowledgement the SYN's sequence number plus one, and the verdict's
+       MSS, window scale (15 for none) and SACK permitted
+   * - OPEN
+     - A SYN to the server with the ACK's sequence number minus one and the
+       verdict's options. The ACK and its data are consumed.
+   * - ESTABLISH
+     - An ACK to the server with the SYN-ACK's acknowledgement and its
+       sequence number plus one, and an ACK to the client with sequence
+       number SYN-ACK sequence plus one minus ``value``
+   * - FORWARD
+     - Inbound: acknowledgement and SACK blocks plus ``value``. Outbound:
+       sequence number minus ``value``.
+   * - RESET
+     - An RST to the client with sequence number ``value``
+
+Each endpoint is a small TCP: a three-way handshake from the client or a
+listening server, data in segments of its MSS within a window of 32
+segments, an acknowledgement for every data segment, FIN from each side once
+its data is acknowledged, and go-back-N retransmission with a timeout of 300
+cycles that doubles on every retry, up to 12 retries. A server can refuse a
+connection with an RST, and either end can abort with an RST after a given
+number of bytes. Every payload carries its offset in its own stream, and the
+receiver checks these numbers:
+
+* every segment in a synchronized state has a sequence number within 2^20 of
+  the next one expected,
+* every acknowledgement lies between 2^20 below the oldest unacknowledged
+  number and the next number to send,
+* a payload taken in order arrives at the stream offset that it was sent
+  from, so a wrong offset anywhere in the proxy shows at once,
+* at the end, each side has received every byte the other sent, both FINs
+  have been taken, and a connection expected to be reset has seen its RST.
+
+An RST outside the receive window is ignored, as a real stack ignores a
+spoofed one. A scenario fails when any check of any connection fails.
+
+The network delivers the editor's packets after 4 to 12 cycles and keeps each
+path in order. Packets bound for the proxy are queued and presented one per
+cycle, from an outside ingress port (300) for the clients and an inside one
+(4) for the servers. The network runs inside the model's cycle loop and adds
+the descriptors of a cycle before the model takes them, so the written
+stimulus holds exactly what the model saw. The generator runs the model a
+second time on the written files and refuses the scenario if anything
+differs. Scripted headers, spoofed ones among them, enter the same queue.
+
+Testbench
+---------
+
+The proxy runs on the testbench of the other blocks, ``tb_top``, built with
+the proxy's package and top at the full and formal sizes, and reads the five
+files of a scenario in the format of the scan detector (see Shamisen-SCD
+verification, Test files) with the proxy's widths: 448-bit descriptors (112
+hex digits), 96-bit verdicts (24) and 512-bit records (128). It compares
+every descriptor handshake, verdict, record, write response and read response
+with the expected cycle and value.
+
+Running
+-------
+
+``python3 dv/syn/run_tests.py`` regenerates every scenario of
+``dv/tests/cases/syn`` into ``build/syn_tests``, runs the simulator of the
+scenario's size on each (``build/syn_tb/Vtb_top`` and
+``build/syn_tb_formal/Vtb_top`` unless ``--sim`` and ``--sim-formal`` name
+others), and prints ``N passed, M failed`` as its last line. The options are
+those of the other blocks' runners (``--only``, ``--profile``,
+``--generate-only``, ``--stimulus``, ``--first-failure``, ``--jobs``,
+``--unit-results``). A scenario passes only when the simulator exits with
+zero and prints ``PASS <name>``. A generation error, a failed endpoint check,
+a missing simulator, a crash or a time-out counts as a failure. Scenarios
+that fail on the current RTL are listed in ``dv/syn/known_failures.txt`` with
+a reason, and are counted as in the other blocks.
+
+A case file is a small JSON object with the scenario name, the generator, the
+size, the seed, generator parameters and a one-line description. The bus runs
+faster than real time, 1 ms a cycle unless a scenario says otherwise, so that
+timeouts, slots and scanner passes fit into some thousands of cycles.
+Initialization takes 1,045 cycles at the full size and 22 at the formal size.
+The first slot after reset lasts 8,000 ms, so a scenario about slot
+boundaries runs for about 10,000 cycles.
+
+Scenarios
+---------
+
+Every scenario checks every handshake of the proxy with its cycle, and every
+scenario with a network checks every connection at both ends. The Checks
+column lists the further checks that the generator makes on the model's
+output before it writes the files. Scenarios are at the full size unless
+marked formal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 36 28 16
+
+   * - Scenario
+     - Set-up
+     - Checks
+     - Covers
+   * - ``one_syn``
+     - One SYN to a protected service, then a SYN-ACK from the client side
+     - A cookie is sent
+     - Cookies
+   * - ``syn_then_ack``
+     - A SYN, its ACK 30 cycles later and the ACK again one cycle behind
+     - Cookie valid, then opening
+     - Cookies
+   * - ``connection``
+     - One connection with data both ways and FIN from both ends
+     - Endpoints
+     - Editor contract
+   * - ``syn_ack_back_to_back``
+     - Three flows: SYN, ACK in the next cycle and the same ACK one cycle
+       behind, then each connection runs on
+     - Cookie valid, open again, established
+     - Forwarding at distance 1
+   * - ``synack_after_insert``
+     - The server's SYN-ACK 1, 2, 3, 4 and 21 cycles after the inserting ACK
+     - Established and establish again
+     - Forwarding at every short distance
+   * - ``lost_syn_recovered``
+     - The first SYN to each server is lost, and the clients wait for the
+       server before they send
+     - Open again
+     - SR-07
+   * - ``cookie_replaced``
+     - Two SYNs of one client with other options, both ACKs, the first again
+     - Open again with each cookie, and the offset taken against the one
+       stored last
+     - State table, OPENING
+   * - ``spoofed_rst_and_syn``
+     - RSTs with the client's address on its own and nearby ports while the
+       flow sends, a spoofed SYN, and a new connection on the same tuple
+       after the close
+     - No release by an RST. SYN on tracked, SYN on closing, reused.
+     - SR-02
+   * - ``outside_source``
+     - SYN-ACK, RST, ACK, FIN and SYN from an outside port with the
+       server's source address, an outbound header of an unknown flow and
+       one between inside hosts
+     - Spoofed, untracked, unprotected
+     - SR-06
+   * - ``slot_boundary``
+     - SYN and ACK across the first 1-second boundary, in its cycle, and two
+       slots apart
+     - The reason of every ACK
+     - Cookies, slots
+   * - ``slot_wrap``
+     - ACKs in slot 0 with cookies of slots 0xFFFFFFFF, 0, 0xFFFFFFFE, 1 and
+       0x7FFFFFFF
+     - Valid for the first two only
+     - SR-05
+   * - ``full_sets`` (formal)
+     - Eight inserts fill the table, three refused cookies (two in one
+       millisecond), a refused learning header, then an expired way replaced
+       and a scan interval of 4
+     - Three overflow records, a replacement and a handshake expiry
+     - Flow table, insert and refusal
+   * - ``expired_beside_free``
+     - A flow's OPENING entry expires unreleased with free ways beside it,
+       then its ACK comes again, and a software insert of another expired
+       flow
+     - Each insert reuses the released way
+     - Flow table, no flow held twice
+   * - ``fin_both_directions`` (formal)
+     - One connection, close timeout 100 ms, scan interval 4
+     - One release, cause closed
+     - FIN handling, scanner
+   * - ``rst_each_phase``
+     - Aborts by each side in OPEN and PASSTHRU, a server that refuses, a
+       client RST in OPENING, and RSTs on a CLOSING entry
+     - Releases by client and server reset only, RSTs in CLOSING
+     - State table, RST rows
+   * - ``syn_on_open_and_closing``
+     - SYNs on OPEN and PASSTHRU flows, and a new connection on a closed
+       tuple
+     - SYN on tracked, SYN on closing, reused
+     - SR-02
+   * - ``options``
+     - Twelve connections with every MSS table entry, values between and
+       below them, absent options and window scales of 0 to 15
+     - The options the server sees and those in the client's SYN-ACK
+     - Cookie option encoding
+   * - ``one_flow_every_cycle``
+     - One flow with 300 segments each way in segments of 100 bytes
+     - A run of back-to-back headers of at least 150
+     - Line rate, forwarding at distance 1
+   * - ``every_syn``
+     - 3,000 SYNs from new sources, one per cycle
+     - Every verdict a cookie, no record, no stall
+     - Line rate, SYN writes nothing
+   * - ``every_ack``
+     - 3,000 ACKs with valid cookies of new flows, one per cycle
+     - One insert per ACK
+     - Line rate, inserts
+   * - ``mixed_unprotected``
+     - IPv4 and IPv6 connections, with UDP, fragments, other ports, IPv6
+       sources and inside-to-inside headers among them
+     - Unprotected headers pass
+     - Classification
+   * - ``sw_delete_in_flight``
+     - Deletes injected 1, 2, 3, 5, 10, 19, 20, 21, 22 and 25 cycles after
+       each inserting ACK, and a header one cycle behind a delete
+     - Every delete finds its flow, the later header finds none
+     - Software ops against traffic
+   * - ``key_commit`` (formal)
+     - A key commit with a service in protect mode, then with an entry, a
+       clear, an accepted commit and ACKs with old and new cookies
+     - Key commits refused, refused, accepted. Old cookie bad, new valid.
+     - Key commit
+   * - ``grace_protect``
+     - Four long transfers in bypass mode, a commit to protect with a grace
+       period of 400 ms, 300 spoofed ACKs and three new connections
+     - No insert from the flood, exactly the four established flows learned
+     - SR-01
+   * - ``protect_to_bypass``
+     - Three long proxied transfers, a commit to bypass, then a new
+       connection
+     - Endpoints, tracked and untracked verdicts
+     - Modes
+   * - ``service_added_and_drained``
+     - A protected service is added over three running connections with a
+       grace period of 2,000 ms. Another is put in bypass and disabled once
+       its flows have closed, and a new connection to it follows.
+     - The three flows are learned, the drained flows complete
+     - SR-03
+   * - ``slot_length_commit``
+     - A commit from 1 to 4 seconds in slot 1, with SYN and ACK pairs around
+       both following boundaries
+     - The boundaries at 1,000 and then 4,000 ms, the reason of every ACK
+     - SR-05
+   * - ``service_commit_traffic``
+     - Twelve commits of advertised options, a further service and port
+       classes while one flow sends every cycle and new connections open
+     - Every commit applies
+     - Bank commit
+   * - ``time_wrap_and_step``
+     - The bus wraps through zero, steps back 10 s and forward 5 s during
+       three transfers
+     - Two steps
+     - Time base
+   * - ``expiry_each_phase`` (formal)
+     - OPENING, OPEN, CLOSING and PASSTHRU entries with short timeouts and a
+       scan interval of 4
+     - Causes 0, 0, 1 and 2, each within one pass plus 35 cycles of its
+       expiry
+     - Scanner, release bound
+   * - ``sw_ops``
+     - Inserts of a proxied IPv4 and a learned IPv6 flow, reads, traffic,
+       an insert over a live entry, refused commands and deletes
+     - Results, offsets, three refused writes
+     - Software ops
+   * - ``event_backpressure``
+     - 200 inserts while the collector stalls for 800 cycles, scan interval 4
+     - 136 records lost
+     - Event FIFO, room rule
+   * - ``pairs_long_run``
+     - 60 connections, some reset, with short timeouts and a scan interval
+       of 4 over more than two passes
+     - Per way, inserts and releases alternate and all are released
+     - Record pairing
+   * - ``regmap``
+     - Reads of reset values, writes out of range, with partial strobes, to
+       read-only and unmapped addresses, read-back, and a commit while one is
+       pending
+     - None beyond the handshakes
+     - Register map
+   * - ``verdict_backpressure``
+     - Three transfers and 400 SYNs with verdict ready low for 1 to 40 cycles
+     - Endpoints
+     - Verdict FIFO, hold flag
+   * - ``reset_in_traffic``
+     - A reset of 5 cycles during inserts, a read in the first cycle after
+       it, configuration again and new inserts
+     - Inserts after the reset
+     - Reset
+   * - ``random_mix``, ``random_mix_formal``
+     - Connections with random options over protect, learn and bypass
+       services, spoofed headers, software reads and commits
+     - Endpoints
+     - Mixed traffic
+   * - ``state_table_cells``
+     - Scripted headers on OPENING, OPEN, PASSTHRU and CLOSING entries, on a
+       CLOSING entry reached by an RST, and on OPENING entries of a service
+       moved to bypass
+     - The reason of every header
+     - State table
+   * - ``refresh_rule``
+     - Headers at chosen times on an OPEN and a CLOSING entry, each followed
+       by a software read
+     - None beyond the handshakes
+     - Refresh rule
+   * - ``fuzz_formal_1``, ``fuzz_formal_2`` (formal), ``fuzz_full``
+     - Random headers of 5 to 12 flows in 85 to 95% of the cycles, timeouts
+       of 30 to 60 ms, scan interval 4, software ops every 150 cycles
+     - Valid cookies, establishes, learning, reuse, both resets, and
+       releases by expiry (formal) and software
+     - Forwarding at every distance, state table
+
+State table coverage
+--------------------
+
+Every cell of the state table is reached by at least one scenario.
+``python3 dv/syn/model/syn_cells.py`` lists the cells each scenario reaches,
+and the table names one or two of them per cell. A cell with a condition
+(protect, learning, cookie) is listed under each outcome. Scenarios in the
+random and fuzz groups reach most cells as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Row
+     - Column and outcome
+     - Scenarios
+   * - inbound SYN
+     - no live entry: protect, otherwise
+     - ``one_syn``; ``protect_to_bypass``
+   * - inbound SYN
+     - OPENING: protect, otherwise
+     - ``state_table_cells`` (both)
+   * - inbound SYN
+     - OPEN, PASSTHRU
+     - ``syn_on_open_and_closing``; ``state_table_cells``
+   * - inbound SYN
+     - CLOSING: protect, otherwise
+     - ``spoofed_rst_and_syn``; ``syn_on_open_and_closing``
+   * - inbound ACK-bearing
+     - no live entry: valid, refused, grace pass, bad cookie, not protect
+     - ``syn_then_ack``; ``full_sets``; ``grace_protect``; ``slot_wrap``;
+       ``protect_to_bypass``
+   * - inbound ACK-bearing
+     - OPENING: valid cookie (same, other), otherwise (protect, not protect)
+     - ``syn_ack_back_to_back``, ``cookie_replaced``; ``syn_then_ack``,
+       ``state_table_cells``
+   * - inbound ACK-bearing
+     - OPEN, PASSTHRU
+     - ``connection``; ``rst_each_phase``, ``grace_protect``
+   * - inbound ACK-bearing
+     - CLOSING: valid cookie, otherwise
+     - ``spoofed_rst_and_syn``; ``syn_ack_back_to_back``
+   * - inbound ACK-bearing
+     - CLOSING by an RST: valid cookie, otherwise
+     - ``state_table_cells``; ``state_table_cells``, ``rst_each_phase``
+   * - inbound RST
+     - no live entry: protect, otherwise
+     - ``spoofed_rst_and_syn``; ``random_mix``
+   * - inbound RST
+     - OPENING, OPEN, PASSTHRU, CLOSING
+     - ``rst_each_phase`` (each), ``spoofed_rst_and_syn``
+   * - inbound other
+     - no live entry: protect, otherwise
+     - ``one_syn``; ``random_mix``
+   * - inbound other
+     - OPENING, OPEN, PASSTHRU, CLOSING, CLOSING by an RST
+     - ``state_table_cells`` (each)
+   * - outbound SYN-ACK
+     - no live entry
+     - ``protect_to_bypass``, ``random_mix``
+   * - outbound SYN-ACK
+     - OPENING, OPEN
+     - ``connection``, ``synack_after_insert``
+   * - outbound SYN-ACK
+     - PASSTHRU, CLOSING, CLOSING by an RST
+     - ``state_table_cells`` (each)
+   * - outbound RST
+     - no live entry
+     - ``random_mix``
+   * - outbound RST
+     - OPENING, OPEN, PASSTHRU, CLOSING
+     - ``rst_each_phase`` (each)
+   * - outbound other
+     - no live entry: learned, learn refused, untracked
+     - ``grace_protect``; ``full_sets``; ``outside_source``
+   * - outbound other
+     - OPENING
+     - ``state_table_cells``
+   * - outbound other
+     - OPEN and PASSTHRU with FIN handling, CLOSING, CLOSING by an RST
+     - ``connection``, ``rst_each_phase``; ``fin_both_directions``;
+       ``spoofed_rst_and_syn``
+
+Unit testbenches
+----------------
+
+``shm_syn_sip`` and ``shm_syn_flow`` have testbenches of their own under
+``dv/unit/syn_sip`` and ``dv/unit/syn_flow``, built by
+``dv/unit/syn_unit.mk``. The engine's testbench checks the flow hash at S17
+and the MAC at S19 for back-to-back items, items with and without a MAC and
+gaps, against vectors of the ``siphash24`` package. The flow table's
+testbench has its own sequential reference of the table written from the
+specification and covers forwarding at every distance, the insert choice in
+each sub-table, full sets, expired reuse, scan and clear ops and software ops.
+``dv/syn/run_tests.py`` adds their results to its count through
+``--unit-results``.
+
+Limits
+------
+
+These are left open by the current scenarios.
+
+* The slot counter cannot reach 2^32 within a simulation, so only the
+  previous slot of slot 0 is checked at the ports (``slot_wrap``), not the
+  step from 0xFFFFFFFF to 0.
+* The flood trace of the proxy's requirements (200,000 headers per seed) is
+  not yet written.
+* The endpoint models send no data on the handshake ACK and keep a fixed
+  window, so the consumed data of an OPEN is only the first segment that a
+  client sends before the server has answered.
