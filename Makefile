@@ -86,11 +86,14 @@ include dv/tb/tb.mk
 include dv/unit/unit.mk
 include dv/cov/cov.mk
 include syn/synth.mk
+include syn/syn_unit.mk
 include syn/gls.mk
 include syn/pnr.mk
 include formal/formal.mk
 include formal/vol/vol_formal.mk
 include dv/vol/vol.mk
+include syn/syn_lint.mk
+include dv/syn/syn.mk
 
 test: unit-results tb
 	python3 dv/run_tests.py --sim $(abspath $(BUILD))/tb/Vtb_top --sim-formal $(abspath $(BUILD))/tb_formal/Vtb_top \
