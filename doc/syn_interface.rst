@@ -451,6 +451,42 @@ of one scan op leave in way order. While the collector keeps up, every
 insert record has exactly one later release record of the same sub-table,
 set and way.
 
+Descriptor flow control
+-----------------------
+
+``o_s_axis_desc_tready`` in cycle c is high when all of the following hold:
+
+* initialization is done, which is from cycle N + 21 after reset (N is the
+  number of sets, 1,024 at the full size),
+* the hold flag is clear,
+* the verdict FIFO count plus the number of descriptors accepted in cycles
+  c - 23 to c - 1 is below 32.
+
+The hold flag is set at the end of every cycle in which
+``o_m_axis_verdict_tvalid`` is high and ``i_m_axis_verdict_tready`` is low. It
+is cleared at the end of a cycle in which it is set, no new stall occurs and
+the verdict FIFO is empty. With ``i_m_axis_verdict_tready`` held high the FIFO
+stays empty and ``o_s_axis_desc_tready`` stays high once initialization is
+done.
+
+The verdict of the descriptor accepted in cycle t is ready for output in cycle
+t + 23. It is driven on ``m_axis_verdict`` directly when the verdict FIFO is
+empty, and is pushed into the FIFO at the end of that cycle when the FIFO is
+not empty or the port is not ready. The FIFO head is on the port whenever the
+FIFO holds a verdict.
+
+Event flow control
+------------------
+
+The records of an item accepted or injected in cycle t enter the 64-entry
+event FIFO at the end of cycle t + 21, in record order, as far as free
+entries allow. Free entries are counted at the start of the cycle, so a
+record leaving in the same cycle does not make room. A record that does not
+fit is dropped, counted in ``CNT_EVT_LOSS``, and sets ``STICKY[0]``.
+``o_m_axis_event_tvalid`` is high whenever the FIFO holds a record. The
+collector's backpressure never reaches the descriptor input. It delays scan
+ops and software ops through the event room rule of the specification.
+
 Register map
 ------------
 
