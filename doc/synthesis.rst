@@ -348,6 +348,13 @@ has no clock, so its figures are the synthesis statistics only. The
 commit-stage slacks were read with ``report_checks`` in OpenSTA from every
 register to the S21 registers of the ``shm_syn_flow`` netlist.
 
+The maintenance unit ``shm_syn_age`` was synthesized in the same way at
+3,000 ps with no macros. It has 3,226 cells, 340 of them flops, and 417.4
+µm². The worst slack is +857.7 ps, from ``i_evt_count`` through the event
+room rule and the choice of the item into ``o_ctx``, within the budgets of
+both ports. In the block that path ends at the S1 registers of the top.
+The worst slack between registers is +1,825.9 ps, in the grace timer.
+
 Gate-level run
 --------------
 
