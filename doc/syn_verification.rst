@@ -524,16 +524,156 @@ random and fuzz groups reach most cells as well.
 Unit testbenches
 ----------------
 
-``shm_syn_sip`` and ``shm_syn_flow`` have testbenches of their own under
-``dv/unit/syn_sip`` and ``dv/unit/syn_flow``, built by
-``dv/unit/syn_unit.mk``. The engine's testbench checks the flow hash at S17
-and the MAC at S19 for back-to-back items, items with and without a MAC and
-gaps, against vectors of the ``siphash24`` package. The flow table's
-testbench has its own sequential reference of the table written from the
-specification and covers forwarding at every distance, the insert choice in
-each sub-table, full sets, expired reuse, scan and clear ops and software ops.
-``dv/syn/run_tests.py`` adds their results to its count through
-``--unit-results``.
+Two units have a testbench of their own: the SipHash engine and the flow
+table. Each drives its unit through the ports that the pipeline uses and
+compares every output cycle by cycle with a reference of its own. The runs
+are listed below. Each writes ``PASS`` or ``FAIL`` into
+``build/unit/<run>/result.txt``, which the scenario runner reads with the
+known failures. ``make syn-unit`` builds and runs them alone and fails on a
+``FAIL``. ``UNIT_CFLAGS`` sets their C++ optimization, ``-O2`` unless given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Unit
+     - Size
+   * - ``syn_sip_full``
+     - ``shm_syn_sip``
+     - full (the engine has no size parameter)
+   * - ``syn_flow_full``
+     - ``shm_syn_flow`` with ``shm_syn_decide``
+     - full
+   * - ``syn_flow_formal``
+     - ``shm_syn_flow`` with ``shm_syn_decide``
+     - formal
+
+SipHash engine
+~~~~~~~~~~~~~~
+
+The testbench computes SipHash-2-4 itself from the message bytes of the
+specification's layout. Before any item is driven this reference must
+reproduce the vector printed in the appendix of "SipHash: a fast
+short-input PRF". ``dv/unit/syn_sip/sip_vectors.py`` writes 256 vectors of
+the model's hash into the build folder, and stops if the siphash24 package
+gives a different result for any of them. Every vector must also agree with
+the testbench's reference.
+
+The flow hash of an item driven at S3 is expected exactly 14 cycles later and
+its MAC exactly 16 cycles later. An output valid with no item due, or an item
+due with no valid output, is a failure. Between valid outputs the flow hash
+and the MAC must hold their values, so an output stage that loads for an
+item without a hash or a MAC shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence
+     - Content
+   * - Vectors
+     - All 256 vectors back to back while the key stays, with a MAC on
+       every item, then again with a MAC on half of them and random gaps
+       of 1 to 4 cycles. The key changes only with the pipeline empty.
+   * - Gaps
+     - Two items at every distance from 1 to 18 cycles, each with or
+       without a MAC
+   * - Edges
+     - Keys and messages of all zeros, all ones, alternating bits and
+       counting bytes, which stress the carries of the round additions
+   * - Random
+     - 40,000 cycles in phases of 1,000 with their own key, item density
+       and MAC share, and eight resets of 1 to 3 cycles that cut items in
+       flight, some followed by an item in the first cycle after the reset
+
+Flow table
+~~~~~~~~~~
+
+The testbench package holds a sequential model of the flow table written
+from the specification: lookup by fingerprint and liveness at the item's own
+millisecond time, the insert order, refusal and overflow records, expiry and
+refresh, every cell of the state table, scan, clear and init ops and the
+software ops. The model takes the items in order, one at a time, so it keeps
+no pipeline and the forwarding of the unit must make its results equal.
+
+Every item is driven at S17 (context, lookup and flow hash) and two cycles
+later at S19 (item info, MAC and timeouts). Empty stages carry random values.
+At S21 the testbench compares the decision of every header, the valid
+records in lane order with their tuple flags, the software response, the
+refusal and the change of occupancy. After each reset the init ops write
+every set, and the model counts any read of a set before its init op.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence
+     - Content
+   * - Distance
+     - Handshakes, FIN, reads and deletes of one flow, and RST, learning
+       and deletes of flows that share its sets, with 0 to 5 idle cycles
+       between consecutive items
+   * - Chain
+     - One connection with every header in consecutive cycles: SYN, ACK
+       twice, SYN-ACK twice, data both ways, SYN on OPEN, FIN from both
+       sides, RST from each side, a new cookie on CLOSING and return from
+       an RST-reached CLOSING
+   * - Software
+     - Read and delete of an absent flow, proxied and learned insert,
+       rewrite in place, read and delete
+   * - Own expired way
+     - The flow's own expired way is reused while invalid ways are free in
+       its candidate sets, followed by a scan pass
+   * - Full sets
+     - All four candidate sets filled by cookie and learning inserts, then
+       refused header, learning and software inserts with one overflow
+       record in the millisecond, and an expired way replaced
+   * - Scan and clear
+     - Expiry in each phase, scan passes before and after the timeouts,
+       then a clear pass
+   * - Random
+     - 60,000 cycles in phases of 2,000 with their own density, flow pool,
+       modes, cookie validity, FIN share, software and scan ops, timeouts,
+       millisecond step and grace flag, a clear pass and a jump to within
+       300 ms of the millisecond wrap, and four resets in mid-traffic
+
+A run fails unless every cell of the state table (seven rows by five
+columns) and every case that the model names was reached, and unless the
+youngest older item that changed a set this item reads was found at every
+distance from 1 to 6 at least 20 times. Distances 1 to 4 are served by the
+forwarding of the unit and distances 5 and 6 by the RAM.
+
+The testbench sees the ports only, so it does not check that a header which
+changes nothing leaves the RAM write port idle.
+
+Results
+~~~~~~~
+
+The figures below are from ``make syn-unit`` with seed 1 on the tree of this
+document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Checks passed
+     - Checks failed
+     - Items
+     - Items at distance 1, 2, 3, 4, 5, 6
+   * - ``syn_sip_full``
+     - 105,372
+     - 0
+     - 26,754 (9,438 with a MAC)
+     - not counted
+   * - ``syn_flow_full``
+     - 662,017
+     - 0
+     - 120,395
+     - 3,780, 3,212, 2,742, 2,385, 2,103, 1,911
+   * - ``syn_flow_formal``
+     - 253,053
+     - 0
+     - 37,831
+     - 4,283, 3,570, 3,034, 2,610, 2,214, 1,891
+
 
 Limits
 ------

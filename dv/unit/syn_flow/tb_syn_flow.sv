@@ -1,5 +1,6 @@
 module tb_syn_flow;
   import shm_syn_pkg::*;
+  import tb_random_pkg::*;
   import tb_syn_flow_pkg::*;
 
   localparam int INFO_DELAY = STAGE_MAC - STAGE_READ;
@@ -10,11 +11,10 @@ module tb_syn_flow;
   localparam int PHASE_CYCLES = 2_000;
   localparam int RESETS = 4;
   localparam int POOL_MAX = 48;
-`ifdef SHM_SYN_SIZE_FORMAL
   localparam int RANDOM_CYCLES = 60_000;
+`ifdef SHM_SYN_SIZE_FORMAL
   localparam int SET_POOL[4] = '{0, 0, 0, 0};
 `else
-  localparam int RANDOM_CYCLES = 60_000;
   localparam int SET_POOL[4] = '{0, 1, 2, SETS - 1};
 `endif
   localparam int DISTANCE_MIN_HITS = 20;
@@ -102,13 +102,14 @@ module tb_syn_flow;
   int cycle = 0;
   int passed = 0;
   int failed = 0;
-  longint unsigned rng = 64'h5359_4e46_4c4f_0001;
+  longint unsigned seed_value = 64'h5359_4e46_4c4f_0001;
 
   // sampled context
   logic [MS_BITS-1:0] now_ms = 32'd1000;
   logic [SLOT_BITS-1:0] slot = '0;
   logic [SEQ_W-1:0] seq = '0;
   logic grace = 1'b0;
+  // handshake, idle and close timeouts
   logic [TIMEOUT_W-1:0] timeouts[3] = '{31'd40, 31'd80, 31'd30};
   phase_t phase;
   flow_t flows[POOL_MAX];
@@ -117,7 +118,6 @@ module tb_syn_flow;
   int case_hits[CASE_COUNT];
   int cell_hits[8][8];
   int distance_hits[DISTANCES+1];
-  int ram_hits = 0;
   int items = 0;
 
   function automatic void report(bit ok, string text);
@@ -127,22 +127,6 @@ module tb_syn_flow;
       failed++;
       if (failed <= REPORT_LIMIT) $display("cycle %0d: %s", cycle, text);
     end
-  endfunction
-
-  // random numbers
-  function automatic longint unsigned draw64();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng;
-  endfunction
-
-  function automatic int unsigned draw(int unsigned range);
-    return int'(draw64() % 64'(range));
-  endfunction
-
-  function automatic bit chance(int pct);
-    return draw(100) < pct;
   endfunction
 
   // junk on the inputs of empty stages
@@ -763,8 +747,8 @@ module tb_syn_flow;
     handshake_ms = '0;
     idle_ms = '0;
     close_ms = '0;
-    void'($value$plusargs("seed=%d", rng));
-    if (rng == 0) rng = 1;
+    void'($value$plusargs("seed=%d", seed_value));
+    seed(seed_value);
     for (int k = 0; k <= OUT_DELAY; k++) pipe[k].valid = 0;
     pool_flows(4);
     phase = random_phase();
@@ -781,7 +765,8 @@ module tb_syn_flow;
     check_coverage();
     report(model.undefined_reads == 0, $sformatf(
            "%0d reads of sets before their init op", model.undefined_reads));
-    $display("%0d items; forwarding distance hits %p", items, distance_hits);
+    $display("%0d items", items);
+    for (int d = 1; d <= DISTANCES; d++) $display("distance %0d: %0d items", d, distance_hits[d]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "flow table mismatches");
     $finish;

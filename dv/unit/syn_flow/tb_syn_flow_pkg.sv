@@ -31,6 +31,11 @@ package tb_syn_flow_pkg;
     CASE_INIT,
     CASE_TIE_LOWER_SUBTABLE,
     CASE_LATER_SUBTABLE,
+    CASE_OWN_REUSE_BESIDE_FREE,
+    CASE_INSERT_SUBTABLE_0,
+    CASE_INSERT_SUBTABLE_1,
+    CASE_INSERT_SUBTABLE_2,
+    CASE_INSERT_SUBTABLE_3,
     CASE_COUNT
   } flow_case_e;
 
@@ -214,10 +219,18 @@ package tb_syn_flow_pkg;
       int set;
       int way;
       bit tie;
+      bit free_seen;
       flow_entry_t old;
 
       own = find(it, 0);
       if (own.found) begin
+        free_seen = 0;
+        for (int t = 0; t < SUBTABLES; t++) begin
+          for (int w = 0; w < WAYS; w++) begin
+            if (!entries[t][set_of(it.hash, t)][w].valid) free_seen = 1;
+          end
+        end
+        if (free_seen) e.cases.push_back(CASE_OWN_REUSE_BESIDE_FREE);
         set = set_of(it.hash, own.subtable);
         entry.fp = fp_of(it.hash, own.subtable);
         add_release(e, it, own.subtable, set, own.way, CAUSE_REL_REUSE);
@@ -269,6 +282,7 @@ package tb_syn_flow_pkg;
       entry.fp = fp_of(it.hash, place.subtable);
       write(e, place.subtable, set, way, entry);
       add_insert(e, it, place.subtable, set, way, entry, cause);
+      e.cases.push_back(flow_case_e'(int'(CASE_INSERT_SUBTABLE_0) + place.subtable));
       return 1;
     endfunction
 

@@ -1,5 +1,6 @@
 module tb_syn_sip;
   import shm_syn_pkg::*;
+  import tb_random_pkg::*;
   import tb_syn_sip_pkg::*;
 
   localparam int FLOW_DELAY = STAGE_FLOW_HASH - STAGE_ROUND0;
@@ -42,7 +43,7 @@ module tb_syn_sip;
   logic [HASH_W-1:0] flow_due[int];
   logic [HASH_W-1:0] mac_due[int];
   int cycle = 0;
-  longint unsigned rng = 64'h5359_4e53_4950_0001;
+  longint unsigned seed_value = 64'h5359_4e53_4950_0001;
   int passed = 0;
   int failed = 0;
 
@@ -68,21 +69,6 @@ module tb_syn_sip;
       failed++;
       if (failed <= REPORT_LIMIT) $display("cycle %0d: %s", cycle, text);
     end
-  endfunction
-
-  function automatic longint unsigned draw64();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng;
-  endfunction
-
-  function automatic int unsigned draw(int unsigned range);
-    return int'(draw64() % 64'(range));
-  endfunction
-
-  function automatic bit chance(int pct);
-    return draw(100) < pct;
   endfunction
 
   function automatic logic [127:0] draw128();
@@ -297,8 +283,8 @@ module tb_syn_sip;
     valid = 1'b0;
     mac_valid = 1'b0;
     msg = '0;
-    void'($value$plusargs("seed=%d", rng));
-    if (rng == 0) rng = 1;
+    void'($value$plusargs("seed=%d", seed_value));
+    seed(seed_value);
 
     report(paper_vector_ok(), "reference disagrees with the SipHash paper's vector");
 
