@@ -432,11 +432,9 @@ module tb_syn_flow;
       idle_ms = pipe[INFO_DELAY].item.idle_ms;
       close_ms = pipe[INFO_DELAY].item.close_ms;
     end else begin
+      // the timeouts keep their values, because the top holds them stable from S19 to S20
       info = item_info_t'(noise());
-      mac = draw64();
-      handshake_ms = TIMEOUT_W'(draw64());
-      idle_ms = TIMEOUT_W'(draw64());
-      close_ms = TIMEOUT_W'(draw64());
+      mac  = draw64();
     end
   endtask
 
