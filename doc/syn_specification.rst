@@ -481,6 +481,27 @@ rewritten in place, and otherwise the insert rules above apply with cause
 software), delete (release cause software, or not found), and read (phase,
 kind, FIN flags, value, expiry, sub-table, set and way, or not found).
 
+Flood trace
+-----------
+
+The flood trace is the proxy's load test at the full size, with 1 ms of bus
+time per cycle. One seed gives one trace of at least 200,000 headers. Eight
+connections of a service in bypass mode are established and transferring
+when a commit puts the service into protect mode with a grace period of
+3,000 ms. From 100 cycles after that commit, spoofed headers take every
+cycle in which no legitimate header waits for the input: 150,000 SYNs and
+30,000 ACK-bearing headers with random sequence and acknowledgement numbers,
+in random order, each from a random IPv4 source address and port to one of
+50 servers of the service. 1,000 legitimate connections start at even
+intervals over the trace. Each carries 200 to 3,000 bytes to its server and
+500 to 6,000 bytes back and closes with FIN from both ends.
+
+The trace passes when every legitimate connection opens and carries all its
+data with correct sequence and acknowledgement numbers at both endpoint
+models, the eight established connections are learned in the grace period
+and complete, no spoofed SYN and no failing ACK writes the table, and at most
+one random ACK is admitted.
+
 Configuration
 -------------
 

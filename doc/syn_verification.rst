@@ -189,18 +189,32 @@ differs. Scripted headers, spoofed ones among them, enter the same queue.
 Testbench
 ---------
 
-The proxy runs on the testbench of the other blocks, ``tb_top``, built with
-the proxy's package and top at the full and formal sizes, and reads the five
+The proxy runs on the testbench of the other blocks, ``tb_top``, built on the
+proxy's file list ``dv/syn/tb/tb.f`` with the proxy's header
+``dv/syn/tb/tb_block.svh`` at the full and formal sizes. It reads the five
 files of a scenario in the format of the scan detector (see Shamisen-SCD
 verification, Test files) with the proxy's widths: 448-bit descriptors (112
 hex digits), 96-bit verdicts (24) and 512-bit records (128). It compares
 every descriptor handshake, verdict, record, write response and read response
-with the expected cycle and value.
+with the expected cycle and value, and checks in every cycle that no ready or
+valid output is high in reset and that a stalled stream holds its value.
+
+Two checkers are bound into ``shm_syn_top`` in every scenario
+(``dv/syn/tb/tb_syn_bind.sv``). The shared stream checker ``tb_stream``
+asserts verdict order by the sequence field, the fixed latency of 23 cycles
+and an open input until the verdict stream first stalls. ``tb_syn_records``
+asserts that every record taken has a known kind and cause, a place within
+the table, zero in the fields its kind leaves out, a consistent state byte
+and IPv4-mapped addresses for an IPv4 flow, and, while the collector has
+taken every record since the reset, that an insert goes to a way without a
+live insert and a release removes the way's inserted entry.
 
 Running
 -------
 
-``python3 dv/syn/run_tests.py`` regenerates every scenario of
+``make syn-test`` builds the testbench and the unit testbenches, runs the
+units, and then runs ``python3 dv/syn/run_tests.py``, which regenerates every
+scenario of
 ``dv/tests/cases/syn`` into ``build/syn_tests``, runs the simulator of the
 scenario's size on each (``build/syn_tb/Vtb_top`` and
 ``build/syn_tb_formal/Vtb_top`` unless ``--sim`` and ``--sim-formal`` name
@@ -524,16 +538,13 @@ random and fuzz groups reach most cells as well.
 Unit testbenches
 ----------------
 
-``shm_syn_sip`` and ``shm_syn_flow`` have testbenches of their own under
-``dv/unit/syn_sip`` and ``dv/unit/syn_flow``, built by
-``dv/unit/syn_unit.mk``. The engine's testbench checks the flow hash at S17
-and the MAC at S19 for back-to-back items, items with and without a MAC and
-gaps, against vectors of the ``siphash24`` package. The flow table's
-testbench has its own sequential reference of the table written from the
-specification and covers forwarding at every distance, the insert choice in
-each sub-table, full sets, expired reuse, scan and clear ops and software ops.
-``dv/syn/run_tests.py`` adds their results to its count through
-``--unit-results``.
+``dv/unit/syn_unit.mk`` builds the testbenches of ``shm_syn_sip``
+(``dv/unit/syn_sip``) and ``shm_syn_flow`` (``dv/unit/syn_flow``, at the full
+and formal sizes). The engine's testbench reads vectors that
+``dv/unit/syn_sip/sip_vectors.py`` writes with the model's SipHash and checks
+against the ``siphash24`` package. The flow table's testbench keeps its own
+sequential reference of the table. ``make syn-test`` runs both and hands
+their results to ``dv/syn/run_tests.py`` through ``--unit-results``.
 
 Limits
 ------

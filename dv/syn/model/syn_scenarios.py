@@ -1427,6 +1427,57 @@ def fuzz(b, flows=9, cycles=6000, busy=0.85, sw_every=150, inc=250_000):
     b.check(check)
 
 
+
+@generator
+def flood(b, headers=200_000, syns=150_000, acks=30_000, connections=1000, established=8, grace_ms=3000):
+    """The flood trace of the proxy's requirements. Established flows of a service in bypass mode are
+    learned in the grace period of its move to protect mode, then spoofed SYNs from random sources and
+    ACKs with random numbers take most cycles while legitimate connections open and carry data both
+    ways."""
+    start = b.setup(services=[{"mode": MODE_BYPASS}])
+    net = b.network()
+    rng = b.rng
+    old = transfer_connections(b, net, established, start, 100_000, name="established")
+    switch = start + 400
+    b.write("GRACE_MS", grace_ms, switch)
+    b.write("SVC_CTRL0", service_words()[0], switch)
+    b.commit(switch)
+
+    # legitimate connections spread over the flood, which takes every cycle that they leave free
+    fresh = []
+    for index in range(connections):
+        conn = b.connection(f"c{index}", switch + 200 + index * headers // connections,
+                            server=rng.randrange(1, 51), request=rng.choice([200, 1460, 3000]),
+                            response=rng.choice([500, 2920, 6000]))
+        fresh.append(net.add(conn))
+    spoofed = [SYN] * syns + [ACK] * acks
+    rng.shuffle(spoofed)
+    spoof_tuples = set()
+    packets = []
+    for flags in spoofed:
+        client = rng.getrandbits(32)
+        port = rng.randrange(1024, 65536)
+        spoof_tuples.add((ipv4_mapped(client), port))
+        packets.append(Packet(client, b.server_addr(rng.randrange(1, 51)), port, 80, flags, rng.getrandbits(32),
+                              rng.getrandbits(32) if flags == ACK else 0, mss=1460 if flags == SYN else None))
+    flood_at = switch + 100
+    net.fill(flood_at, packets)
+    b.reads(["CNT_HEADERS", "CNT_COOKIES_SENT", "CNT_COOKIES_VALID", "CNT_COOKIES_FAILED", "CNT_LEARNED",
+             "CNT_DROP_BAD_COOKIE", "OCCUPANCY"], flood_at + headers + 3000)
+    expect_network(b)
+
+    def check(result):
+        expect(len(result.accepts) >= headers, f"{len(result.accepts)} headers, expected {headers}")
+        inserts = records(result, REC_INSERT)
+        admitted = [r for r in inserts if (r["client_addr"], r["client_port"]) in spoof_tuples]
+        expect(len(admitted) <= 1, f"{len(admitted)} random ACKs admitted")
+        learned = {(r["client_addr"], r["client_port"]) for r in inserts if r["cause"] == 1}
+        expect(learned == {(ipv4_mapped(c.client_addr), c.client_port) for c in old},
+               f"{len(learned)} learned flows, expected {len(old)}")
+        b.note(f"{len(result.accepts)} headers, {len(fresh)} connections, {len(admitted)} random ACK admitted")
+    b.check(check)
+
+
 def build(case):
     name = case["name"]
     builder = Builder(name, case.get("profile", "full"), case.get("seed", 1))

@@ -385,11 +385,12 @@ class Network:
         self.verdicts_seen = 0
         self.extra = []
         self.pending_starts = []
-        self.last_activity = 0
         self.observers = []
         self.drop_toward = []
         self.path_time = {}
         self.triggers = []
+        self.filler = []
+        self.filler_from = 0
 
     def add(self, conn, rto=300):
         conn.client = Endpoint("client", conn, conn.client_addr, conn.client_port, conn.server_addr,
@@ -420,6 +421,12 @@ class Network:
             server.snd_nxt = (server.iss + 1) & M32
         self.connections.append(conn)
         return conn
+
+    def fill(self, cycle, packets):
+        """Headers that take every cycle from the given one on in which nothing else waits for the
+        proxy, such as a flood."""
+        self.filler_from = cycle
+        self.filler = list(reversed(packets))
 
     def inject(self, cycle, packet, inside=False):
         """A packet that no endpoint sends, such as a spoofed header."""
@@ -489,11 +496,12 @@ class Network:
             elif kind == "deliver":
                 self.deliver(cycle, *payload)
             elif kind == "proxy":
-                junk = self.rng.getrandbits(128) if self.junk else 0
-                model.add_line(("H", cycle, payload.desc(junk)))
-                self.stim.h(cycle, payload.desc(junk))
-                self.sent.append(payload)
-                self.last_activity = cycle
+                self.present(model, cycle, payload)
+        if self.filler and cycle >= self.filler_from and not model.desc_q:
+            packet = self.filler.pop()
+            packet.ingress_port = self.client_ingress
+            packet.outside = True
+            self.present(model, cycle, packet)
 
         # retransmission timers, every few cycles
         if cycle % 8 == 0:
@@ -502,8 +510,14 @@ class Network:
                     if endpoint.timer is not None and cycle >= endpoint.timer:
                         self.to_proxy(self.path_delay(cycle, conn, inside, "in"), endpoint.retransmit(cycle), inside)
 
+    def present(self, model, cycle, packet):
+        junk = self.rng.getrandbits(128) if self.junk else 0
+        model.add_line(("H", cycle, packet.desc(junk)))
+        self.stim.h(cycle, packet.desc(junk))
+        self.sent.append(packet)
+
     def busy(self):
-        return bool(self.events) or bool(self.triggers) or any(endpoint.timer is not None for conn in self.connections
+        return bool(self.events) or bool(self.triggers) or bool(self.filler) or any(endpoint.timer is not None for conn in self.connections
                                         for endpoint in (conn.client, conn.server))
 
     def check(self):
