@@ -451,6 +451,11 @@ marked formal.
      - Valid cookies, establishes, learning, reuse, both resets, and
        releases by expiry (formal) and software
      - Forwarding at every distance, state table
+   * - ``flood_trace``
+     - The flood trace of the specification (Flood trace), seed 44
+     - At least 200,000 headers, at most one random ACK admitted, exactly
+       the eight established flows learned, no insert from the flood
+     - Flood requirement, SR-01
 
 State table coverage
 --------------------
@@ -554,8 +559,24 @@ These are left open by the current scenarios.
 * The slot counter cannot reach 2^32 within a simulation, so only the
   previous slot of slot 0 is checked at the ports (``slot_wrap``), not the
   step from 0xFFFFFFFF to 0.
-* The flood trace of the proxy's requirements (200,000 headers per seed) is
-  not yet written.
+* The flood trace runs one seed.
 * The endpoint models send no data on the handshake ACK and keep a fixed
   window, so the consumed data of an OPEN is only the first segment that a
   client sends before the server has answered.
+
+The endpoint models also showed three consequences of the state table, which
+the specification allows and the scenarios avoid.
+
+* A client's first segment or handshake ACK carries a valid cookie for two
+  slots. A late retransmission of it that meets the flow's CLOSING entry
+  reuses the way as a new connection, so the server gets a SYN for a closed
+  connection and the flow's remaining packets are dropped as opening. An
+  endpoint with a timeout shorter than its queueing delay did this in
+  ``one_flow_every_cycle`` before the endpoint model backed off.
+* A flow whose server sends nothing for the whole grace period is not
+  learned and is dropped as a bad cookie afterwards. A grace period of 300
+  ms lost a stalled flow in ``service_added_and_drained``, which now uses
+  2,000 ms.
+* An inbound RST of the exact tuple releases an OPENING entry, so a spoofed
+  RST can cancel a handshake in progress. The client's next segment, with
+  the same cookie, opens the flow again while the cookie is valid.
