@@ -564,8 +564,8 @@ These are left open by the current scenarios.
   window, so the consumed data of an OPEN is only the first segment that a
   client sends before the server has answered.
 
-The endpoint models also showed three consequences of the state table, which
-the specification allows and the scenarios avoid.
+Three consequences of the state table came up while the scenarios were
+written. The specification allows them, and the scenarios avoid them.
 
 * A client's first segment or handshake ACK carries a valid cookie for two
   slots. A late retransmission of it that meets the flow's CLOSING entry
@@ -579,4 +579,6 @@ the specification allows and the scenarios avoid.
   2,000 ms.
 * An inbound RST of the exact tuple releases an OPENING entry, so a spoofed
   RST can cancel a handshake in progress. The client's next segment, with
-  the same cookie, opens the flow again while the cookie is valid.
+  the same cookie, opens the flow again while the cookie is valid. No
+  scenario runs this case, and ``random_mix`` keeps its spoofed headers off
+  the exact tuples of its connections for that reason.
