@@ -189,18 +189,32 @@ differs. Scripted headers, spoofed ones among them, enter the same queue.
 Testbench
 ---------
 
-The proxy runs on the testbench of the other blocks, ``tb_top``, built with
-the proxy's package and top at the full and formal sizes, and reads the five
+The proxy runs on the testbench of the other blocks, ``tb_top``, built on the
+proxy's file list ``dv/syn/tb/tb.f`` with the proxy's header
+``dv/syn/tb/tb_block.svh`` at the full and formal sizes. It reads the five
 files of a scenario in the format of the scan detector (see Shamisen-SCD
 verification, Test files) with the proxy's widths: 448-bit descriptors (112
 hex digits), 96-bit verdicts (24) and 512-bit records (128). It compares
 every descriptor handshake, verdict, record, write response and read response
-with the expected cycle and value.
+with the expected cycle and value, and checks in every cycle that no ready or
+valid output is high in reset and that a stalled stream holds its value.
+
+Two checkers are bound into ``shm_syn_top`` in every scenario
+(``dv/syn/tb/tb_syn_bind.sv``). The shared stream checker ``tb_stream``
+asserts verdict order by the sequence field, the fixed latency of 23 cycles
+and an open input until the verdict stream first stalls. ``tb_syn_records``
+asserts that every record taken has a known kind and cause, a place within
+the table, zero in the fields its kind leaves out, a consistent state byte
+and IPv4-mapped addresses for an IPv4 flow, and, while the collector has
+taken every record since the reset, that an insert goes to a way without a
+live insert and a release removes the way's inserted entry.
 
 Running
 -------
 
-``python3 dv/syn/run_tests.py`` regenerates every scenario of
+``make syn-test`` builds the testbench and the unit testbenches, runs the
+units, and then runs ``python3 dv/syn/run_tests.py``, which regenerates every
+scenario of
 ``dv/tests/cases/syn`` into ``build/syn_tests``, runs the simulator of the
 scenario's size on each (``build/syn_tb/Vtb_top`` and
 ``build/syn_tb_formal/Vtb_top`` unless ``--sim`` and ``--sim-formal`` name
@@ -437,6 +451,11 @@ marked formal.
      - Valid cookies, establishes, learning, reuse, both resets, and
        releases by expiry (formal) and software
      - Forwarding at every distance, state table
+   * - ``flood_trace``
+     - The flood trace of the specification (Flood trace), seed 44
+     - At least 200,000 headers, at most one random ACK admitted, exactly
+       the eight established flows learned, no insert from the flood
+     - Flood requirement, SR-01
 
 State table coverage
 --------------------
@@ -683,8 +702,26 @@ These are left open by the current scenarios.
 * The slot counter cannot reach 2^32 within a simulation, so only the
   previous slot of slot 0 is checked at the ports (``slot_wrap``), not the
   step from 0xFFFFFFFF to 0.
-* The flood trace of the proxy's requirements (200,000 headers per seed) is
-  not yet written.
+* The flood trace runs one seed.
 * The endpoint models send no data on the handshake ACK and keep a fixed
   window, so the consumed data of an OPEN is only the first segment that a
   client sends before the server has answered.
+
+Three consequences of the state table came up while the scenarios were
+written. The specification allows them, and the scenarios avoid them.
+
+* A client's first segment or handshake ACK carries a valid cookie for two
+  slots. A late retransmission of it that meets the flow's CLOSING entry
+  reuses the way as a new connection, so the server gets a SYN for a closed
+  connection and the flow's remaining packets are dropped as opening. An
+  endpoint with a timeout shorter than its queueing delay did this in
+  ``one_flow_every_cycle`` before the endpoint model backed off.
+* A flow whose server sends nothing for the whole grace period is not
+  learned and is dropped as a bad cookie afterwards. A grace period of 300
+  ms lost a stalled flow in ``service_added_and_drained``, which now uses
+  2,000 ms.
+* An inbound RST of the exact tuple releases an OPENING entry, so a spoofed
+  RST can cancel a handshake in progress. The client's next segment, with
+  the same cookie, opens the flow again while the cookie is valid. No
+  scenario runs this case, and ``random_mix`` keeps its spoofed headers off
+  the exact tuples of its connections for that reason.
