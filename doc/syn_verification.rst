@@ -559,7 +559,7 @@ known failures. ``make syn-unit`` builds and runs them alone and fails on a
      - Size
    * - ``syn_sip_full``
      - ``shm_syn_sip``
-     - full (the engine has no size parameter)
+     - full (the engine's ports do not depend on the size)
    * - ``syn_flow_full``
      - ``shm_syn_flow`` with ``shm_syn_decide``
      - full
