@@ -330,10 +330,11 @@ Outbound rows:
      - PASS [tracked], FIN handling and refresh as OPEN
      - as its kind, refresh
 
-FIN handling: a FIN flag set on a header of the OPEN or PASSTHRU rows above
-sets the entry's FIN flag of the header's direction, which is a write. When
-both flags are then set the entry moves to CLOSING with expiry now plus
-``CLOSE_MS``. "Move to CLOSING" sets the phase and the expiry now plus
+FIN handling: a FIN flag set on a header of the OPEN or PASSTHRU cells that
+name it (inbound ACK-bearing and outbound other) sets the entry's FIN flag of
+the header's direction, which is a write. The expiry then changes only by the
+refresh rule. When both flags are then set the entry moves to CLOSING with
+expiry now plus ``CLOSE_MS``. "Move to CLOSING" sets the phase and the expiry now plus
 ``CLOSE_MS`` and leaves the FIN flags as they are.
 
 A CLOSING entry whose two FIN flags are not both set was reached by an RST.
@@ -477,7 +478,8 @@ the pass had already visited.
 Software ops go through the indirect registers and free pipeline slots, one
 outstanding, and are hashed by the same engine: insert by tuple (proxied OPEN
 with an offset, or learned PASSTHRU; a live entry of the same flow is
-rewritten in place, and otherwise the insert rules above apply with cause
+rewritten in place with both FIN flags clear, expiry now plus ``IDLE_MS`` and
+no record, and otherwise the insert rules above apply with cause
 software), delete (release cause software, or not found), and read (phase,
 kind, FIN flags, value, expiry, sub-table, set and way, or not found).
 
