@@ -787,7 +787,7 @@ and results are taken from the item at S21, after its commit at S20.
 
 A configuration commit taken in cycle w is applied at the end of the first
 cycle p after w in which no item of the bank that is not active is in
-flight. An item is in flight from its S1 to its S20. Every item accepted or
+flight. An item is in flight from its S1 to its S21. Every item accepted or
 injected in cycle p + 1 or later sees the new bank, and every earlier item
 the old one. A grace period started by the commit runs from cycle p + 1.
 

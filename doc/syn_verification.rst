@@ -83,10 +83,6 @@ Where the documents leave a choice open, the model takes these readings.
      - As in the meter: ready in cycle c when initialization is done, the
        hold flag is clear, and the verdict FIFO count plus the headers
        accepted in cycles c - 23 to c - 1 is below 32
-   * - Commit in flight
-     - A commit waits for the items of the older bank in S1 to S20, as the
-       interface document states. The specification's Configuration section
-       names S21.
    * - Slot length
      - The length of the next slot is taken at each advance from the bank
        active in that cycle, before a commit applied in the same cycle

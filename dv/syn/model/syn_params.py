@@ -26,7 +26,7 @@ class Profile:
     commit_stage: int = 20
     record_stage: int = 21
     verdict_latency: int = 23
-    bank_stages: int = 20
+    bank_stages: int = 21
     init_tail: int = 21
 
     vfifo_depth: int = 32

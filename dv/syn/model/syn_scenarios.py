@@ -1428,6 +1428,60 @@ def fuzz(b, flows=9, cycles=6000, busy=0.85, sw_every=150, inc=250_000):
 
 
 
+
+@generator
+def commit_window(b, rounds=4):
+    """Commits of the advertised MSS while a SYN is accepted in every cycle, a second commit written
+    while the first waits, and STATUS read every other cycle, so the cycle in which each commit applies
+    shows in the verdicts and in the reads."""
+    start = b.setup()
+    span = 60 * rounds + 200
+    for index in range(span):
+        conn = Connection("syn", b.rng.getrandbits(32), b.server_addr(2), b.rng.randrange(1024, 65536), 80)
+        b.raw(start + index, b.packet(conn, SYN, b.rng.getrandbits(32), mss=1460))
+    for index in range(rounds):
+        at = start + 40 + 60 * index
+        b.write("SVC_ADVERTISE0", 7 << 16 | (1000 + 2 * index), at)
+        b.commit(at)
+        b.write("SVC_ADVERTISE0", 7 << 16 | (1001 + 2 * index), at)
+        b.commit(at)
+        for offset in range(0, 50, 2):
+            b.read("STATUS", at + offset)
+
+    def check(result):
+        expect(len(result.trace["commit"]) == 1 + 2 * rounds, f"commits {result.trace['commit']}")
+        gaps = [after - before for before, after in zip(result.trace["commit"][1:], result.trace["commit"][2:])]
+        expect(any(gap <= b.prof.bank_stages + 2 for gap in gaps), f"no commit waited on the other bank: {gaps}")
+    b.check(check)
+
+
+@generator
+def key_commit_races(b):
+    """Key commits refused while items of the older bank are in flight after a configuration commit and
+    while a software op is busy, and accepted once both are over."""
+    start = b.setup(services=[{"mode": MODE_BYPASS}], SCAN_INTERVAL=2048)
+    key = b.rng.getrandbits(128)
+    for word in range(4):
+        b.write(f"KEY{word}", (key >> (32 * word)) & M32, start)
+    for index in range(120):
+        conn = Connection("pass", b.rng.getrandbits(32), b.server_addr(2), b.rng.randrange(1024, 65536), 80)
+        b.raw(start + 20 + index, b.packet(conn, ACK, 1, 1))
+    commit = b.commit(start + 40)
+    b.write("CTRL", 2, commit + 2)
+    b.write("CTRL", 2, commit + 12)
+    conn = b.connection("op", start)
+    command = sw_op(b, 3, raw_tuple(conn), start + 80)
+    b.write("CTRL", 2, command + 2)
+    b.write("STICKY", 4, command + 60)
+    b.write("CTRL", 2, command + 80)
+    b.reads(["STICKY", "STATUS"], command + 90)
+
+    def check(result):
+        expect([ok for _, ok in result.trace["key"]] == [True, False, False, False, True],
+               f"key commits {result.trace['key']}")
+    b.check(check)
+
+
 @generator
 def flood(b, headers=200_000, syns=150_000, acks=30_000, connections=1000, established=8, grace_ms=3000):
     """The flood trace of the proxy's requirements. Established flows of a service in bypass mode are
