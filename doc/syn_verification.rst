@@ -447,6 +447,36 @@ marked formal.
      - Valid cookies, establishes, learning, reuse, both resets, and
        releases by expiry (formal) and software
      - Forwarding at every distance, state table
+   * - ``commit_window``
+     - Pairs of commits of the advertised MSS while a SYN is accepted in
+       every cycle, with ``STATUS`` read every other cycle
+     - Every commit applies, and a second one waits on the other bank
+     - Bank commit timing
+   * - ``key_commit_races`` (formal)
+     - Key commits right after a configuration commit, while a software op
+       is busy, and after both
+     - Refused, refused, refused, accepted
+     - Key commit
+   * - ``grace_edges``
+     - Failing ACKs in every cycle around a grace period of 20 ms, with
+       ``STATUS`` read every other cycle
+     - Exactly 20 grace passes
+     - Grace timer
+   * - ``clear_full``
+     - 200 live entries, a clear requested a third into a pass and a second
+       one during the clear pass, scan interval 4
+     - Every entry released by the clear, two clear passes
+     - Clear
+   * - ``time_step_edges``
+     - A difference of exactly 1 ms in every cycle, then 1 ns more, 1 ns
+       back and a slower bus
+     - Steps at the second and third change only
+     - Time base
+   * - ``sw_during_init``
+     - A software insert written in the first cycles after reset, with
+       reads during and after initialization
+     - The op is injected in the first cycle after initialization
+     - Software ops, reset
    * - ``flood_trace``
      - The flood trace of the specification (Flood trace), seed 44
      - At least 200,000 headers, at most one random ACK admitted, exactly

@@ -1482,6 +1482,92 @@ def key_commit_races(b):
     b.check(check)
 
 
+
+@generator
+def grace_edges(b, grace_ms=20):
+    """Failing ACKs in every cycle around the start and the end of a short grace period, with STATUS read
+    every other cycle, pin the cycles in which the grace flag rises and falls."""
+    start = b.setup(services=[{"mode": MODE_BYPASS}], grace_ms=grace_ms)
+    commit_at = start + 20
+    b.write("SVC_CTRL0", service_words()[0], commit_at)
+    at = b.commit(commit_at)
+    for index in range(grace_ms + 60):
+        conn = Connection("ack", b.rng.getrandbits(32), b.server_addr(2), b.rng.randrange(1024, 65536), 80)
+        b.raw(at - 10 + index, b.packet(conn, ACK, 5, b.rng.getrandbits(32)))
+    for offset in range(-6, grace_ms + 40, 2):
+        b.read("STATUS", at + offset)
+
+    def check(result):
+        reasons = reasons_of(result)
+        expect(reasons.count("grace pass") == grace_ms, f"{reasons.count('grace pass')} grace passes")
+    b.check(check)
+
+
+@generator
+def clear_full(b, flows=200):
+    """A clear requested in the middle of a pass waits for the next pass boundary and releases every
+    entry, live or not; a second request during the clear pass asks for one more pass."""
+    start = b.setup(SCAN_INTERVAL=4, HANDSHAKE_MS=1_000_000)
+    for index in range(flows):
+        conn = Connection("ack", b.rng.getrandbits(32), b.server_addr(b.rng.randrange(1, 200)),
+                          b.rng.randrange(1024, 65536), 80)
+        isn = b.rng.getrandbits(32)
+        b.raw(start + 2 * index, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, 7, True) + 1))
+    pass_cycles = b.prof.scan_ops * 4
+    request = b.write("CTRL", 4, start + pass_cycles // 3)
+    b.reads(["STATUS", "OCCUPANCY"], request + 2)
+    b.write("CTRL", 4, request + pass_cycles)
+    b.reads(["STATUS", "OCCUPANCY", "CNT_RELEASE8"], request + 2 * pass_cycles)
+    b.reads(["STATUS", "OCCUPANCY", "CNT_RELEASE8"], request + 4 * pass_cycles)
+
+    def check(result):
+        clears = [r for r in records(result, REC_RELEASE) if r["cause"] == 8]
+        expect(len(clears) == flows, f"{len(clears)} releases by the clear")
+        clear_ops = [cycle for cycle, _, clear in result.trace["scan"] if clear]
+        expect(len(clear_ops) == 2 * b.prof.scan_ops, f"{len(clear_ops)} scan ops of clear passes")
+    b.check(check)
+
+
+@generator
+def time_step_edges(b):
+    """Bus steps at the limit: a difference of exactly one millisecond in every cycle ticks, one
+    nanosecond more is a step, and so is one nanosecond back."""
+    start = b.setup()
+    lines = [line for line in b.stim.lines if line[0] != "T"]
+    b.stim.lines = lines
+    inc = 1_000_000
+    b.time(0, TIME_BASE_NS, inc)
+    at = start + 20
+    base = TIME_BASE_NS + at * inc
+    # one nanosecond over the limit, then one nanosecond back, then a slower bus
+    b.time(at, base + 1, inc)
+    b.time(at + 10, base + 9 * inc, inc)
+    b.time(at + 20, base + 18 * inc + 500_000, 500_000)
+    for offset in range(-2, 40, 2):
+        b.reads(["MS_NOW", "CNT_TIME_STEP"], at + offset)
+
+    def check(result):
+        steps = [cycle - at for cycle in result.trace["step"]]
+        expect(steps == [0, 10], f"steps at {steps}")
+    b.check(check)
+
+
+@generator
+def sw_during_init(b):
+    """A software op written while initialization runs waits for it to end, and reads during
+    initialization return their values."""
+    b.time(0, TIME_BASE_NS, 1_000_000)
+    conn = b.connection("early", 0)
+    command = sw_op(b, 1, raw_tuple(conn), 0, value=0xABCD)
+    b.reads(["STATUS", "OP_STATUS"], command + 2)
+    b.reads(["STATUS", "OP_STATUS", "OCCUPANCY"], b.prof.init_done_cycle - 4)
+    b.reads(["STATUS", "OP_STATUS", "OP_RES_VALUE", "OCCUPANCY"], b.prof.init_done_cycle + 24)
+
+    def check(result):
+        expect(result.trace["sw"] == [b.prof.init_done_cycle], f"op injected in {result.trace['sw']}")
+    b.check(check)
+
+
 @generator
 def flood(b, headers=200_000, syns=150_000, acks=30_000, connections=1000, established=8, grace_ms=3000):
     """The flood trace of the proxy's requirements. Established flows of a service in bypass mode are
