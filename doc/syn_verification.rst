@@ -107,8 +107,8 @@ SipHash self-check
 ``python3 dv/syn/model/syn_selfcheck.py`` stops with an error when any of
 these fails:
 
-* the 64 outputs for key 00 to 0f and messages 00, 00 01, up to 63 bytes,
-  published with the reference implementation of "SipHash: a fast
+* the 64 outputs for key 00 to 0f and the messages of 0 to 63 bytes 00,
+  01, 02 and so on, published with the reference implementation of "SipHash: a fast
   short-input PRF" (Aumasson and Bernstein), and the 15-byte example of the
   paper's appendix,
 * the model against the ``siphash24`` package on random keys and messages of
