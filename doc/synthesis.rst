@@ -229,38 +229,58 @@ the macros that the unit must instantiate. Results go to
 ``build/syn_unit/<module>``, and the target fails on the same conditions as
 ``make synth``.
 
-The SipHash engine was synthesized in this way at 3,000 ps. A run takes
-about 7 minutes. Every adder of the rounds is the synthesizer's own, mapped
-onto the Kogge-Stone carry network of the flow, and the round stage meets
-the clock with it, so no parallel-prefix adder has been written out.
+The SipHash engine and the classification unit were synthesized in this way
+at 3,000 ps. On a shared machine a run of the engine took about 9 minutes
+and one of the classification unit about 3. Every adder of the rounds is the
+synthesizer's own, mapped onto the Kogge-Stone carry network of the flow,
+and the round stage meets the clock with it, so no parallel-prefix adder has
+been written out.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - ``shm_syn_sip``
+     - ``shm_syn_class``
    * - cells
-     - 68,663
+     - 69,559
+     - 22,580
    * - flops
      - 8,158
+     - 1,008
    * - area
-     - 9,887.1 µm²
+     - 10,004.3 µm²
+     - 2,756.3 µm²
    * - worst slack
-     - +119.8 ps (no failing endpoint)
+     - +191.1 ps
+     - +1,300.6 ps
    * - worst slack between registers
-     - +566.4 ps
+     - +555.4 ps
+     - +1,819.5 ps
+
+Neither unit has a failing endpoint. An earlier run of the engine, on RTL
+that differed only in the layout of its generate blocks, gave 68,663 cells,
++119.8 ps and +566.4 ps, so the figures move by about 70 ps and 1% of cells
+from run to run.
 
 .. list-table::
    :header-rows: 1
 
    * - Slack
      - Path
-   * - +119.8 ps
+   * - +191.1 ps
      - ``i_key`` through the initial state and round 1 into the round 1
        register, within the 2,400 ps that the input delay leaves
-   * - +566.4 ps
-     - the round 8 register through the absorb of word 4 and round 9 into
-       the round 9 register of the flow branch, the worst round stage
+   * - +555.4 ps
+     - the round 2 register through the absorb of word 1 and round 3 into
+       the round 3 register, the worst round stage
+   * - +1,300.6 ps
+     - ``i_services`` (a prefix length) through the mask, the prefix compare
+       and the lowest-index pick into the S2 item info of
+       ``shm_syn_class``
+   * - +1,819.5 ps
+     - the row of the S2 item info through the choice of the ACK form into
+       the slot bytes of the S3 MAC message of ``shm_syn_class``
 
 Every round stage holds two 64-bit additions in series with their XORs and
 rotations, and a stage that absorbs a message word or starts finalization
@@ -268,6 +288,65 @@ adds one XOR level. Round 1 is the only stage fed from the ports. In the
 block, ``i_msg`` comes straight from the S3 register of ``shm_syn_class``
 and ``i_key`` from the key register of ``shm_syn_cfg``, so the input delay
 of 600 ps is pessimistic for it.
+
+Of the 8,158 flops of the engine, 5,120 hold the four lanes (256 bits)
+after every round but the last of each branch (8 shared, 5 flow and 7 MAC
+registers), 128 the two hashes, 2,880 the message words carried to their
+second round and 30 the valid bits. In the classification
+unit the S3 tuple and the first four message words hold the same bits in
+another byte order, and synthesis keeps one copy of them.
+
+The flow table (``shm_syn_flow`` with ``shm_syn_flow_commit`` and
+``shm_syn_decide``) was synthesized in the same way at 3,000 ps with
+``SYN_UNIT_MACROS=fakeram7_256x256``. The run took about 24 minutes on a
+shared machine. Each of the four sub-tables is two copies of four by two
+``fakeram7_256x256``, so the unit holds 64 macros, and the live bits of the
+copies are flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``shm_syn_flow``
+   * - cells
+     - 132,445
+   * - flops
+     - 13,995
+   * - macros
+     - 64 ``fakeram7_256x256``
+   * - area
+     - 191,966.6 µm², of which 15,846.0 µm² standard cells
+   * - worst slack
+     - +776.3 ps (no failing endpoint)
+   * - worst slack between registers
+     - +1,140.5 ps
+   * - worst slack of the commit stage
+     - +1,207.5 ps
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack
+     - Path
+   * - +776.3 ps
+     - ``i_close_ms`` through the refresh limit and the compare of one way
+       into its S20 refresh figure, within the 2,400 ps that the input
+       delay leaves
+   * - +1,140.5 ps
+     - the S21 write set through the S19 forward select, the expiry
+       difference and the refresh compare into an S20 refresh figure
+   * - +1,207.5 ps
+     - the S21 write flag through the forward select of the figures, the
+       available-way counts, the insert choice and the released entry into
+       the S21 record register (the path into the row written at S21 has
+       +1,374.5 ps)
+
+The commit stage takes 1,784.0 ps, against the 2,300 ps that the plan
+allows. Its logic alone is about 24,500 cells and 2,320 µm²
+(``UNIT=shm_syn_flow_commit``). That run stops at timing because the module
+has no clock, so its figures are the synthesis statistics only. The
+commit-stage slacks were read with ``report_checks`` in OpenSTA from every
+register to the S21 registers of the ``shm_syn_flow`` netlist.
 
 Gate-level run
 --------------
