@@ -79,16 +79,9 @@ Where the documents leave a choice open, the model takes these readings.
 
    * - Point
      - Reading in the model
-   * - Descriptor ready
-     - As in the meter: ready in cycle c when initialization is done, the
-       hold flag is clear, and the verdict FIFO count plus the headers
-       accepted in cycles c - 23 to c - 1 is below 32
    * - Slot length
      - The length of the next slot is taken at each advance from the bank
        active in that cycle, before a commit applied in the same cycle
-   * - Software insert over a live entry
-     - Rewrites the entry in place as OPEN or PASSTHRU with expiry now plus
-       ``IDLE_MS``, FIN flags clear, result updated, and no record
    * - Software results
      - A delete reports the place and the removed entry. Not found reports
        zero in every field.
@@ -718,7 +711,6 @@ document.
      - 0
      - 37,831
      - 4,283, 3,570, 3,034, 2,610, 2,214, 1,891
-
 
 Limits
 ------
