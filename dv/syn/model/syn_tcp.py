@@ -1,5 +1,5 @@
 import heapq
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, replace
 
 from syn_params import (
     M32, FIN, SYN, RST, ACK, PSH, ACT_PASS, ACT_DROP, ACT_SYNACK, ACT_OPEN, ACT_ESTABLISH, ACT_FORWARD, ACT_RESET,
@@ -106,14 +106,11 @@ class Endpoint:
         self.fin_sent = False
         self.fin_received = False
         self.fin_acked = False
-        self.close_when_done = True
-        self.send_data = True
         self.wait_for_peer = False
         self.timer = None
         self.tries = 0
         self.errors = []
         self.reset_seen = False
-        self.ignored_rst = 0
         self.refuse = False
         self.abort_after = None
         self.aborted = False
@@ -137,7 +134,7 @@ class Endpoint:
     def output(self, now):
         """Segments to send now: new data and FIN within what the peer has shown it is ready for."""
         out = []
-        if self.state not in ("ESTABLISHED", "CLOSE_WAIT") or not self.send_data or self.wait_for_peer:
+        if self.state != "ESTABLISHED" or self.wait_for_peer:
             return out
         sent = self.seq_offset(self.snd_nxt) - 1
         while sent < self.to_send and ((self.snd_nxt - self.snd_una) & M32) < self.window * self.mss:
@@ -145,7 +142,7 @@ class Endpoint:
             out.append(self.packet(ACK | PSH, self.snd_nxt, self.rcv_nxt, length, sent))
             self.snd_nxt = (self.snd_nxt + length) & M32
             sent += length
-        if sent >= self.to_send and self.close_when_done and not self.fin_sent and self.snd_una == self.snd_nxt:
+        if sent >= self.to_send and not self.fin_sent and self.snd_una == self.snd_nxt:
             out.append(self.packet(FIN | ACK, self.snd_nxt, self.rcv_nxt))
             self.snd_nxt = (self.snd_nxt + 1) & M32
             self.fin_sent = True
@@ -214,7 +211,6 @@ class Endpoint:
                 return out
             # an RST outside the window is ignored, as a spoofed one would be
             if self.rcv_nxt is not None and ((packet.seq - self.rcv_nxt) & M32) > RST_WINDOW:
-                self.ignored_rst += 1
                 return out
             self.reset_seen = True
             self.state = "CLOSED"
@@ -320,10 +316,6 @@ class Endpoint:
             self.state = "CLOSED"
             self.timer = None
 
-    @property
-    def done(self):
-        return self.state in ("CLOSED", "FAILED") or (not self.close_when_done and self.state == "ESTABLISHED"
-                                                      and self.snd_una == self.snd_nxt)
 
 
 @dataclass
@@ -345,7 +337,6 @@ class Connection:
     server: Endpoint = None
     client_synack_options: tuple = None
     server_syn_options: tuple = None
-    notes: list = field(default_factory=list)
 
     def errors(self):
         return self.client.errors + self.server.errors
@@ -359,7 +350,7 @@ class Connection:
                 errors.append(f"{self.name}: client received {client.received} of {self.response} bytes")
             if server.received != self.request:
                 errors.append(f"{self.name}: server received {server.received} of {self.request} bytes")
-            if client.close_when_done and not (client.fin_received and server.fin_received):
+            if not (client.fin_received and server.fin_received):
                 errors.append(f"{self.name}: not closed (client {client.state}, server {server.state})")
         elif self.expect == "reset":
             if not (client.reset_seen or server.reset_seen):
@@ -385,7 +376,6 @@ class Network:
         self.verdicts_seen = 0
         self.extra = []
         self.pending_starts = []
-        self.observers = []
         self.drop_toward = []
         self.path_time = {}
         self.triggers = []
@@ -476,11 +466,9 @@ class Network:
         # verdicts of the previous cycle go through the editor
         items = model.res.verdict_items
         while self.verdicts_seen < len(items):
-            out_cycle, item = items[self.verdicts_seen]
+            _, item = items[self.verdicts_seen]
             packet = self.sent[self.verdicts_seen]
             self.verdicts_seen += 1
-            for observer in self.observers:
-                observer(out_cycle, item, packet)
             for toward_inside, edited in edit(item.verdict, packet):
                 when = self.path_delay(cycle, edited.connection, toward_inside, "out")
                 heapq.heappush(self.events, (when, self.next_sequence(), "deliver", (toward_inside, edited)))
@@ -517,8 +505,9 @@ class Network:
         self.sent.append(packet)
 
     def busy(self):
-        return bool(self.events) or bool(self.triggers) or bool(self.filler) or any(endpoint.timer is not None for conn in self.connections
-                                        for endpoint in (conn.client, conn.server))
+        if self.events or self.triggers or self.filler:
+            return True
+        return any(endpoint.timer is not None for conn in self.connections for endpoint in (conn.client, conn.server))
 
     def check(self):
         errors = []
