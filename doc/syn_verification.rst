@@ -434,9 +434,11 @@ marked formal.
        by a software read
      - None beyond the handshakes
      - Refresh rule
-   * - ``fuzz_formal_1``, ``fuzz_formal_2`` (formal), ``fuzz_full``
-     - Random headers of 5 to 12 flows in 85 to 95% of the cycles, timeouts
-       of 30 to 60 ms, scan interval 4, software ops every 150 cycles
+   * - ``fuzz_formal_1`` to ``fuzz_formal_3`` (formal), ``fuzz_full``,
+       ``fuzz_full_2``
+     - Random headers of 4 to 12 flows in 85 to 100% of the cycles,
+       timeouts of 30 to 60 ms, scan interval 4, software ops every 40 to
+       150 cycles
      - Valid cookies, establishes, learning, reuse, both resets, and
        releases by expiry (formal) and software
      - Forwarding at every distance, state table
