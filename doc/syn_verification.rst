@@ -79,20 +79,9 @@ Where the documents leave a choice open, the model takes these readings.
 
    * - Point
      - Reading in the model
-   * - Descriptor ready
-     - As in the meter: ready in cycle c when initialization is done, the
-       hold flag is clear, and the verdict FIFO count plus the headers
-       accepted in cycles c - 23 to c - 1 is below 32
-   * - Commit in flight
-     - A commit waits for the items of the older bank in S1 to S20, as the
-       interface document states. The specification's Configuration section
-       names S21.
    * - Slot length
      - The length of the next slot is taken at each advance from the bank
        active in that cycle, before a commit applied in the same cycle
-   * - Software insert over a live entry
-     - Rewrites the entry in place as OPEN or PASSTHRU with expiry now plus
-       ``IDLE_MS``, FIN flags clear, result updated, and no record
    * - Software results
      - A delete reports the place and the removed entry. Not found reports
        zero in every field.
@@ -111,8 +100,8 @@ SipHash self-check
 ``python3 dv/syn/model/syn_selfcheck.py`` stops with an error when any of
 these fails:
 
-* the 64 outputs for key 00 to 0f and messages 00, 00 01, up to 63 bytes,
-  published with the reference implementation of "SipHash: a fast
+* the 64 outputs for key 00 to 0f and the messages of 0 to 63 bytes 00,
+  01, 02 and so on, published with the reference implementation of "SipHash: a fast
   short-input PRF" (Aumasson and Bernstein), and the 15-byte example of the
   paper's appendix,
 * the model against the ``siphash24`` package on random keys and messages of
@@ -445,12 +434,44 @@ marked formal.
        by a software read
      - None beyond the handshakes
      - Refresh rule
-   * - ``fuzz_formal_1``, ``fuzz_formal_2`` (formal), ``fuzz_full``
-     - Random headers of 5 to 12 flows in 85 to 95% of the cycles, timeouts
-       of 30 to 60 ms, scan interval 4, software ops every 150 cycles
+   * - ``fuzz_formal_1`` to ``fuzz_formal_3`` (formal), ``fuzz_full``,
+       ``fuzz_full_2``
+     - Random headers of 4 to 12 flows in 85 to 100% of the cycles,
+       timeouts of 30 to 60 ms, scan interval 4, software ops every 40 to
+       150 cycles
      - Valid cookies, establishes, learning, reuse, both resets, and
        releases by expiry (formal) and software
      - Forwarding at every distance, state table
+   * - ``commit_window``
+     - Pairs of commits of the advertised MSS while a SYN is accepted in
+       every cycle, with ``STATUS`` read every other cycle
+     - Every commit applies, and a second one waits on the other bank
+     - Bank commit timing
+   * - ``key_commit_races`` (formal)
+     - Key commits right after a configuration commit, while a software op
+       is busy, and after both
+     - Refused, refused, refused, accepted
+     - Key commit
+   * - ``grace_edges``
+     - Failing ACKs in every cycle around a grace period of 20 ms, with
+       ``STATUS`` read every other cycle
+     - Exactly 20 grace passes
+     - Grace timer
+   * - ``clear_full``
+     - 200 live entries, a clear requested a third into a pass and a second
+       one during the clear pass, scan interval 4
+     - Every entry released by the clear, two clear passes
+     - Clear
+   * - ``time_step_edges``
+     - A difference of exactly 1 ms in every cycle, then 1 ns more, 1 ns
+       back and a slower bus
+     - Steps at the second and third change only
+     - Time base
+   * - ``sw_during_init``
+     - A software insert written in the first cycles after reset, with
+       reads during and after initialization
+     - The op is injected in the first cycle after initialization
+     - Software ops, reset
    * - ``flood_trace``
      - The flood trace of the specification (Flood trace), seed 44
      - At least 200,000 headers, at most one random ACK admitted, exactly
@@ -692,7 +713,6 @@ document.
      - 0
      - 37,831
      - 4,283, 3,570, 3,034, 2,610, 2,214, 1,891
-
 
 Limits
 ------
