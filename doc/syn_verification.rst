@@ -704,15 +704,15 @@ document.
      - 26,754 (9,438 with a MAC)
      - not counted
    * - ``syn_flow_full``
-     - 662,017
+     - 547,636
      - 0
-     - 120,395
-     - 3,780, 3,212, 2,742, 2,385, 2,103, 1,911
+     - 97,492
+     - 4,558, 3,785, 3,187, 2,730, 2,324, 2,039
    * - ``syn_flow_formal``
-     - 253,053
+     - 280,745
      - 0
-     - 37,831
-     - 4,283, 3,570, 3,034, 2,610, 2,214, 1,891
+     - 43,432
+     - 4,863, 4,057, 3,364, 2,933, 2,494, 2,171
 
 Limits
 ------
