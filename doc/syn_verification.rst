@@ -478,6 +478,11 @@ marked formal.
        the eight established flows learned, no insert from the flood
      - Flood requirement, SR-01
 
+``make syn-test`` on the tree of this document passed every scenario above
+and the three unit runs (55 passed, 0 failed), so
+``dv/syn/known_failures.txt`` lists none. The flood trace took 183 s to
+generate and 49 s to simulate, on a machine shared with other builds.
+
 State table coverage
 --------------------
 
