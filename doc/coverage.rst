@@ -196,13 +196,17 @@ run.
      - 5 of 5
      - 12 of 12
      - 0
+   * - ``shm_bank_commit.sv``
+     - 5 of 5
+     - 6 of 6
+     - 0
    * - ``shm_bl.sv``
      - 54 of 54
      - 54 of 54
      - 8
    * - ``shm_cfg.sv``
-     - 35 of 35
-     - 56 of 56
+     - 25 of 25
+     - 44 of 44
      - 0
    * - ``shm_cfg_bus.sv``
      - 68 of 68
@@ -265,8 +269,12 @@ run.
      - 4 of 4
      - 0
    * - Total
-     - 310 of 310 (100.0%)
-     - 318 of 318 (100.0%)
+     - 305 of 305 (100.0%)
+     - 312 of 312 (100.0%)
      - 20
 
-No line or branch point is missed.
+No line or branch point is missed. After the bank commit and the window-salt
+stage moved into ``shm_bank_commit``, the steps of ``make coverage`` were run
+again one by one with two jobs on the same scenarios. The rows of
+``shm_bank_commit.sv`` and ``shm_cfg.sv`` and the totals come from that run.
+Every other row and every cover point count came out unchanged.

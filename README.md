@@ -210,7 +210,7 @@ above.
 | Benign sources blocked | at most 0.1% | 0% on every seed, also in the stress variant | `make accuracy` |
 | Sketch writes per benign header | at most 0.15 | 0.111 to 0.115 (stress variant 0.120 to 0.124) | `make accuracy` |
 | Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7% (stress variant 85.5% to 86.1%) | `make accuracy` |
-| Line and branch coverage | 90% | 100% of 310 line points and 318 branch points, all 43 cover points hit | `make coverage` |
+| Line and branch coverage | 90% | 100% of 305 line points and 312 branch points, all 43 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
