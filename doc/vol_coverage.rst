@@ -31,10 +31,11 @@ Counted files
 Only the files of ``rtl/shm_vol.f`` are counted. They include the shared
 modules that the meter instantiates (``shm_remainder``, ``shm_fifo``,
 ``shm_ram_1rw``, ``shm_rf_1r1w``, ``shm_ram_1r1w``, ``shm_axil_slave``,
-``shm_time_base`` and ``shm_evt``), so these are counted for the meter, with
-figures from the meter's own runs alone. The scan detector's data is never
-merged in. The macro models in ``rtl/models`` are not counted, and the two
-packages (``shm_vol_pkg`` and ``shm_vol_hash_pkg``) carry no points.
+``shm_bank_commit``, ``shm_time_base`` and ``shm_evt``), so these are counted
+for the meter, with figures from the meter's own runs alone. The scan
+detector's data is never merged in. The macro models in ``rtl/models`` are not
+counted, and the two packages (``shm_vol_pkg`` and ``shm_vol_hash_pkg``) carry
+no points.
 
 ``make vol-coverage`` fails when total line or branch coverage is under 90%,
 when a cover point is not hit, when a scenario or unit run failed or left no
@@ -198,6 +199,10 @@ size) and the four unit runs, all of which passed.
      - 5 of 5
      - 12 of 12
      - 0
+   * - ``shm_bank_commit.sv``
+     - 5 of 5
+     - 6 of 6
+     - 0
    * - ``shm_evt.sv``
      - 11 of 11
      - 10 of 10
@@ -243,8 +248,8 @@ size) and the four unit runs, all of which passed.
      - 12 of 12
      - 0
    * - ``shm_vol_cfg.sv``
-     - 28 of 28
-     - 74 of 74
+     - 18 of 18
+     - 62 of 62
      - 0
    * - ``shm_vol_cfg_regs.sv``
      - 79 of 79
@@ -279,11 +284,17 @@ size) and the four unit runs, all of which passed.
      - 24 of 24
      - 9
    * - Total
-     - 303 of 303 (100.0%)
-     - 344 of 344 (100.0%)
+     - 298 of 298 (100.0%)
+     - 338 of 338 (100.0%)
      - 53
 
-No line or branch point is missed.
+No line or branch point is missed. After the bank commit and the window-salt
+stage moved into ``shm_bank_commit``, the steps of ``make vol-coverage`` were
+run again one by one with two jobs. The rows of ``shm_bank_commit.sv`` and
+``shm_vol_cfg.sv`` and the totals come from that run, and every other file
+row came out unchanged. The cover points of the commit and the salt stage
+(``c_commit_mode_flip``, ``c_wsalt_staged`` and ``c_wsalt_applied``) had the
+counts above.
 
 Not run
 -------
