@@ -521,6 +521,89 @@ random and fuzz groups reach most cells as well.
      - ``connection``, ``rst_each_phase``; ``fin_both_directions``;
        ``spoofed_rst_and_syn``
 
+Target traces
+-------------
+
+The proxy's figures for floods, capacity, latency and stalls are measured on
+two traces, defined here before anything was measured on them. Both are
+built by ``dv/syn/model/syn_traces.py`` at the full size, on seeds 1, 2 and
+3, and the figures are the plan's. A trace is run through the RTL in
+``tb_top`` like a scenario, so every verdict, record and handshake of the RTL
+is compared with the model's, and is then scored from its files by
+``dv/syn/targets.py``. A figure counts as the RTL's only when the simulation
+of that trace passed.
+
+Both traces hold exactly 200,000 headers and present one header in every
+cycle, from the first header to the last, with verdict ready and event ready
+held high. On both, every header must be accepted in the cycle after the one
+before it (200,000 consecutive cycles, so the input never stalls), and every
+verdict must leave the block 23 cycles after its header was accepted
+(``VERDICT_LATENCY``, the same for every header and within the limit of
+32).
+
+Flood trace
+~~~~~~~~~~~
+
+The time bus runs at 1 ms a cycle. One service (10.1.0.0/16, port 80) starts
+in bypass mode, with ``SLOT_SEC`` at 1, ``GRACE_MS`` at 2,000 and the other
+settings at their reset values. The trace contains:
+
+* 8 established connections, opened while the service is in bypass mode,
+  each sending 100 segments of 1,460 bytes each way with a window of one
+  segment, so that they run for several thousand cycles,
+* a commit 1,500 cycles after the first established connection starts,
+  which puts the service into protect mode and starts the grace period,
+* 1,000 legitimate connections that start at random cycles between 100 and
+  160,000 cycles after the commit, from random clients of 198.51.0.0/16 to
+  random servers of the service, with random options and 100 to 2,920 bytes
+  each way,
+* a flood that takes every cycle in which no endpoint packet is waiting.
+  It is a random order of 152,000 spoofed SYNs and 31,000 ACKs, followed by
+  further spoofed SYNs until the trace holds 200,000 headers. Every flood
+  header comes from a random IPv4 source outside 10.1.0.0/16 and
+  198.51.0.0/16, with a random source port, to a random server of the
+  service at port 80. A spoofed SYN has a random sequence number and random
+  options. A flood ACK has random sequence and acknowledgement numbers.
+
+The established and legitimate connections run closed-loop through the
+model, the editor model and the endpoint models. A header is legitimate when
+its flow is one of these connections, and every other header is a flood
+header. A trace whose flood holds fewer than 150,000 SYNs or 30,000 ACKs is
+not a flood trace and fails. The trace passes when all of these hold:
+
+* every legitimate connection gets an OPEN verdict and completes at both
+  endpoint models, with every byte in order at its stream offset, correct
+  sequence and acknowledgement numbers, and both FINs,
+* every established connection completes in the same way, and gets exactly
+  one insert record with cause learned,
+* every insert record carries the tuple of a legitimate or established
+  connection, or of a flood ACK that got a valid cookie, so no spoofed SYN
+  and no failing ACK writes the table,
+* at most one flood ACK gets a valid cookie.
+
+Capacity trace
+~~~~~~~~~~~~~~
+
+The time bus runs at 10 us a cycle, so the whole trace lies in the first
+slot. One service (10.1.0.0/16, port 80) is in protect mode, ``CLOSE_MS`` is
+2 and the other settings keep their reset values. A flow has a random IPv4
+client outside 10.1.0.0/16, a random client port and a random server of the
+service. It opens with a SYN, the ACK with its cookie (the valid handshake)
+and the server's SYN-ACK, and closes with an inbound and then an outbound
+FIN, which move its entry to CLOSING, so that it stops being live 2 ms
+later. The headers of different flows are interleaved, and the headers of
+one flow are a few cycles apart.
+
+The first 11,469 flows (70% of 16,384, rounded up) fill the table. After
+them every step opens one new flow and closes one open flow chosen at random,
+so that 11,469 flows are always open and at least 70% of the entries are
+live. The trace ends at 200,000 headers.
+
+The handshakes of the held phase are the ACKs of the flows opened after the
+fill. A handshake is refused when its verdict has reason table full. The
+target is at most 0.1% of the handshakes of the held phase refused, on every
+seed.
+
 Unit testbenches
 ----------------
 
