@@ -94,6 +94,7 @@ include formal/vol/vol_formal.mk
 include dv/vol/vol.mk
 include syn/syn_lint.mk
 include dv/syn/syn.mk
+include dv/syn/targets.mk
 
 test: unit-results tb
 	python3 dv/run_tests.py --sim $(abspath $(BUILD))/tb/Vtb_top --sim-formal $(abspath $(BUILD))/tb_formal/Vtb_top \
