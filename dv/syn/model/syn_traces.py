@@ -43,8 +43,15 @@ class FloodNetwork(Network):
         self.sent.append(packet)
         self.last_activity = cycle
 
+    # The editor's answers to flood sources reach no endpoint. They must not keep the closed loop running
+    # past the point where a run of the written stimulus ends, or the scanner's later records differ.
     def busy(self):
-        return len(self.sent) < self.headers or super().busy()
+        if len(self.sent) < self.headers:
+            return True
+        return (bool(self.triggers) or any(kind != "deliver" or payload[1].connection is not None
+                                           for _, _, kind, payload in self.events)
+                or any(endpoint.timer is not None for conn in self.connections
+                       for endpoint in (conn.client, conn.server)))
 
 
 def flood_packets(rng, syns, acks):
