@@ -604,6 +604,85 @@ fill. A handshake is refused when its verdict has reason table full. The
 target is at most 0.1% of the handshakes of the held phase refused, on every
 seed.
 
+Target results
+~~~~~~~~~~~~~~
+
+``make syn-targets`` runs ``dv/syn/targets.py``, which generates the six
+traces into ``build/syn_targets``, runs each on the full-size testbench and
+prints every figure with met or missed. It stays out of CI because of its
+run time. ``--score-only`` scores the folders of an earlier run again. All
+six traces passed on the RTL, so the figures below are the RTL's.
+
+On every trace the 200,000 headers were accepted in 200,000 consecutive
+cycles and every verdict left the block 23 cycles after its header, with
+verdict ready held high.
+
+.. list-table:: Flood trace
+   :header-rows: 1
+
+   * - Seed
+     - Spoofed SYNs
+     - Random ACKs
+     - Legitimate connections opened and completed
+     - Established connections learned once
+     - Inserts by flood headers
+     - Random ACKs admitted
+   * - 1
+     - 151,567
+     - 30,907
+     - 1,000 of 1,000
+     - 8 of 8
+     - 0
+     - 0
+   * - 2
+     - 151,559
+     - 30,894
+     - 1,000 of 1,000
+     - 8 of 8
+     - 0
+     - 0
+   * - 3
+     - 151,605
+     - 30,923
+     - 1,000 of 1,000
+     - 8 of 8
+     - 0
+     - 0
+
+.. list-table:: Capacity trace
+   :header-rows: 1
+
+   * - Seed
+     - Handshakes held at 70%
+     - Refused
+     - Refused share
+     - Refused in the fill
+     - Open flows at the least
+   * - 1
+     - 33,119
+     - 2
+     - 0.0060%
+     - 0
+     - 11,468
+   * - 2
+     - 33,119
+     - 1
+     - 0.0030%
+     - 0
+     - 11,468
+   * - 3
+     - 33,119
+     - 0
+     - 0
+     - 0
+     - 11,469
+
+Every target is met on every seed. The open flows fall to 11,468 on seeds 1
+and 2 because a refused flow has no entry while the generator counts it as
+open until it closes. The legitimate connections' endpoint results come from
+the model's closed loop. The RTL returned the same verdict for every header,
+so the endpoints would have seen the same packets from it.
+
 Unit testbenches
 ----------------
 
@@ -626,8 +705,10 @@ These are left open by the current scenarios.
 * The slot counter cannot reach 2^32 within a simulation, so only the
   previous slot of slot 0 is checked at the ports (``slot_wrap``), not the
   step from 0xFFFFFFFF to 0.
-* The flood trace of the proxy's requirements (200,000 headers per seed) is
-  not yet written.
+* The flood fills every cycle, so no scan op runs during the flood trace.
+  Its entries are released only after the last header.
+* The flows of the capacity trace carry no data, and all their cookies are
+  made in slot 0.
 * The endpoint models send no data on the handshake ACK and keep a fixed
   window, so the consumed data of an OPEN is only the first segment that a
   client sends before the server has answered.
