@@ -79,20 +79,9 @@ Where the documents leave a choice open, the model takes these readings.
 
    * - Point
      - Reading in the model
-   * - Descriptor ready
-     - As in the meter: ready in cycle c when initialization is done, the
-       hold flag is clear, and the verdict FIFO count plus the headers
-       accepted in cycles c - 23 to c - 1 is below 32
-   * - Commit in flight
-     - A commit waits for the items of the older bank in S1 to S20, as the
-       interface document states. The specification's Configuration section
-       names S21.
    * - Slot length
      - The length of the next slot is taken at each advance from the bank
        active in that cycle, before a commit applied in the same cycle
-   * - Software insert over a live entry
-     - Rewrites the entry in place as OPEN or PASSTHRU with expiry now plus
-       ``IDLE_MS``, FIN flags clear, result updated, and no record
    * - Software results
      - A delete reports the place and the removed entry. Not found reports
        zero in every field.
@@ -111,8 +100,8 @@ SipHash self-check
 ``python3 dv/syn/model/syn_selfcheck.py`` stops with an error when any of
 these fails:
 
-* the 64 outputs for key 00 to 0f and messages 00, 00 01, up to 63 bytes,
-  published with the reference implementation of "SipHash: a fast
+* the 64 outputs for key 00 to 0f and the messages of 0 to 63 bytes 00,
+  01, 02 and so on, published with the reference implementation of "SipHash: a fast
   short-input PRF" (Aumasson and Bernstein), and the 15-byte example of the
   paper's appendix,
 * the model against the ``siphash24`` package on random keys and messages of
@@ -189,18 +178,32 @@ differs. Scripted headers, spoofed ones among them, enter the same queue.
 Testbench
 ---------
 
-The proxy runs on the testbench of the other blocks, ``tb_top``, built with
-the proxy's package and top at the full and formal sizes, and reads the five
+The proxy runs on the testbench of the other blocks, ``tb_top``, built on the
+proxy's file list ``dv/syn/tb/tb.f`` with the proxy's header
+``dv/syn/tb/tb_block.svh`` at the full and formal sizes. It reads the five
 files of a scenario in the format of the scan detector (see Shamisen-SCD
 verification, Test files) with the proxy's widths: 448-bit descriptors (112
 hex digits), 96-bit verdicts (24) and 512-bit records (128). It compares
 every descriptor handshake, verdict, record, write response and read response
-with the expected cycle and value.
+with the expected cycle and value, and checks in every cycle that no ready or
+valid output is high in reset and that a stalled stream holds its value.
+
+Two checkers are bound into ``shm_syn_top`` in every scenario
+(``dv/syn/tb/tb_syn_bind.sv``). The shared stream checker ``tb_stream``
+asserts verdict order by the sequence field, the fixed latency of 23 cycles
+and an open input until the verdict stream first stalls. ``tb_syn_records``
+asserts that every record taken has a known kind and cause, a place within
+the table, zero in the fields its kind leaves out, a consistent state byte
+and IPv4-mapped addresses for an IPv4 flow, and, while the collector has
+taken every record since the reset, that an insert goes to a way without a
+live insert and a release removes the way's inserted entry.
 
 Running
 -------
 
-``python3 dv/syn/run_tests.py`` regenerates every scenario of
+``make syn-test`` builds the testbench and the unit testbenches, runs the
+units, and then runs ``python3 dv/syn/run_tests.py``, which regenerates every
+scenario of
 ``dv/tests/cases/syn`` into ``build/syn_tests``, runs the simulator of the
 scenario's size on each (``build/syn_tb/Vtb_top`` and
 ``build/syn_tb_formal/Vtb_top`` unless ``--sim`` and ``--sim-formal`` name
@@ -431,12 +434,49 @@ marked formal.
        by a software read
      - None beyond the handshakes
      - Refresh rule
-   * - ``fuzz_formal_1``, ``fuzz_formal_2`` (formal), ``fuzz_full``
-     - Random headers of 5 to 12 flows in 85 to 95% of the cycles, timeouts
-       of 30 to 60 ms, scan interval 4, software ops every 150 cycles
+   * - ``fuzz_formal_1`` to ``fuzz_formal_3`` (formal), ``fuzz_full``,
+       ``fuzz_full_2``
+     - Random headers of 4 to 12 flows in 85 to 100% of the cycles,
+       timeouts of 30 to 60 ms, scan interval 4, software ops every 40 to
+       150 cycles
      - Valid cookies, establishes, learning, reuse, both resets, and
        releases by expiry (formal) and software
      - Forwarding at every distance, state table
+   * - ``commit_window``
+     - Pairs of commits of the advertised MSS while a SYN is accepted in
+       every cycle, with ``STATUS`` read every other cycle
+     - Every commit applies, and a second one waits on the other bank
+     - Bank commit timing
+   * - ``key_commit_races`` (formal)
+     - Key commits right after a configuration commit, while a software op
+       is busy, and after both
+     - Refused, refused, refused, accepted
+     - Key commit
+   * - ``grace_edges``
+     - Failing ACKs in every cycle around a grace period of 20 ms, with
+       ``STATUS`` read every other cycle
+     - Exactly 20 grace passes
+     - Grace timer
+   * - ``clear_full``
+     - 200 live entries, a clear requested a third into a pass and a second
+       one during the clear pass, scan interval 4
+     - Every entry released by the clear, two clear passes
+     - Clear
+   * - ``time_step_edges``
+     - A difference of exactly 1 ms in every cycle, then 1 ns more, 1 ns
+       back and a slower bus
+     - Steps at the second and third change only
+     - Time base
+   * - ``sw_during_init``
+     - A software insert written in the first cycles after reset, with
+       reads during and after initialization
+     - The op is injected in the first cycle after initialization
+     - Software ops, reset
+   * - ``flood_trace``
+     - The flood trace of the specification (Flood trace), seed 44
+     - At least 200,000 headers, at most one random ACK admitted, exactly
+       the eight established flows learned, no insert from the flood
+     - Flood requirement, SR-01
 
 State table coverage
 --------------------
@@ -565,6 +605,10 @@ settings at their reset values. The trace contains:
   service at port 80. A spoofed SYN has a random sequence number and random
   options. A flood ACK has random sequence and acknowledgement numbers.
 
+The scenario ``flood_trace`` of the specification's Flood trace section is a
+separate trace with the same minimums, a grace period of 3,000 ms and 50
+servers, run on one seed in ``syn-test``.
+
 The established and legitimate connections run closed-loop through the
 model, the editor model and the endpoint models. A header is legitimate when
 its flow is one of these connections, and every other header is a flood
@@ -686,16 +730,155 @@ so the endpoints would have seen the same packets from it.
 Unit testbenches
 ----------------
 
-``shm_syn_sip`` and ``shm_syn_flow`` have testbenches of their own under
-``dv/unit/syn_sip`` and ``dv/unit/syn_flow``, built by
-``dv/unit/syn_unit.mk``. The engine's testbench checks the flow hash at S17
-and the MAC at S19 for back-to-back items, items with and without a MAC and
-gaps, against vectors of the ``siphash24`` package. The flow table's
-testbench has its own sequential reference of the table written from the
-specification and covers forwarding at every distance, the insert choice in
-each sub-table, full sets, expired reuse, scan and clear ops and software ops.
-``dv/syn/run_tests.py`` adds their results to its count through
-``--unit-results``.
+Two units have a testbench of their own: the SipHash engine and the flow
+table. Each drives its unit through the ports that the pipeline uses and
+compares every output cycle by cycle with a reference of its own. The runs
+are listed below. Each writes ``PASS`` or ``FAIL`` into
+``build/unit/<run>/result.txt``, which the scenario runner reads with the
+known failures. ``make syn-unit`` builds and runs them alone and fails on a
+``FAIL``. ``UNIT_CFLAGS`` sets their C++ optimization, ``-O2`` unless given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Unit
+     - Size
+   * - ``syn_sip_full``
+     - ``shm_syn_sip``
+     - full (the engine's ports do not depend on the size)
+   * - ``syn_flow_full``
+     - ``shm_syn_flow`` with ``shm_syn_decide``
+     - full
+   * - ``syn_flow_formal``
+     - ``shm_syn_flow`` with ``shm_syn_decide``
+     - formal
+
+SipHash engine
+~~~~~~~~~~~~~~
+
+The testbench computes SipHash-2-4 itself from the message bytes of the
+specification's layout. Before any item is driven this reference must
+reproduce the vector printed in the appendix of "SipHash: a fast
+short-input PRF". ``dv/unit/syn_sip/sip_vectors.py`` writes 256 vectors of
+the model's hash into the build folder, and stops if the siphash24 package
+gives a different result for any of them. Every vector must also agree with
+the testbench's reference.
+
+The flow hash of an item driven at S3 is expected exactly 14 cycles later and
+its MAC exactly 16 cycles later. An output valid with no item due, or an item
+due with no valid output, is a failure. Between valid outputs the flow hash
+and the MAC must hold their values, so an output stage that loads for an
+item without a hash or a MAC shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence
+     - Content
+   * - Vectors
+     - All 256 vectors back to back while the key stays, with a MAC on
+       every item, then again with a MAC on half of them and random gaps
+       of 1 to 4 cycles. The key changes only with the pipeline empty.
+   * - Gaps
+     - Two items at every distance from 1 to 18 cycles, each with or
+       without a MAC
+   * - Edges
+     - Keys and messages of all zeros, all ones, alternating bits and
+       counting bytes, which stress the carries of the round additions
+   * - Random
+     - 40,000 cycles in phases of 1,000 with their own key, item density
+       and MAC share, and eight resets of 1 to 3 cycles that cut items in
+       flight, some followed by an item in the first cycle after the reset
+
+Flow table
+~~~~~~~~~~
+
+The testbench package holds a sequential model of the flow table written
+from the specification: lookup by fingerprint and liveness at the item's own
+millisecond time, the insert order, refusal and overflow records, expiry and
+refresh, every cell of the state table, scan, clear and init ops and the
+software ops. The model takes the items in order, one at a time, so it keeps
+no pipeline and the forwarding of the unit must make its results equal.
+
+Every item is driven at S17 (context, lookup and flow hash) and two cycles
+later at S19 (item info, MAC and timeouts). Empty stages carry random values.
+At S21 the testbench compares the decision of every header, the valid
+records in lane order with their tuple flags, the software response, the
+refusal and the change of occupancy. After each reset the init ops write
+every set, and the model counts any read of a set before its init op.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence
+     - Content
+   * - Distance
+     - Handshakes, FIN, reads and deletes of one flow, and RST, learning
+       and deletes of flows that share its sets, with 0 to 5 idle cycles
+       between consecutive items
+   * - Chain
+     - One connection with every header in consecutive cycles: SYN, ACK
+       twice, SYN-ACK twice, data both ways, SYN on OPEN, FIN from both
+       sides, RST from each side, a new cookie on CLOSING and return from
+       an RST-reached CLOSING
+   * - Software
+     - Read and delete of an absent flow, proxied and learned insert,
+       rewrite in place, read and delete
+   * - Own expired way
+     - The flow's own expired way is reused while invalid ways are free in
+       its candidate sets, followed by a scan pass
+   * - Full sets
+     - All four candidate sets filled by cookie and learning inserts, then
+       refused header, learning and software inserts with one overflow
+       record in the millisecond, and an expired way replaced
+   * - Scan and clear
+     - Expiry in each phase, scan passes before and after the timeouts,
+       then a clear pass
+   * - Random
+     - 60,000 cycles in phases of 2,000 with their own density, flow pool,
+       modes, cookie validity, FIN share, software and scan ops, timeouts,
+       millisecond step and grace flag, a clear pass and a jump to within
+       300 ms of the millisecond wrap, and four resets in mid-traffic
+
+A run fails unless every cell of the state table (seven rows by five
+columns) and every case that the model names was reached, and unless the
+youngest older item that changed a set this item reads was found at every
+distance from 1 to 6 at least 20 times. Distances 1 to 4 are served by the
+forwarding of the unit and distances 5 and 6 by the RAM.
+
+The testbench sees the ports only, so it does not check that a header which
+changes nothing leaves the RAM write port idle.
+
+Results
+~~~~~~~
+
+The figures below are from ``make syn-unit`` with seed 1 on the tree of this
+document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Checks passed
+     - Checks failed
+     - Items
+     - Items at distance 1, 2, 3, 4, 5, 6
+   * - ``syn_sip_full``
+     - 105,372
+     - 0
+     - 26,754 (9,438 with a MAC)
+     - not counted
+   * - ``syn_flow_full``
+     - 662,017
+     - 0
+     - 120,395
+     - 3,780, 3,212, 2,742, 2,385, 2,103, 1,911
+   * - ``syn_flow_formal``
+     - 253,053
+     - 0
+     - 37,831
+     - 4,283, 3,570, 3,034, 2,610, 2,214, 1,891
 
 Limits
 ------
@@ -709,6 +892,26 @@ These are left open by the current scenarios.
   Its entries are released only after the last header.
 * The flows of the capacity trace carry no data, and all their cookies are
   made in slot 0.
+* The scenario ``flood_trace`` runs one seed.
 * The endpoint models send no data on the handshake ACK and keep a fixed
   window, so the consumed data of an OPEN is only the first segment that a
   client sends before the server has answered.
+
+Three consequences of the state table came up while the scenarios were
+written. The specification allows them, and the scenarios avoid them.
+
+* A client's first segment or handshake ACK carries a valid cookie for two
+  slots. A late retransmission of it that meets the flow's CLOSING entry
+  reuses the way as a new connection, so the server gets a SYN for a closed
+  connection and the flow's remaining packets are dropped as opening. An
+  endpoint with a timeout shorter than its queueing delay did this in
+  ``one_flow_every_cycle`` before the endpoint model backed off.
+* A flow whose server sends nothing for the whole grace period is not
+  learned and is dropped as a bad cookie afterwards. A grace period of 300
+  ms lost a stalled flow in ``service_added_and_drained``, which now uses
+  2,000 ms.
+* An inbound RST of the exact tuple releases an OPENING entry, so a spoofed
+  RST can cancel a handshake in progress. The client's next segment, with
+  the same cookie, opens the flow again while the cookie is valid. No
+  scenario runs this case, and ``random_mix`` keeps its spoofed headers off
+  the exact tuples of its connections for that reason.

@@ -2,7 +2,7 @@ import random
 
 from syn_params import FIN, SYN, ACK, MODE_BYPASS, ipv4_mapped
 from syn_scenarios import SERVER_NET, generator, service_words
-from syn_tcp import Connection, Network, Packet
+from syn_tcp import Connection, Packet
 
 TRACE_HEADERS = 200_000
 CLIENT_NET = 0xC633_0000
@@ -21,46 +21,10 @@ def tuple_of(conn):
     return ipv4_mapped(conn.client_addr), conn.client_port, ipv4_mapped(conn.server_addr), conn.server_port
 
 
-class FloodNetwork(Network):
-    """The closed loop of the endpoints, with a flood header in every cycle in which no endpoint packet
-    waits, until the trace holds its headers."""
-
-    def __init__(self, stim, rng, flood, headers, **options):
-        super().__init__(stim, rng, **options)
-        self.flood = flood
-        self.headers = headers
-        self.flood_from = None
-
-    def __call__(self, model, cycle):
-        super().__call__(model, cycle)
-        if self.flood_from is None or cycle < self.flood_from or model.desc_q or len(self.sent) >= self.headers:
-            return
-        packet = next(self.flood)
-        packet.ingress_port = self.client_ingress
-        packet.outside = True
-        model.add_line(("H", cycle, packet.desc()))
-        self.stim.h(cycle, packet.desc())
-        self.sent.append(packet)
-        self.last_activity = cycle
-
-    # The editor's answers to flood sources reach no endpoint. They must not keep the closed loop running
-    # past the point where a run of the written stimulus ends, or the scanner's later records differ.
-    def busy(self):
-        if len(self.sent) < self.headers:
-            return True
-        return (bool(self.triggers) or any(kind != "deliver" or payload[1].connection is not None
-                                           for _, _, kind, payload in self.events)
-                or any(endpoint.timer is not None for conn in self.connections
-                       for endpoint in (conn.client, conn.server)))
-
-
-def flood_packets(rng, syns, acks):
+def flood_packets(rng, syns, acks, extra):
     kinds = [SYN] * syns + [ACK] * acks
     rng.shuffle(kinds)
-    for kind in kinds:
-        yield flood_packet(rng, kind)
-    while True:
-        yield flood_packet(rng, SYN)
+    return [flood_packet(rng, kind) for kind in kinds + [SYN] * extra]
 
 
 def flood_packet(rng, kind):
@@ -74,13 +38,15 @@ def flood_packet(rng, kind):
 
 
 @generator
-def flood_trace(b, headers=TRACE_HEADERS, syns=152_000, acks=31_000, connections=1000, established=8,
-                established_segments=100, switch_after=1500, grace_ms=2000, spread=160_000):
+def flood_target(b, headers=TRACE_HEADERS, syns=152_000, acks=31_000, connections=1000, established=8,
+                 established_segments=100, switch_after=1500, grace_ms=2000, spread=160_000):
     start = b.setup(services=[{"mode": MODE_BYPASS}], grace_ms=grace_ms, SLOT_SEC=1)
+    net = b.network()
+
+    # the flood stops where the trace reaches its length
     flood_rng = random.Random(b.rng.getrandbits(64))
-    net = FloodNetwork(b.stim, b.rng, flood_packets(flood_rng, syns, acks), headers)
-    b.net = net
-    net.flood_from = start
+    net.fill(start, flood_packets(flood_rng, syns, acks, headers - syns - acks))
+    net.when(lambda: len(net.sent) >= headers, lambda model, cycle: net.filler.clear())
     used = set()
 
     def new_connection(name, at, **options):
@@ -123,7 +89,7 @@ def flood_trace(b, headers=TRACE_HEADERS, syns=152_000, acks=31_000, connections
 
 
 @generator
-def capacity_trace(b, headers=TRACE_HEADERS, fill=FILL_FLOWS, close_ms=2):
+def capacity_target(b, headers=TRACE_HEADERS, fill=FILL_FLOWS, close_ms=2):
     start = b.setup(inc=10_000, CLOSE_MS=close_ms)
     rng = b.rng
     used = set()
