@@ -1,5 +1,5 @@
 from syn_params import REASONS, REC_INSERT, unpack_verdict
-from syn_scenarios import expect, expect_network, generator, records
+from syn_scenarios import expect, expect_network, generator, reasons_of, records
 
 
 @generator
@@ -22,6 +22,7 @@ def slot_commit_handshakes(b, count=6, lead=60):
     def check(result):
         commits = [cycle for cycle in result.trace["commit"] if cycle >= commit_at]
         expect(commits, "the slot-length commit did not apply")
+        expect("bad cookie" not in reasons_of(result), "a cookie failed across the commit")
         inserts = records(result, REC_INSERT)
         expect(len(inserts) == count, f"{len(inserts)} inserts, expected one per connection")
         cookies = [item.cycle for _, item in result.verdict_items
