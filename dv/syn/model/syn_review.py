@@ -1,5 +1,6 @@
-from syn_params import REASONS, REC_INSERT, unpack_verdict
+from syn_params import M32, RST, SYN, ACK, REASONS, REC_INSERT, REC_RELEASE, unpack_verdict
 from syn_scenarios import expect, expect_network, generator, reasons_of, records
+from syn_tcp import Packet
 
 
 @generator
@@ -31,4 +32,51 @@ def slot_commit_handshakes(b, count=6, lead=60):
                  if REASONS[unpack_verdict(item.verdict)["reason"]] == "cookie valid"]
         straddling = sum(1 for syn, ack in zip(cookies, valid) if syn < commits[0] < ack)
         expect(straddling >= count // 2, f"only {straddling} handshakes have the commit between SYN and ACK")
+    b.check(check)
+
+
+@generator
+def spoofed_rst_short_close(b, close_ms=60, rsts=4):
+    """RSTs with the client's own tuple while a long transfer runs, with a close timeout far shorter than
+    the transfer. Each RST moves the entry to CLOSING and the next header returns it to OPEN, so the
+    entry never expires under the live flow."""
+    start = b.setup(CLOSE_MS=close_ms)
+    net = b.network()
+    conn = net.add(b.connection("victim", start, request=146_000, response=146_000))
+    conn.client.window = 1
+    conn.server.window = 1
+    for index in range(rsts):
+        spoof = Packet(conn.client_addr, conn.server_addr, conn.client_port, conn.server_port, RST,
+                       b.rng.getrandbits(32), 0)
+        net.inject(start + 300 + 400 * index, spoof)
+    expect_network(b)
+
+    def check(result):
+        expect(not records(result, REC_RELEASE), "the live flow was released")
+        expect(result.end > start + 300 + 400 * rsts + close_ms, "the transfer ended before the last close timeout")
+    b.check(check)
+
+
+@generator
+def forged_server_on_opening(b):
+    """An outside host forges the server's SYN-ACK and RST while each flow is OPENING. Both come from an
+    outside port with the server's source address and are dropped as spoofed, so the offset and the entry
+    stay as the real server makes them."""
+    start = b.setup()
+    net = b.network()
+    forged = [(SYN | ACK, "synack"), (RST, "rst")]
+    for index, (flags, name) in enumerate(forged):
+        conn = net.add(b.connection(name, start + 5 * index, request=3000, response=3000))
+
+        def forge(model, cycle, conn=conn, flags=flags):
+            packet = Packet(conn.server_addr, conn.client_addr, conn.server_port, conn.client_port, flags,
+                            b.rng.getrandbits(32), (conn.client.iss + 1) & M32)
+            net.inject(cycle + 20, packet)
+        net.when(lambda conn=conn: conn.client.state == "ESTABLISHED", forge)
+    expect_network(b)
+
+    def check(result):
+        seen = reasons_of(result)
+        expect(seen.count("spoofed") == len(forged), f"{seen.count('spoofed')} spoofed drops")
+        expect(not [r for r in records(result, REC_RELEASE)], "a forged header released a flow")
     b.check(check)
