@@ -365,3 +365,136 @@ without it.
      - ``sw_shorten_hold``. Without the rule the run stops at the sketch's
        assertion that an unlisted header at S8 has read its counters
        (``a_unlisted_read``).
+
+SYN-cookie proxy
+----------------
+
+The proxy's plan was reviewed before design work by a reviewer who had no
+part in it and read the requirements and the plan. The reviewer followed
+handshakes, data and resets through the plan and checked its budgets. The
+round stage, the commit stage, the 64 flow-table macros, about 23 cycles of
+latency against 32 and the event FIFO room were found sound. The proxy's
+specification carries every fix. Scenario names refer to the test plan in
+the SYN-cookie proxy verification document.
+
+For SR-01, SR-02, SR-03, SR-05, SR-06 and SR-07 the covering scenario was run
+once more with the fix taken out of a copy of the reference model, as the
+last column says, because the proxy's verifiers work from the specification
+and do not read its RTL. Each of these runs failed, either in the
+scenario's own checks or in the testbench, where the RTL disagreed with the
+copied model. Each scenario passes on the real tree. No fix was taken out of
+the RTL. The fixes of SR-04 and SR-08 are structures (the record width and
+the verdict FIFO depth) that one edit cannot take out, so their rows name
+the checks that hold with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-01
+     - A service moves from bypass to protect mode and the grace period
+       starts. A client's valid ACK is learned as PASSTHRU and passed to a
+       server that never saw a SYN, which resets it. Every spoofed ACK of
+       the grace period is learned as well, so about 16,384 of them (55 us
+       of flood) fill the table and every later valid cookie is refused.
+     - serious
+     - During the grace period an inbound ACK-bearing header is checked for
+       a cookie first. A valid cookie inserts OPENING and a failing one
+       passes with no insert. Learning inserts only from outbound headers.
+     - ``grace_protect``, and the flood traces. With inbound ACKs learned in
+       the grace period, the scenario fails its check that no spoofed ACK is
+       inserted.
+   * - SR-02
+     - An off-path attacker sends RSTs with a client's address over its
+       ephemeral ports. The matching OPEN flow moves to CLOSING while the
+       server ignores the out-of-window RST, and the entry expires one close
+       timeout later although the connection is live. A spoofed SYN on the
+       CLOSING entry released it at once.
+     - serious
+     - A SYN never writes the table, and a new connection reuses a CLOSING
+       way only through a valid cookie. A CLOSING entry reached by an RST
+       returns to OPEN on its next header other than an RST, and every
+       header of a CLOSING flow refreshes it with the close timeout.
+     - ``spoofed_rst_short_close``, ``spoofed_rst_and_syn``. Without the
+       return to OPEN and the refresh, the entry expires under the live
+       transfer of ``spoofed_rst_short_close`` and the client's endpoint
+       model sees untranslated sequence numbers. ``spoofed_rst_and_syn``
+       fails its check for a SYN on a tracked flow.
+   * - SR-03
+     - A service is added in protect mode. Its running connections have no
+       entry, fail the cookie check and are dropped. A service that is
+       removed leaves its proxied flows untranslated, so they break at
+       once.
+     - serious
+     - A commit that puts a service into protect mode or changes its match
+       fields starts the grace period. Every service has its own mode, and
+       software drains a service in bypass mode before it disables it. The
+       specification gives this procedure and what an immediate disable
+       does.
+     - ``service_added_and_drained``. When only a move from bypass starts
+       the grace period, the connections of the added service give up after
+       12 retransmissions at the endpoint models.
+   * - SR-04
+     - An insert record carries the 288-bit tuple with its cause, place,
+       fingerprint, state and time, about 394 bits, which does not fit one
+       256-bit beat.
+     - serious
+     - The event port and the event FIFO entries are 512 bits wide, and the
+       FIFO (64 entries) is in the budget table.
+     - Structural. Every scenario compares each 512-bit record with the
+       model's, tuple included (``every_ack`` has 3,000 insert records), and
+       the flood traces check the tuple of every insert record.
+   * - SR-05
+     - A slot-length commit from 1 s to 4 s moves the slot from ms>>10 to
+       ms>>12, so the ACK of every SYN answered in the last round trip fails
+       its MAC. At the millisecond wrap the previous slot of slot 0 is taken
+       as 0xFFFFFFFF and the cookies of the last slot fail.
+     - serious
+     - The slot number is a 32-bit counter that advances when the current
+       slot length has elapsed. A new length applies from the next advance,
+       and the previous slot is the counter minus one modulo 2^32.
+     - ``slot_commit_handshakes``, ``slot_length_commit``, ``slot_wrap``.
+       With the slot taken from the millisecond clock and the active
+       length, the ACKs that follow the commit in ``slot_commit_handshakes``
+       fail their cookies, and the SYN-ACK cookies of
+       ``slot_length_commit`` differ from the RTL's in four verdicts.
+       ``slot_wrap`` checks the previous slot of slot 0 and was not run
+       without the fix, since no simulation reaches the millisecond wrap.
+   * - SR-06
+     - Direction came from the addresses alone, so an outside host that
+       sends with a protected server's source address is taken for the
+       server. A forged SYN-ACK sets a wrong offset on an OPENING flow, a
+       forged RST releases it, and forged outbound headers can be learned.
+     - serious
+     - Every ingress port is classed outside or inside. Inbound headers
+       must come from an outside port and outbound headers from an inside
+       port. A header from an outside port with a service's source address
+       is dropped as spoofed.
+     - ``forged_server_on_opening``, ``outside_source``. With direction
+       from the addresses alone, the forged SYN-ACK sets a wrong offset and
+       the client's endpoint model sees wrong sequence numbers, and the
+       forged RST releases its flow as a server reset.
+   * - SR-07
+     - The proxy's SYN to the server is lost. Every retransmission of the
+       client meets OPENING and is dropped, so the connection hangs until
+       the handshake timeout.
+     - minor
+     - In OPENING an inbound header with a valid cookie gets OPEN again, so
+       the editor sends the SYN again.
+     - ``lost_syn_recovered``. With the valid cookie dropped on OPENING,
+       the scenario fails its check for OPEN again, and the connections
+       complete only after the handshake timeout.
+   * - SR-08
+     - A verdict FIFO shallower than the items in flight makes the credit
+       rule close the input while verdict ready is high.
+     - minor
+     - The verdict FIFO (``VFIFO_DEPTH``, 32 entries) is deeper than the 23
+       headers in flight.
+     - Structural. The flood and capacity traces accept 200,000 headers in
+       200,000 consecutive cycles with verdict ready high, and ``every_syn``
+       checks that its 3,000 SYNs are taken without a stall.

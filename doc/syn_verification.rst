@@ -477,6 +477,21 @@ marked formal.
      - At least 200,000 headers, at most one random ACK admitted, exactly
        the eight established flows learned, no insert from the flood
      - Flood requirement, SR-01
+   * - ``slot_commit_handshakes``
+     - Six connections whose SYN comes before a commit from 1 to 4 seconds
+       and whose ACK comes after it
+     - No bad cookie, one insert per connection
+     - SR-05
+   * - ``spoofed_rst_short_close``
+     - RSTs on a transfer's own tuple with a close timeout of 60 ms and a
+       transfer of several thousand cycles
+     - No release
+     - SR-02
+   * - ``forged_server_on_opening``
+     - A SYN-ACK and an RST from an outside port with the server's address
+       while each of two flows is OPENING
+     - Two spoofed drops, no release
+     - SR-06
 
 State table coverage
 --------------------
