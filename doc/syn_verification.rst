@@ -668,9 +668,10 @@ Target results
 
 ``make syn-targets`` runs ``dv/syn/targets.py``, which generates the six
 traces into ``build/syn_targets``, runs each on the full-size testbench and
-prints every figure with met or missed. It stays out of CI because of its
-run time. ``--score-only`` scores the folders of an earlier run again. All
-six traces passed on the RTL, so the figures below are the RTL's.
+prints every figure with met or missed. A run took 16.5 minutes of
+processor time and 13 minutes of wall time with three jobs, so it stays out
+of CI. ``--score-only`` scores the folders of an earlier run again. All six
+traces passed on the RTL, so the figures below are the RTL's.
 
 On every trace the 200,000 headers were accepted in 200,000 consecutive
 cycles and every verdict left the block 23 cycles after its header, with
