@@ -477,6 +477,21 @@ marked formal.
      - At least 200,000 headers, at most one random ACK admitted, exactly
        the eight established flows learned, no insert from the flood
      - Flood requirement, SR-01
+   * - ``slot_commit_handshakes``
+     - Six connections whose SYN comes before a commit from 1 to 4 seconds
+       and whose ACK comes after it
+     - No bad cookie, one insert per connection
+     - SR-05
+   * - ``spoofed_rst_short_close``
+     - RSTs on a transfer's own tuple with a close timeout of 60 ms and a
+       transfer of several thousand cycles
+     - No release
+     - SR-02
+   * - ``forged_server_on_opening``
+     - A SYN-ACK and an RST from an outside port with the server's address
+       while each of two flows is OPENING
+     - Two spoofed drops, no release
+     - SR-06
 
 ``make syn-test`` on the tree of this document passed every scenario above
 and the three unit runs (55 passed, 0 failed), so
@@ -565,6 +580,173 @@ random and fuzz groups reach most cells as well.
      - OPEN and PASSTHRU with FIN handling, CLOSING, CLOSING by an RST
      - ``connection``, ``rst_each_phase``; ``fin_both_directions``;
        ``spoofed_rst_and_syn``
+
+Target traces
+-------------
+
+The proxy's figures for floods, capacity, latency and stalls are measured on
+two traces, defined here before anything was measured on them. Both are
+built by ``dv/syn/model/syn_traces.py`` at the full size, on seeds 1, 2 and
+3, and the figures are the plan's. A trace is run through the RTL in
+``tb_top`` like a scenario, so every verdict, record and handshake of the RTL
+is compared with the model's, and is then scored from its files by
+``dv/syn/targets.py``. A figure counts as the RTL's only when the simulation
+of that trace passed.
+
+Both traces hold exactly 200,000 headers and present one header in every
+cycle, from the first header to the last, with verdict ready and event ready
+held high. On both, every header must be accepted in the cycle after the one
+before it (200,000 consecutive cycles, so the input never stalls), and every
+verdict must leave the block 23 cycles after its header was accepted
+(``VERDICT_LATENCY``, the same for every header and within the limit of
+32).
+
+Flood trace
+~~~~~~~~~~~
+
+The time bus runs at 1 ms a cycle. One service (10.1.0.0/16, port 80) starts
+in bypass mode, with ``SLOT_SEC`` at 1, ``GRACE_MS`` at 2,000 and the other
+settings at their reset values. The trace contains:
+
+* 8 established connections, opened while the service is in bypass mode,
+  each sending 100 segments of 1,460 bytes each way with a window of one
+  segment, so that they run for several thousand cycles,
+* a commit 1,500 cycles after the first established connection starts,
+  which puts the service into protect mode and starts the grace period,
+* 1,000 legitimate connections that start at random cycles between 100 and
+  160,000 cycles after the commit, from random clients of 198.51.0.0/16 to
+  random servers of the service, with random options and 100 to 2,920 bytes
+  each way,
+* a flood that takes every cycle in which no endpoint packet is waiting.
+  It is a random order of 152,000 spoofed SYNs and 31,000 ACKs, followed by
+  further spoofed SYNs until the trace holds 200,000 headers. Every flood
+  header comes from a random IPv4 source outside 10.1.0.0/16 and
+  198.51.0.0/16, with a random source port, to a random server of the
+  service at port 80. A spoofed SYN has a random sequence number and random
+  options. A flood ACK has random sequence and acknowledgement numbers.
+
+The scenario ``flood_trace`` of the specification's Flood trace section is a
+separate trace with the same minimums, a grace period of 3,000 ms and 50
+servers, run on one seed in ``syn-test``.
+
+The established and legitimate connections run closed-loop through the
+model, the editor model and the endpoint models. A header is legitimate when
+its flow is one of these connections, and every other header is a flood
+header. A trace whose flood holds fewer than 150,000 SYNs or 30,000 ACKs is
+not a flood trace and fails. The trace passes when all of these hold:
+
+* every legitimate connection gets an OPEN verdict and completes at both
+  endpoint models, with every byte in order at its stream offset, correct
+  sequence and acknowledgement numbers, and both FINs,
+* every established connection completes in the same way, and gets exactly
+  one insert record with cause learned,
+* every insert record carries the tuple of a legitimate or established
+  connection, or of a flood ACK that got a valid cookie, so no spoofed SYN
+  and no failing ACK writes the table,
+* at most one flood ACK gets a valid cookie.
+
+Capacity trace
+~~~~~~~~~~~~~~
+
+The time bus runs at 10 us a cycle, so the whole trace lies in the first
+slot. One service (10.1.0.0/16, port 80) is in protect mode, ``CLOSE_MS`` is
+2 and the other settings keep their reset values. A flow has a random IPv4
+client outside 10.1.0.0/16, a random client port and a random server of the
+service. It opens with a SYN, the ACK with its cookie (the valid handshake)
+and the server's SYN-ACK, and closes with an inbound and then an outbound
+FIN, which move its entry to CLOSING, so that it stops being live 2 ms
+later. The headers of different flows are interleaved, and the headers of
+one flow are a few cycles apart.
+
+The first 11,469 flows (70% of 16,384, rounded up) fill the table. After
+them every step opens one new flow and closes one open flow chosen at random,
+so that 11,469 flows are always open and at least 70% of the entries are
+live. The trace ends at 200,000 headers.
+
+The handshakes of the held phase are the ACKs of the flows opened after the
+fill. A handshake is refused when its verdict has reason table full. The
+target is at most 0.1% of the handshakes of the held phase refused, on every
+seed.
+
+Target results
+~~~~~~~~~~~~~~
+
+``make syn-targets`` runs ``dv/syn/targets.py``, which generates the six
+traces into ``build/syn_targets``, runs each on the full-size testbench and
+prints every figure with met or missed. A run took 16.5 minutes of
+processor time and 13 minutes of wall time with three jobs, so it stays out
+of CI. ``--score-only`` scores the folders of an earlier run again. All six
+traces passed on the RTL, so the figures below are the RTL's.
+
+On every trace the 200,000 headers were accepted in 200,000 consecutive
+cycles and every verdict left the block 23 cycles after its header, with
+verdict ready held high.
+
+.. list-table:: Flood trace
+   :header-rows: 1
+
+   * - Seed
+     - Spoofed SYNs
+     - Random ACKs
+     - Legitimate connections opened and completed
+     - Established connections learned once
+     - Inserts by flood headers
+     - Random ACKs admitted
+   * - 1
+     - 151,567
+     - 30,907
+     - 1,000 of 1,000
+     - 8 of 8
+     - 0
+     - 0
+   * - 2
+     - 151,559
+     - 30,894
+     - 1,000 of 1,000
+     - 8 of 8
+     - 0
+     - 0
+   * - 3
+     - 151,605
+     - 30,923
+     - 1,000 of 1,000
+     - 8 of 8
+     - 0
+     - 0
+
+.. list-table:: Capacity trace
+   :header-rows: 1
+
+   * - Seed
+     - Handshakes held at 70%
+     - Refused
+     - Refused share
+     - Refused in the fill
+     - Open flows at the least
+   * - 1
+     - 33,119
+     - 2
+     - 0.0060%
+     - 0
+     - 11,468
+   * - 2
+     - 33,119
+     - 1
+     - 0.0030%
+     - 0
+     - 11,468
+   * - 3
+     - 33,119
+     - 0
+     - 0
+     - 0
+     - 11,469
+
+Every target is met on every seed. The open flows fall to 11,468 on seeds 1
+and 2 because a refused flow has no entry while the generator counts it as
+open until it closes. The legitimate connections' endpoint results come from
+the model's closed loop. The RTL returned the same verdict for every header,
+so the endpoints would have seen the same packets from it.
 
 Unit testbenches
 ----------------
@@ -727,7 +909,11 @@ These are left open by the current scenarios.
 * The slot counter cannot reach 2^32 within a simulation, so only the
   previous slot of slot 0 is checked at the ports (``slot_wrap``), not the
   step from 0xFFFFFFFF to 0.
-* The flood trace runs one seed.
+* The flood fills every cycle, so no scan op runs during the flood trace.
+  Its entries are released only after the last header.
+* The flows of the capacity trace carry no data, and all their cookies are
+  made in slot 0.
+* The scenario ``flood_trace`` runs one seed.
 * The endpoint models send no data on the handshake ACK and keep a fixed
   window, so the consumed data of an OPEN is only the first segment that a
   client sends before the server has answered.

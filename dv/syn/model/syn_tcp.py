@@ -504,8 +504,11 @@ class Network:
         self.stim.h(cycle, packet.desc(junk))
         self.sent.append(packet)
 
+    # The editor's answers to packets of no connection reach no endpoint. Waiting for them would run the
+    # closed loop past the end of a run of the written stimulus, whose scan records would then differ.
     def busy(self):
-        if self.events or self.triggers or self.filler:
+        if self.triggers or self.filler or any(kind != "deliver" or payload[1].connection is not None
+                                               for _, _, kind, payload in self.events):
             return True
         return any(endpoint.timer is not None for conn in self.connections for endpoint in (conn.client, conn.server))
 
