@@ -483,11 +483,15 @@ no record, and otherwise the insert rules above apply with cause
 software), delete (release cause software, or not found), and read (phase,
 kind, FIN flags, value, expiry, sub-table, set and way, or not found).
 
-Flood trace
------------
+Flood scenario
+--------------
 
-The flood trace is the proxy's load test at the full size, with 1 ms of bus
-time per cycle. One seed gives one trace of at least 200,000 headers. Eight
+The flood scenario (``flood_trace`` in the test suite) is a load test at the
+full size, with 1 ms of bus time per cycle, run on one seed in every test
+run. The flood trace and the capacity trace that the proxy's figures are
+measured on, on three seeds each, are defined with their scoring in the
+verification document (Target traces). The flood scenario gives one trace of
+at least 200,000 headers. Eight
 connections of a service in bypass mode are established and transferring
 when a commit puts the service into protect mode with a grace period of
 3,000 ms. From 100 cycles after that commit, spoofed headers take every
@@ -498,8 +502,8 @@ in random order, each from a random IPv4 source address and port to one of
 intervals over the trace. Each carries 200 to 3,000 bytes to its server and
 500 to 6,000 bytes back and closes with FIN from both ends.
 
-The trace passes when every legitimate connection opens and carries all its
-data with correct sequence and acknowledgement numbers at both endpoint
+The scenario passes when every legitimate connection opens and carries all
+its data with correct sequence and acknowledgement numbers at both endpoint
 models, the eight established connections are learned in the grace period
 and complete, no spoofed SYN and no failing ACK writes the table, and at most
 one random ACK is admitted.

@@ -625,8 +625,8 @@ settings at their reset values. The trace contains:
   service at port 80. A spoofed SYN has a random sequence number and random
   options. A flood ACK has random sequence and acknowledgement numbers.
 
-The scenario ``flood_trace`` of the specification's Flood trace section is a
-separate trace with the same minimums, a grace period of 3,000 ms and 50
+The scenario ``flood_trace`` of the specification's Flood scenario section is
+a separate trace with the same minimums, a grace period of 3,000 ms and 50
 servers, run on one seed in ``syn-test``.
 
 The established and legitimate connections run closed-loop through the
