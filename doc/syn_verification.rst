@@ -473,7 +473,7 @@ marked formal.
      - The op is injected in the first cycle after initialization
      - Software ops, reset
    * - ``flood_trace``
-     - The flood trace of the specification (Flood trace), seed 44
+     - The flood scenario of the specification (Flood scenario), seed 44
      - At least 200,000 headers, at most one random ACK admitted, exactly
        the eight established flows learned, no insert from the flood
      - Flood requirement, SR-01
