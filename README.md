@@ -11,16 +11,17 @@ go to a collector, and software configures the block over AXI4-Lite.
 This is release 1.0. The ID register reads 0x53434410 (block "SCD", version
 1.0).
 
-The repository also holds the first companion block, the volumetric meter
-(`shm_vol_top`, see Volumetric meter below). Each block has its own package,
+The repository also holds the two companion blocks, the volumetric meter
+(`shm_vol_top`, see Volumetric meter below) and the SYN-cookie proxy
+(`shm_syn_top`, see SYN-cookie proxy below). Each block has its own package,
 file list, top, documents, model and tests, and builds and tests without the
-other's units. Both use one copy of the shared modules: the RAM wrappers and
+others' units. All three use one copy of the shared modules: the RAM wrappers and
 macro models, the FIFO, the event FIFO, the AXI4-Lite slave, the bank commit
 (`shm_bank_commit`), the millisecond time base, the remainder network with its generator
 (`scripts/gen_hash_pkg.py`), the scan schedule (`shm_scan_sched`), the sweep
 (`shm_sweep`) and the verdict output (`shm_verdict_out`). One file-driven
-testbench (`dv/tb`) and one scenario runner serve both blocks, with the block
-chosen by its file list.
+testbench (`dv/tb`) and one scenario runner serve every block, with the
+block chosen by its file list.
 
 ```
                  S0        S1       S2        S3-S4            S5-S7            S8          S9       S10-S11
@@ -140,6 +141,86 @@ Features of the meter:
 | Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` and `shm_vol_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,266.1 and +580.7 ps at WC); the other meter units have not completed a layout (see Known issues) | `make vol-pnr UNIT=<unit>` |
 
 
+## SYN-cookie proxy
+
+The SYN-cookie proxy (`shm_syn_top`) is the second companion block. It
+protects TCP services behind the switch or SmartNIC from SYN floods. For a
+service in protect mode it answers every client SYN with a SYN-ACK whose
+initial sequence number is a cookie (a SipHash-2-4 MAC over the flow, the
+client's initial sequence number, its options and a time slot) and keeps no
+state for it. A client that returns a valid cookie gets a flow entry, the
+connection is opened to the server on its behalf, and every later header of
+the flow gets the offset that maps the server's sequence numbers to the
+client's. The block makes no packet edits: it returns one 96-bit verdict per
+header, in order and at a fixed latency of 23 cycles, and a packet editor
+downstream carries out its action. The proxy is usable alone: it has its own
+package (`shm_syn_pkg`), file list (`rtl/shm_syn.f`), documents, model and
+tests, and shares the RAM wrappers, FIFOs, event FIFO, AXI4-Lite slave, time
+base, scan schedule, sweep, verdict output and bank commit with the other
+blocks. Its ID register reads 0x53594E10 (block "SYN", version 1.0).
+
+```
+                 S0        S1-S2          S3-S18                 S17-S19               S20          S21       S22-S23
+ s_axis_desc --> accept -> classify ---> SipHash-2-4 ---------> flow table read ---> commit ----> write ---> verdict --> m_axis_verdict
+ (448 bit)       shm_syn_  shm_syn_class  shm_syn_sip            shm_syn_flow          exact state, tables,    FIFO of 32  (96 bit)
+ i_time_ns  ---> age:      service match, 8 shared rounds, then  4 sub-tables x 1,024  state table  records
+                 ms clock, direction,     flow hash (S17) and    sets x 4 ways, rows   (shm_syn_       |
+                 slot,     tuple, cookie  MAC (S19)              with forwarding       decide),        v
+                 grace,    fields, words  tuple -> side buffer                         insert choice  shm_evt --> m_axis_event
+                 scanner                                                                             64 x 512    (512 bit)
+ s_axi_cfg <---> shm_syn_cfg: registers, two configuration banks, commit, key, service table, software ops, counters
+```
+
+The specification is in `doc/syn_specification.rst`, the ports and registers
+in `doc/syn_interface.rst` and the test plan in `doc/syn_verification.rst`.
+Software uses `sw/shm_syn_regs.h`, generated from the interface document by
+`scripts/gen_regs_h.py`.
+
+Features of the proxy:
+
+- One header per clock with no stall while the verdict stream is ready, and
+  a fixed verdict latency of 23 cycles, also when every header is a SYN,
+  every header is an ACK with a cookie or one flow sends every cycle.
+- Up to 16 services, each with its own mode (bypass, learn or protect),
+  family, server prefix, port range and advertised MSS and window scale.
+  Ingress ports are classed outside or inside, and a header from an outside
+  port with a service's source address is dropped as spoofed.
+- Cookies of slot parity, MSS index, window scale, SACK permitted and 23 MAC
+  bits, valid in their own slot and the next. The slot is a 32-bit counter
+  that advances by the slot length in force, so a slot-length commit moves
+  no cookie.
+- SipHash-2-4 under a 128-bit key, one SipRound per stage, with eight shared
+  rounds and then a flow branch (hash at S17) and a MAC branch (S19). Stages
+  load only for items that need them.
+- Flow table of four sub-tables of 1,024 sets by 4 ways (16,384 flows), one
+  set read in each sub-table, forwarding at every distance and exact state
+  at the commit stage. Inserts reuse the flow's own expired way, then take
+  the candidate set with the most free ways.
+- The whole state table of the specification, with a grace period that
+  learns established flows from outbound headers only and still checks
+  cookies, CLOSING reached by an RST returning to OPEN, and a SYN that never
+  writes the table.
+- Scanner with the shared schedule and event room rule, a clear pass,
+  software insert, delete and read by tuple through free pipeline slots, a
+  key commit refused unless every service is in bypass mode and the table is
+  empty, and 512-bit insert, release and overflow records with the tuple
+  from a side buffer.
+
+| Target | Requirement | Result | Measured by |
+| --- | --- | --- | --- |
+| Verdict latency | fixed, at most 32 cycles | 23 cycles for every header | `make syn-test` (stream checker in every scenario), `make syn-targets` |
+| Upstream stall | none over each 200,000-header trace with verdict ready high | none: 200,000 headers accepted in 200,000 consecutive cycles on each of the six target traces | `make syn-targets` |
+| Flood trace, seeds 1 to 3 | every legitimate connection opens and carries its data, no spoofed SYN or failing ACK writes the table, at most one random ACK admitted | met on every seed: 1,000 of 1,000 connections complete at both endpoint models, 8 of 8 established flows learned once, 0 inserts by flood headers, 0 random ACKs admitted (about 151,600 spoofed SYNs and 30,900 random ACKs per seed) | `make syn-targets` |
+| Capacity trace, seeds 1 to 3 | at most 0.1% of valid handshakes refused at 70% occupancy | 0.0060%, 0.0030% and 0% (2, 1 and 0 of 33,119) | `make syn-targets` |
+| Low power | unprotected headers make no table access, a SYN and a failing ACK write nothing, a tracked flow writes only on a change or a refresh, only scan and init ops touch the RAMs when idle | held in every scenario (assertions of `shm_syn_flow`) | `make syn-test` |
+| Timing at 333 MHz, slow corner, units alone before placement | no negative slack | `shm_syn_sip` +191.1 ps (round stage +555.4 ps), `shm_syn_class` +1,300.6 ps, `shm_syn_flow` +776.3 ps (commit stage +1,207.5 ps), `shm_syn_age` +857.7 ps | `make syn-unit-synth UNIT=<unit>` |
+| Proofs, coverage, mutants, whole-block synthesis, layout | as for the other blocks | not built yet (see Known issues) | |
+
+The scenarios (`dv/tests/cases/syn`), the unit testbenches of the SipHash
+engine and the flow table, and the model's SipHash self-check against the
+published vectors and the `siphash24` package run in `make syn-test`. Every
+cell of the state table is reached by a scenario (`doc/syn_verification.rst`).
+
 ## Build and test
 
 The test command is `make ci`. CI runs `.ci/run`, which checks every tool it
@@ -195,7 +276,11 @@ side with the others.
 | `make vol-mutants` | The 30 one-line faults of the meter's mutant table |
 | `make vol-accuracy` | The meter's detection and policing accuracy traces, every seed (model) |
 | `make vol-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the meter at full size (not in CI) |
-| `make ci` | lint, elab, coverage (with every test), formal and mutants of both blocks, side by side |
+| `make syn-lint`, `make syn-elab` | The same checks on the proxy's file list |
+| `make syn-test` | The proxy model's SipHash self-check, the unit testbenches of `shm_syn_sip` and `shm_syn_flow`, and every proxy scenario against the model |
+| `make syn-targets` | The proxy's flood and capacity traces on seeds 1 to 3 through the full-size RTL, scored (not in CI) |
+| `make syn-unit-synth UNIT=<unit>` | Yosys and OpenSTA on ASAP7 at the slow corner, one proxy unit alone (not in CI) |
+| `make ci` | lint, elab, coverage (with every test), formal and mutants of the scan detector and the meter, and the proxy's lint, elab and test, side by side |
 
 ## Measured results
 
@@ -332,3 +417,35 @@ and corner are in `doc/synthesis.rst`.
   bound is passed, and one in the last such cycles before a reset in
   mid-scenario is not reported. At the formal size every set is visited in
   every cycle and the report is on time.
+- The SYN-cookie proxy has no formal proofs, no coverage measurement, no
+  mutant table, no synthesis of the whole block and no layout yet. Its units
+  were synthesized alone (`make syn-unit-synth`). Its checks in `make ci` are
+  lint, elab and `syn-test`.
+- The proxy's configuration unit and classification unit have no unit
+  testbench. They are checked by the top-level scenarios only.
+- A late retransmission of a client's handshake ACK or first segment still
+  carries a valid cookie for up to two slots. If it meets the flow's CLOSING
+  entry, the state table reuses the way for a new connection and the old
+  flow's remaining packets are dropped.
+- A flow whose server sends nothing during the whole grace period is not
+  learned, and its inbound headers are dropped as bad cookies afterwards.
+- An RST with a flow's exact tuple releases its OPENING entry, as the state
+  table says, so an attacker who knows the client's address and port can
+  cancel a handshake in progress. No scenario runs this case.
+- A service switched from protect to bypass mode during a handshake keeps
+  the OPENING entry, and the client's ACK is dropped with reason opening
+  until the handshake timeout.
+- The slot counter cannot reach 2^32 in simulation, so only the previous
+  slot of slot 0 (0xFFFFFFFF) is tested, not the step from 0xFFFFFFFF to 0.
+- At the formal and layout sizes the fingerprint keeps fewer hash bits, so
+  two flows can share an identity there without equal flow hashes.
+- The proxy's event FIFO (64 x 512 bits) sits in 32 `fakeregfile_64x64`
+  with 16 of their 64 rows used, and the tuple side buffer in 5 of them with
+  32 rows used, because the register-file wrapper offers only 64-row
+  macros.
+- The proxy's record checker stops checking insert and release pairing after
+  the first cycle with event ready low, and its fixed-latency check holds
+  only until the verdict stream first stalls.
+- The initialization sweep logic is repeated in `shm_age`, `shm_vol_age` and
+  `shm_syn_age`, because the scan detector's formal scripts cut its init
+  registers by name.
