@@ -377,13 +377,23 @@ latency against 32 and the event FIFO room were found sound. The proxy's
 specification carries every fix. Scenario names refer to the test plan in
 the SYN-cookie proxy verification document.
 
-For SR-01, SR-02, SR-03, SR-05, SR-06 and SR-07 the covering scenario was run
-once more with the fix taken out of a copy of the reference model, as the
-last column says, because the proxy's verifiers work from the specification
-and do not read its RTL. Each of these runs failed, either in the
-scenario's own checks or in the testbench, where the RTL disagreed with the
-copied model. Each scenario passes on the real tree. No fix was taken out of
-the RTL. The fixes of SR-04 and SR-08 are structures (the record width and
+For SR-01, SR-02, SR-03, SR-05, SR-06 and SR-07 the fix was taken out of a
+copy of the tree by the smallest RTL edit that brings back the plan's
+behaviour. The proxy testbench was built from the copy and the covering
+scenarios were run on it with ``dv/syn/run_tests.py --only``. The product RTL
+has no switch for any of these edits. The last column gives the edit, the
+scenario and the check that fails on the copy. Every one of these scenarios
+passes on the real tree. The testbench compares every verdict and record
+with the reference model, so a run on a copy fails at the first verdict or
+record where the two differ, unless an assertion of the RTL stops it first.
+Where an assertion stopped the run, a second copy was made without that
+assertion to show the comparison failing as well.
+
+The same scenarios had been run before with the fix taken out of a copy of
+the reference model, because the proxy's verifiers work from the
+specification and do not read its RTL. Those runs are kept in the rows where
+they show the effect at the TCP endpoint models, which the testbench does
+not run. The fixes of SR-04 and SR-08 are structures (the record width and
 the verdict FIFO depth) that one edit cannot take out, so their rows name
 the checks that hold with them.
 
@@ -406,9 +416,19 @@ the checks that hold with them.
      - During the grace period an inbound ACK-bearing header is checked for
        a cookie first. A valid cookie inserts OPENING and a failing one
        passes with no insert. Learning inserts only from outbound headers.
-     - ``grace_protect``, and the flood traces. With inbound ACKs learned in
-       the grace period, the scenario fails its check that no spoofed ACK is
-       inserted.
+     - ``grace_protect``, ``flood_trace``. The copy's ``shm_syn_decide``
+       learns an inbound ACK of a protected service in the grace period as
+       PASSTHRU before any cookie check. ``grace_protect`` stops at the flow
+       table's assertion ``a_learned_outbound`` on the first learned inbound
+       ACK. Without that assertion and ``a_failing_ack_no_write`` it fails
+       with 157 mismatches. An established flow is inserted from its inbound
+       ACK 250 cycles before the model learns it from an outbound header,
+       and inbound ACKs that the model passes as grace pass are passed as
+       tracked. In ``flood_trace`` (38 mismatches) an ACK with a valid
+       cookie is learned instead of getting OPEN, and later SYN-ACKs that
+       the model establishes are passed as tracked without an offset. On
+       the copy of the model the scenario failed its check that no spoofed
+       ACK is inserted.
    * - SR-02
      - An off-path attacker sends RSTs with a client's address over its
        ephemeral ports. The matching OPEN flow moves to CLOSING while the
@@ -420,11 +440,19 @@ the checks that hold with them.
        way only through a valid cookie. A CLOSING entry reached by an RST
        returns to OPEN on its next header other than an RST, and every
        header of a CLOSING flow refreshes it with the close timeout.
-     - ``spoofed_rst_short_close``, ``spoofed_rst_and_syn``. Without the
-       return to OPEN and the refresh, the entry expires under the live
-       transfer of ``spoofed_rst_short_close`` and the client's endpoint
-       model sees untranslated sequence numbers. ``spoofed_rst_and_syn``
-       fails its check for a SYN on a tracked flow.
+     - ``spoofed_rst_short_close``, ``spoofed_rst_and_syn``. The copy's
+       ``shm_syn_decide`` keeps an RST-reached entry in CLOSING, refreshes
+       no CLOSING entry and releases a CLOSING entry on a protected SYN
+       (its own assertion that a SYN never changes the table was taken out
+       with the fix). ``spoofed_rst_short_close`` fails with 401 mismatches.
+       After the first spoofed RST the flow's headers show the CLOSING
+       column where the model has OPEN, and once the close timeout has
+       passed they are passed untracked or dropped as bad cookies instead
+       of forwarded. ``spoofed_rst_and_syn`` stops at the flow table's
+       assertion ``a_syn_no_write`` when the spoofed SYN meets the CLOSING
+       entry, and without that assertion it fails with 96 mismatches. On the
+       copy of the model the client's endpoint model saw untranslated
+       sequence numbers.
    * - SR-03
      - A service is added in protect mode. Its running connections have no
        entry, fail the cookie check and are dropped. A service that is
@@ -436,9 +464,13 @@ the checks that hold with them.
        software drains a service in bypass mode before it disables it. The
        specification gives this procedure and what an immediate disable
        does.
-     - ``service_added_and_drained``. When only a move from bypass starts
-       the grace period, the connections of the added service give up after
-       12 retransmissions at the endpoint models.
+     - ``service_added_and_drained``. The copy's ``shm_syn_cfg`` starts the
+       grace period only when an enabled service moves from bypass to
+       protect mode. The scenario fails with 6,232 mismatches, from the
+       first outbound header of the added service after the commit, which
+       is passed untracked where the model learns it. On the copy of the
+       model the connections of the added service gave up after 12
+       retransmissions at the endpoint models.
    * - SR-04
      - An insert record carries the 288-bit tuple with its cause, place,
        fingerprint, state and time, about 394 bits, which does not fit one
@@ -459,12 +491,21 @@ the checks that hold with them.
        slot length has elapsed. A new length applies from the next advance,
        and the previous slot is the counter minus one modulo 2^32.
      - ``slot_commit_handshakes``, ``slot_length_commit``, ``slot_wrap``.
-       With the slot taken from the millisecond clock and the active
-       length, the ACKs that follow the commit in ``slot_commit_handshakes``
-       fail their cookies, and the SYN-ACK cookies of
-       ``slot_length_commit`` differ from the RTL's in four verdicts.
-       ``slot_wrap`` checks the previous slot of slot 0 and was not run
-       without the fix, since no simulation reaches the millisecond wrap.
+       A copy of ``shm_syn_age`` that takes the slot as the millisecond
+       clock shifted right by 10 plus log2 of the active length fails both
+       commit scenarios from their first SYN-ACK, because that slot does not
+       follow the counter even before the commit, and stops at
+       ``a_slot_step`` when the commit moves the slot back. A second copy
+       keeps the counter but renumbers the slot at a length change (slot
+       times old length over new length) and has no ``a_slot_step``. Its
+       SYN-ACKs agree with the model up to the commit, and then the ACKs
+       that follow the commit are dropped as bad cookies
+       (``slot_commit_handshakes``, 41 mismatches, and
+       ``slot_length_commit``, 13 mismatches with ``SLOT_NOW`` read as 2
+       where 3 is expected). ``slot_wrap`` passes on both copies. It checks
+       the previous slot of counter slot 0, and the fault at the millisecond
+       wrap needs a scenario whose millisecond clock passes 2^32, which no
+       scenario has.
    * - SR-06
      - Direction came from the addresses alone, so an outside host that
        sends with a protected server's source address is taken for the
@@ -475,10 +516,17 @@ the checks that hold with them.
        must come from an outside port and outbound headers from an inside
        port. A header from an outside port with a service's source address
        is dropped as spoofed.
-     - ``forged_server_on_opening``, ``outside_source``. With direction
-       from the addresses alone, the forged SYN-ACK sets a wrong offset and
-       the client's endpoint model sees wrong sequence numbers, and the
-       forged RST releases its flow as a server reset.
+     - ``forged_server_on_opening``, ``outside_source``. The copy's
+       ``shm_syn_class`` ignores the port classes, so a header is inbound
+       when its destination matches a service and outbound when only its
+       source does. In ``forged_server_on_opening`` (39 mismatches) the
+       forged SYN-ACK establishes its flow with a wrong offset instead of
+       being dropped as spoofed, the forged RST resets the other flow and
+       writes a release record, and the real SYN-ACKs then get the wrong
+       offset or pass untracked. In ``outside_source`` (6 mismatches) the
+       forged headers are forwarded, and the forged SYN-ACK establishes the
+       flow again. On the copy of the model the client's endpoint model saw
+       wrong sequence numbers.
    * - SR-07
      - The proxy's SYN to the server is lost. Every retransmission of the
        client meets OPENING and is dropped, so the connection hangs until
@@ -486,9 +534,11 @@ the checks that hold with them.
      - minor
      - In OPENING an inbound header with a valid cookie gets OPEN again, so
        the editor sends the SYN again.
-     - ``lost_syn_recovered``. With the valid cookie dropped on OPENING,
-       the scenario fails its check for OPEN again, and the connections
-       complete only after the handshake timeout.
+     - ``lost_syn_recovered``. The copy's ``shm_syn_decide`` drops an
+       inbound ACK with a valid cookie on OPENING. The scenario fails at
+       both retransmitted ACKs, which the copy drops as OPENING where the
+       model gives OPEN again. On the copy of the model the connections
+       completed only after the handshake timeout.
    * - SR-08
      - A verdict FIFO shallower than the items in flight makes the credit
        rule close the input while verdict ready is high.
