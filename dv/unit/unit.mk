@@ -1,8 +1,9 @@
 # the rtl is linted by the lint target; unit testbenches compile the shared packages whole but use
 # only part of them
 UNIT_CFLAGS ?= -O2
+VLT_FLAGS ?=
 UNIT_VLT := verilator --binary --timing --assert -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
-            -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 0
+            -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 0 $(VLT_FLAGS)
 UNIT_DIR := $(BUILD)/unit
 UNIT_RUNS := ram sketch_full sketch_formal bl_full bl_formal
 
