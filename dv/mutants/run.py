@@ -15,6 +15,12 @@ sys.path.insert(0, str(ROOT / "dv"))
 import jobserver  # noqa: E402
 
 PARTS = ("rtl", "dv", "syn", "formal", "Makefile")
+
+# mutant builds keep one C++ file per module and stable names, so that ccache reuses the objects of
+# every module the row leaves alone. inlining and the DFG pass would spread one edit over the top.
+SPLIT = "-fno-inline -fno-dfg --output-groups 0 --output-split 5000 --output-split-cfuncs 5000"
+TB_FLAGS = ["TB_CFLAGS=-O1", "TB_VLT_JOBS=2", f"VLT_FLAGS={SPLIT}"]
+UNIT_FLAGS = ["UNIT_CFLAGS=-O1", f"VLT_FLAGS={SPLIT}"]
 UNIT_RUNS = {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"], "bl": ["bl_full", "bl_formal"],
              "vol_cms": ["vol_cms_full", "vol_cms_formal"], "vol_pol": ["vol_pol_full", "vol_pol_formal"]}
 
@@ -54,6 +60,48 @@ def run(command, cwd, log):
             return None
 
 
+def unit_run(tree, name, unit):
+    target = f"vol-unit-{unit}" if name.startswith("vol_") else f"unit-{unit}"
+    if run(["make", "BUILD=build", *UNIT_FLAGS, target], tree, tree / f"unit_{unit}.log") is None:
+        return "timed out"
+    result_file = tree / "build" / "unit" / unit / "result.txt"
+    if not result_file.exists():
+        return "not run"
+    result = result_file.read_text()
+    if "build error" in result:
+        return "does not build"
+    if result.startswith("FAIL"):
+        return "killed"
+    return "survived"
+
+
+# runner and testbenches of a top-level test
+def top_runs(name):
+    if name == "vol":
+        return ["dv/vol/run_tests.py", "--jobs", "1"], "build/vol_tb_formal/Vtb_top", "build/vol_tb/Vtb_top"
+    return ["dv/run_tests.py", "--jobs", "2"], "build/tb_formal/Vtb_top", "build/tb/Vtb_top"
+
+
+# the unmutated tree builds every testbench the rows use, which fills the cache, and its unit runs must
+# pass, because a row could not fail a unit run that fails without it
+def warm(rows, base, work, jobs):
+    steps = []
+    for kind, name in sorted({tuple(row["test"].split(":")) for row in rows}):
+        if kind == "unit":
+            steps += [("unit", name, unit) for unit in UNIT_RUNS[name]]
+        else:
+            steps += [("top", name, testbench) for testbench in top_runs(name)[1:]]
+
+    def step(entry):
+        kind, name, item = entry
+        if kind == "unit":
+            outcome = unit_run(base, name, item)
+            return f"unit {item}: {outcome}" if outcome != "survived" else ""
+        code = run(["make", "BUILD=build", *TB_FLAGS, item], base, work / f"warm_{pathlib.Path(item).parent.name}.log")
+        return f"{item}: exit {code}" if code != 0 else ""
+    return [problem for problem in jobserver.run_all(step, steps, jobs) if problem]
+
+
 def judge(row, work, stimulus, waived):
     tree = work / row["id"]
     if tree.exists():
@@ -71,31 +119,15 @@ def judge(row, work, stimulus, waived):
     kind, name = row["test"].split(":")
     if kind == "unit":
         for unit in UNIT_RUNS[name]:
-            target = f"vol-unit-{unit}" if name.startswith("vol_") else f"unit-{unit}"
-            if run(["make", "BUILD=build", "UNIT_CFLAGS=-O1", target], tree, tree / f"unit_{unit}.log") is None:
-                return "timed out"
-            result_file = tree / "build" / "unit" / unit / "result.txt"
-            if not result_file.exists():
-                return "not run"
-            result = result_file.read_text()
-            if "build error" in result:
-                return "does not build"
-            if result.startswith("FAIL"):
-                return "killed"
+            outcome = unit_run(tree, name, unit)
+            if outcome != "survived":
+                return outcome
         return "survived"
 
-    # a lighter compile: the mutant builds are many and their runs short
-    if name == "vol":
-        flags = ["TB_CFLAGS=-O1", "TB_VLT_JOBS=2"]
-        runner = ["dv/vol/run_tests.py", "--jobs", "1"]
-        formal_tb, full_tb = "build/vol_tb_formal/Vtb_top", "build/vol_tb/Vtb_top"
-    else:
-        flags = ["TB_CFLAGS=-O1"]
-        runner = ["dv/run_tests.py", "--jobs", "2"]
-        formal_tb, full_tb = "build/tb_formal/Vtb_top", "build/tb/Vtb_top"
+    runner, formal_tb, full_tb = top_runs(name)
 
     def build(target, log):
-        code = run(["make", "BUILD=build", *flags, target], tree, tree / log)
+        code = run(["make", "BUILD=build", *TB_FLAGS, target], tree, tree / log)
         return {0: "", None: "timed out"}.get(code, "does not build")
 
     def test(options, log):
@@ -160,6 +192,8 @@ def main():
     if base.exists():
         shutil.rmtree(base)
     base.mkdir(parents=True)
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
     archive = subprocess.run(["git", "archive", "HEAD", *PARTS], cwd=ROOT,
                              capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(base)], input=archive, check=True)
@@ -180,6 +214,13 @@ def main():
             print(f"scenario generation failed, see {work / 'stimulus.log'}")
             print(f"0 passed, {len(rows)} failed")
             return 1
+
+    problems = warm(rows, base, work, args.jobs)
+    if problems:
+        print("the unmutated tree fails: " + ", ".join(problems))
+        print(f"0 passed, {len(rows)} failed")
+        return 1
+    print(f"unmutated tree built in {time.time() - started:.0f} s", flush=True)
 
     # waived rows and unit rows take longest, so they start first
     def job(row):
