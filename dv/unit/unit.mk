@@ -1,6 +1,8 @@
 # the rtl is linted by the lint target; unit testbenches compile the shared packages whole but use
 # only part of them
-UNIT_CFLAGS ?= -O2
+# the initial block of a unit testbench becomes one C++ function of tens of thousands of lines, which
+# gcc builds in about 60% of the time at -O1 for a run about 1.6 times as long as at -O2
+UNIT_CFLAGS ?= -O1
 VLT_FLAGS ?=
 UNIT_VLT := verilator --binary --timing --assert -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
             -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 0 $(VLT_FLAGS)

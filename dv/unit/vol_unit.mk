@@ -1,5 +1,6 @@
 # the meter's sketch and policer units at the full and formal sizes
-UNIT_CFLAGS ?= -O2
+# -O1 for the reason given in dv/unit/unit.mk
+UNIT_CFLAGS ?= -O1
 VLT_FLAGS ?=
 VOL_UNIT_VLT := verilator --binary --timing --assert -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
                 -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 2 $(VLT_FLAGS)
