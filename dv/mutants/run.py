@@ -16,18 +16,34 @@ import jobserver  # noqa: E402
 
 PARTS = ("rtl", "dv", "syn", "formal", "Makefile")
 
-# mutant builds keep one C++ file per module and stable names, so that ccache reuses the objects of
-# every module the row leaves alone. inlining and the DFG pass would spread one edit over the top.
-SPLIT = "-fno-inline -fno-dfg --output-groups 0 --output-split 5000 --output-split-cfuncs 5000"
-TB_FLAGS = ["TB_CFLAGS=-O1", "TB_VLT_JOBS=2", f"VLT_FLAGS={SPLIT}"]
-UNIT_FLAGS = ["UNIT_CFLAGS=-O1", f"VLT_FLAGS={SPLIT}"]
-UNIT_RUNS = {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"], "bl": ["bl_full", "bl_formal"],
-             "vol_cms": ["vol_cms_full", "vol_cms_formal"], "vol_pol": ["vol_pol_full", "vol_pol_formal"]}
-
-# table, waivers and work folder of each block
+# a lighter compile split by module, so that ccache reuses the objects of every module the row leaves
+# alone. the unit targets are the coverage builds, which the coverage stage has put in the cache.
+TB_FLAGS = ["TB_CFLAGS=-O1", "TB_VLT_JOBS=2", "VLT_FLAGS=$(VLT_SPLIT)"]
+# table, waivers, known survivors and work folder of each block, its scenario runner and testbench
+# folders, and the make target and result file of each run of a unit test
 BLOCKS = {
-    "scan": ("dv/mutants/mutants.tsv", "dv/mutants/waivers.txt", "dv/mutants/known_survivors.txt", "build/mutants"),
-    "meter": ("dv/vol/mutants.tsv", "dv/vol/mutant_waivers.txt", "dv/vol/known_survivors.txt", "build/vol_mutants"),
+    "scan": {
+        "table": "dv/mutants/mutants.tsv",
+        "waivers": "dv/mutants/waivers.txt",
+        "known": "dv/mutants/known_survivors.txt",
+        "work": "build/mutants",
+        "runner": ["dv/run_tests.py", "--jobs", "2"],
+        "testbench": "tb",
+        "units": {name: [(f"cov-unit-{run}", f"build/cov/unit/{run}/result.txt") for run in runs]
+                  for name, runs in {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"],
+                                     "bl": ["bl_full", "bl_formal"]}.items()},
+    },
+    "meter": {
+        "table": "dv/vol/mutants.tsv",
+        "waivers": "dv/vol/mutant_waivers.txt",
+        "known": "dv/vol/known_survivors.txt",
+        "work": "build/vol_mutants",
+        "runner": ["dv/vol/run_tests.py", "--jobs", "1"],
+        "testbench": "vol_tb",
+        "units": {name: [(f"vol-cov-unit-{run}", f"build/vol_cov/unit/{run}/result.txt") for run in runs]
+                  for name, runs in {"vol_cms": ["vol_cms_full", "vol_cms_formal"],
+                                     "vol_pol": ["vol_pol_full", "vol_pol_formal"]}.items()},
+    },
 }
 
 
@@ -60,11 +76,11 @@ def run(command, cwd, log):
             return None
 
 
-def unit_run(tree, name, unit):
-    target = f"vol-unit-{unit}" if name.startswith("vol_") else f"unit-{unit}"
-    if run(["make", "BUILD=build", *UNIT_FLAGS, target], tree, tree / f"unit_{unit}.log") is None:
+def unit_run(tree, unit):
+    target, result = unit
+    if run(["make", "BUILD=build", target], tree, tree / f"{target}.log") is None:
         return "timed out"
-    result_file = tree / "build" / "unit" / unit / "result.txt"
+    result_file = tree / result
     if not result_file.exists():
         return "not run"
     result = result_file.read_text()
@@ -75,34 +91,35 @@ def unit_run(tree, name, unit):
     return "survived"
 
 
-# runner and testbenches of a top-level test
-def top_runs(name):
-    if name == "vol":
-        return ["dv/vol/run_tests.py", "--jobs", "1"], "build/vol_tb_formal/Vtb_top", "build/vol_tb/Vtb_top"
-    return ["dv/run_tests.py", "--jobs", "2"], "build/tb_formal/Vtb_top", "build/tb/Vtb_top"
+def testbenches(block):
+    return f"build/{block['testbench']}_formal/Vtb_top", f"build/{block['testbench']}/Vtb_top"
 
 
-# the unmutated tree builds every testbench the rows use, which fills the cache, and its unit runs must
-# pass, because a row could not fail a unit run that fails without it
-def warm(rows, base, work, jobs):
+# the unmutated tree generates the scenarios and builds every testbench that the rows use, which fills
+# the cache. its unit runs must pass, because a row cannot fail a unit run that fails without it.
+def prepare(block, rows, base, work, stimulus, generate, jobs):
     steps = []
-    for kind, name in sorted({tuple(row["test"].split(":")) for row in rows}):
-        if kind == "unit":
-            steps += [("unit", name, unit) for unit in UNIT_RUNS[name]]
-        else:
-            steps += [("top", name, testbench) for testbench in top_runs(name)[1:]]
+    if any(row["test"].startswith("top:") for row in rows):
+        steps += [("generate", None)] if generate else []
+        steps += [("top", testbench) for testbench in testbenches(block)]
+    for name in sorted({row["test"].split(":")[1] for row in rows if row["test"].startswith("unit:")}):
+        steps += [("unit", target) for target in block["units"][name]]
 
     def step(entry):
-        kind, name, item = entry
+        kind, item = entry
+        if kind == "generate":
+            code = run([sys.executable, *block["runner"], "--jobs", str(jobs), "--generate-only", "--out", str(stimulus)],
+                       base, work / "stimulus.log")
+            return f"scenario generation exit {code}, see {work / 'stimulus.log'}" if code != 0 else ""
         if kind == "unit":
-            outcome = unit_run(base, name, item)
-            return f"unit {item}: {outcome}" if outcome != "survived" else ""
-        code = run(["make", "BUILD=build", *TB_FLAGS, item], base, work / f"warm_{pathlib.Path(item).parent.name}.log")
-        return f"{item}: exit {code}" if code != 0 else ""
+            outcome = unit_run(base, item)
+            return f"{item[0]} {outcome}" if outcome != "survived" else ""
+        code = run(["make", "BUILD=build", *TB_FLAGS, item], base, work / f"{pathlib.Path(item).parent.name}.log")
+        return f"{item} exit {code}" if code != 0 else ""
     return [problem for problem in jobserver.run_all(step, steps, jobs) if problem]
 
 
-def judge(row, work, stimulus, waived):
+def judge(row, block, work, stimulus, waived):
     tree = work / row["id"]
     if tree.exists():
         shutil.rmtree(tree)
@@ -118,13 +135,14 @@ def judge(row, work, stimulus, waived):
 
     kind, name = row["test"].split(":")
     if kind == "unit":
-        for unit in UNIT_RUNS[name]:
-            outcome = unit_run(tree, name, unit)
+        for unit in block["units"][name]:
+            outcome = unit_run(tree, unit)
             if outcome != "survived":
                 return outcome
         return "survived"
 
-    runner, formal_tb, full_tb = top_runs(name)
+    runner = block["runner"]
+    formal_tb, full_tb = testbenches(block)
 
     def build(target, log):
         code = run(["make", "BUILD=build", *TB_FLAGS, target], tree, tree / log)
@@ -159,8 +177,10 @@ def main():
     parser.add_argument("--work")
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--stimulus", help="scenarios generated by an earlier run of the block's runner")
     args = parser.parse_args()
-    table, waiver_file, known_file, work = (ROOT / path for path in BLOCKS[args.block])
+    block = BLOCKS[args.block]
+    table, waiver_file, known_file, work = (ROOT / block[key] for key in ("table", "waivers", "known", "work"))
 
     rows = [row for row in load(pathlib.Path(args.table or table)) if not args.only or row["id"] in args.only]
     # every row runs in its own copy, so the work folder must not be relative to it
@@ -200,31 +220,23 @@ def main():
 
     # the scenarios do not depend on the RTL, so they are generated once for every mutant
     started = time.time()
-    stimulus = work / "stimulus"
-    if stimulus.exists():
+    stimulus = pathlib.Path(args.stimulus).resolve() if args.stimulus else work / "stimulus"
+    if not args.stimulus and stimulus.exists():
         shutil.rmtree(stimulus)
     top_tests = {row["test"] for row in rows if row["test"].startswith("top:")}
-    if top_tests:
-        if len(top_tests) > 1:
-            print(f"one table holds top-level tests of two blocks: {', '.join(sorted(top_tests))}")
-            return 1
-        generate = ["dv/vol/run_tests.py", "--jobs", str(args.jobs)] if top_tests == {"top:vol"} else ["dv/run_tests.py"]
-        code = run([sys.executable, *generate, "--generate-only", "--out", str(stimulus)], base, work / "stimulus.log")
-        if code != 0:
-            print(f"scenario generation failed, see {work / 'stimulus.log'}")
-            print(f"0 passed, {len(rows)} failed")
-            return 1
-
-    problems = warm(rows, base, work, args.jobs)
+    if len(top_tests) > 1:
+        print(f"one table holds top-level tests of two blocks: {', '.join(sorted(top_tests))}")
+        return 1
+    problems = prepare(block, rows, base, work, stimulus, not args.stimulus, args.jobs)
     if problems:
         print("the unmutated tree fails: " + ", ".join(problems))
         print(f"0 passed, {len(rows)} failed")
         return 1
-    print(f"unmutated tree built in {time.time() - started:.0f} s", flush=True)
+    print(f"unmutated tree ready in {time.time() - started:.0f} s", flush=True)
 
     # waived rows and unit rows take longest, so they start first
     def job(row):
-        outcome = judge(row, work, stimulus, row["id"] in waivers or row["id"] in known)
+        outcome = judge(row, block, work, stimulus, row["id"] in waivers or row["id"] in known)
         print(f"{row['id']} {outcome} after {time.time() - started:.0f} s", flush=True)
         return row["id"], outcome
     order = sorted(rows, key=lambda row: (row["id"] not in waivers and row["id"] not in known,

@@ -3,6 +3,10 @@ TB_CFLAGS ?= -O2
 TB_VLT_JOBS ?= 0
 VLT_FLAGS ?=
 
+# one C++ file per module and stable names, so that ccache reuses the objects of every module that
+# an edit leaves alone. inlining and the DFG pass would spread one edit over the whole top.
+VLT_SPLIT := -fno-inline -fno-dfg --output-groups 0 --output-split 5000 --output-split-cfuncs 5000
+
 # compiler cache of every verilator build. it lives in the build folder, so an empty HOME works, and
 # a mutant's copy of the tree inherits the folder of the tree that started it.
 export OBJCACHE := $(if $(shell command -v ccache),ccache)

@@ -32,11 +32,12 @@ $(VOL_COV_DIR)/tb_formal/Vtb_top: $(VOL_TB_SOURCES) $(VOL_COV_BIND)
 	  -o Vtb_top > $(VOL_COV_DIR)/tb_formal.log 2>&1 || { tail -n 20 $(VOL_COV_DIR)/tb_formal.log; exit 1; }
 
 # the unit testbenches are rebuilt with coverage but without the cover points, which bind into the
-# top level only. a run records PASS or FAIL and leaves its coverage data in its own folder
+# top level only. a run records PASS or FAIL and leaves its coverage data in its own folder. the build
+# is split by module, because the unit rows of the mutant table repeat it with one module changed.
 $(addprefix vol-cov-unit-,$(VOL_COV_UNIT_RUNS)): vol-cov-unit-%:
 	@mkdir -p $(VOL_COV_DIR)/unit/$*
 	@rm -f $(VOL_COV_DIR)/unit/$*/result.txt $(VOL_COV_DIR)/unit/$*/coverage.dat
-	@if $(VOL_UNIT_VLT) $(COV_FLAGS) --top-module $(call vol_unit_top,$*) \
+	@if $(VOL_UNIT_VLT) $(COV_FLAGS) $(VLT_SPLIT) --top-module $(call vol_unit_top,$*) \
 	     --Mdir $(VOL_COV_DIR)/unit/$* -o tb $(if $(filter %_formal,$*),+define+SHM_VOL_SIZE_FORMAL) \
 	     $(call vol_unit_src,$*) > $(VOL_COV_DIR)/unit/$*/build.log 2>&1; then \
 	   if (cd $(VOL_COV_DIR)/unit/$* && ./tb +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1); then \
