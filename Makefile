@@ -120,8 +120,13 @@ ci:
 
 ci-stages: $(addprefix ci-stage-,$(CI_STAGES))
 
+# the mutant stages take the scenarios that the coverage stages generated
+ci-stages: export MUTANT_ARGS += --stimulus $(COV_DIR)/tests
+ci-stages: export VOL_MUTANT_ARGS += --stimulus $(VOL_COV_DIR)/tests
+
 # a stage keeps its output in its own log, and its status, wall time and processor time in a file
 # of its own. the processor time is that of every process the stage waited for, from the shell's times.
+# a failed stage still exits 0, so that the stages ordered after it run, and the summary fails.
 ci-stage-%:
 	@start=$$(date +%s); \
 	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then status=PASS; else status=FAIL; fi; \
@@ -129,4 +134,8 @@ ci-stage-%:
 	cpu=$$(awk 'NR == 2 {gsub(/[ms]/, " "); print int($$1 * 60 + $$2 + $$3 * 60 + $$4)}' $(CI_DIR)/$*.times); \
 	echo "$$status $* $$(( $$(date +%s) - start )) $$cpu" > $(CI_DIR)/$*.status; \
 	echo "$$status $* in $$(( $$(date +%s) - start )) s, processor time $$cpu s"; \
-	[ $$status = PASS ] || { tail -n 40 $(CI_DIR)/$*.log; exit 1; }
+	[ $$status = PASS ] || tail -n 40 $(CI_DIR)/$*.log
+
+# mutant stages start after the coverage stages, which have by then filled the compiler cache with
+# every unit testbench build that the mutant rows repeat
+$(addprefix ci-stage-,$(CI_MUTANTS)): | $(addprefix ci-stage-,$(CI_COVERAGE))
