@@ -8,6 +8,10 @@ PROFILES := FULL LAYOUT FORMAL
 VLT_LINT := verilator --lint-only -Wall --top-module shm_top
 NPROC    := $(shell nproc)
 
+# processor seconds of every process that a recipe's shell has waited for, from a file written by the
+# shell's times. times must run in the recipe's own shell, because a subshell starts from zero.
+times_seconds = awk 'NR == 2 {gsub(/[ms]/, " "); print int($$1 * 60 + $$2 + $$3 * 60 + $$4)}' $(1)
+
 # a target that runs its own parts side by side takes every core, unless make was given -j
 PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC))
 
@@ -125,13 +129,13 @@ ci-stages: export MUTANT_ARGS += --stimulus $(COV_DIR)/tests
 ci-stages: export VOL_MUTANT_ARGS += --stimulus $(VOL_COV_DIR)/tests
 
 # a stage keeps its output in its own log, and its status, wall time and processor time in a file
-# of its own. the processor time is that of every process the stage waited for, from the shell's times.
-# a failed stage still exits 0, so that the stages ordered after it run, and the summary fails.
+# of its own. a failed stage still exits 0, so that the stages ordered after it run, and the summary
+# fails.
 ci-stage-%:
 	@start=$$(date +%s); \
 	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then status=PASS; else status=FAIL; fi; \
 	times > $(CI_DIR)/$*.times; \
-	cpu=$$(awk 'NR == 2 {gsub(/[ms]/, " "); print int($$1 * 60 + $$2 + $$3 * 60 + $$4)}' $(CI_DIR)/$*.times); \
+	cpu=$$($(call times_seconds,$(CI_DIR)/$*.times)); \
 	echo "$$status $* $$(( $$(date +%s) - start )) $$cpu" > $(CI_DIR)/$*.status; \
 	echo "$$status $* in $$(( $$(date +%s) - start )) s, processor time $$cpu s"; \
 	[ $$status = PASS ] || tail -n 40 $(CI_DIR)/$*.log

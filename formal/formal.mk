@@ -18,4 +18,6 @@ $(FORMAL_BUILD)/%.result: formal/%.sby $(FORMAL_SOURCES)
 	if (cd formal && sby -f -d $(abspath $(FORMAL_BUILD))/$* $*.sby) > $(FORMAL_BUILD)/$*.log 2>&1; then status=PASS; \
 	else status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$*.log | tail -n 1); \
 	  status=$${status:-ERROR}; [ "$$status" != PASS ] || status=ERROR; fi; \
-	printf '%-8s %s %s s\n' $* "$$status" $$(( $$(date +%s) - start )) > $@
+	times > $@.times; \
+	printf '%-8s %s %s s, processor time %s s\n' $* "$$status" $$(( $$(date +%s) - start )) \
+	  $$($(call times_seconds,$@.times)) > $@

@@ -20,6 +20,8 @@ $(VOL_FORMAL_BUILD)/%.result: formal/vol/%.sby $(VOL_FORMAL_SOURCES)
 	if (cd formal/vol && sby -f -d $(abspath $(VOL_FORMAL_BUILD))/$* $*.sby) > $(VOL_FORMAL_BUILD)/$*.log 2>&1; then status=PASS; \
 	else status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(VOL_FORMAL_BUILD)/$*.log | tail -n 1); \
 	  status=$${status:-ERROR}; [ "$$status" != PASS ] || status=ERROR; fi; \
-	printf '%-12s %s %s s\n' $* "$$status" $$(( $$(date +%s) - start )) > $@
+	times > $@.times; \
+	printf '%-12s %s %s s, processor time %s s\n' $* "$$status" $$(( $$(date +%s) - start )) \
+	  $$($(call times_seconds,$@.times)) > $@
 
 $(VOL_FORMAL_BUILD)/vol_skip.result: formal/vol/shm_vol_formal_one_set.sv
