@@ -1,12 +1,12 @@
 # bounded to 42 cycles from reset: abc pdr did not converge, and each frame from 40 on takes minutes.
-# two engines race, because frame 41 took abc bmc3 1,499 s once and smtbmc with yices 432 s
+# smtbmc with yices alone: it passed in 577 s of processor time, while abc bmc3 needed 1,499 s once,
+# and a race of the two engines costs the processor time of both
 [options]
 mode bmc
 depth 42
 timeout 1500
 
 [engines]
-abc bmc3
 smtbmc yices
 
 [script]
