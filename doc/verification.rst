@@ -260,8 +260,10 @@ A new checker of a block is added to that block's file list, with its
 ``bind`` statement in the checker's own file. Both blocks are built by the
 same Verilator command (``tb_verilate`` in ``dv/tb/tb.mk``) with
 ``--assert`` and ``-Wall``. ``TB_CFLAGS`` sets the C++ optimization (``-O2``
-unless given) and ``TB_VLT_JOBS`` the compile jobs (``0``, every core, unless
-given). The gate-level run builds ``tb_top`` on the netlist with the scan
+unless given), ``TB_VLT_JOBS`` the compile jobs (``0``, every core, unless
+given) and ``VLT_FLAGS`` any further Verilator options, which also reach the
+unit builds. Every Verilator build compiles through ccache when it is
+installed, with its cache in ``build/ccache``. The gate-level run builds ``tb_top`` on the netlist with the scan
 detector's header and without the bound checkers, because they read
 internal signals of the RTL.
 
@@ -910,18 +912,29 @@ and the runner counts it apart from the killed and the waived rows and does
 not fail the target on it. ``make mutants MUTANT_ARGS="--only M01 M02"``
 runs a part of the table.
 
-The runner generates the scenarios once into ``build/mutants/stimulus``,
-and every top-level mutant runs them from there. A mutant of a top-level
-test stops at its first failing scenario (``run_tests.py --first-failure``),
-because one failure kills it. The formal-size testbench is built and run
-first, because each of its scenarios takes about a second where a full-size
-one takes a minute or more. Only a row that it does not kill gets the
-full-size build, and then runs every scenario, smallest stimulus first after
-the formal-size ones. A waived row is expected to survive, so it runs every
-scenario, largest first, and it starts before the other rows together with
-the unit rows, whose builds take longest. The mutant builds use ``-O1``
-instead of ``-O2``. Rows run in parallel, each in its own copy, within the
-job slots of make.
+The runner first prepares the unmutated tree. It generates the scenarios
+once into ``build/mutants/stimulus``, or takes them from ``--stimulus``,
+builds both testbenches that the top-level rows use, and runs every unit
+test that the unit rows use. A unit run that fails without a fault stops the
+target, because no row could then be judged by it. The mutant builds are
+split by module (``VLT_SPLIT`` in ``dv/tb/tb.mk``, which turns off module
+inlining and the DFG pass and writes one C++ file per module and function
+group), so a row recompiles only the files of the module it changes and
+takes every other object from ccache. A unit row builds its testbench with
+the coverage target of that run (``cov-unit-sketch_full`` for example),
+whose build is split the same way, so that in ``make ci`` the objects come
+from the coverage stage.
+
+A mutant of a top-level test stops at its first failing scenario
+(``run_tests.py --first-failure``), because one failure kills it. The
+formal-size testbench is built and run first, because each of its scenarios
+takes about a second where a full-size one takes a minute or more. Only a
+row that it does not kill gets the full-size build, and then runs every
+scenario, smallest stimulus first after the formal-size ones. A waived row
+is expected to survive, so it runs every scenario, largest first, and it
+starts before the other rows together with the unit rows. The top-level
+mutant builds use ``-O1`` instead of ``-O2``. Rows run in parallel, each in
+its own copy, within the job slots of make.
 
 After the scan schedule, sweep and verdict output became shared modules,
 the table was committed and then run with ``run.py --only`` in two parts on
@@ -968,9 +981,11 @@ Continuous integration
 ----------------------
 
 ``make ci`` runs its stages as targets of one ``make -k -j$(nproc)``. They
-run side by side, and every runner takes its job slots from the jobserver of
-that make, so the run never has more jobs than cores. The stages are the
-targets listed in six Makefile variables.
+run side by side, except that the mutant stages start once the coverage
+stages have ended. They then take the scenarios that coverage generated
+(``--stimulus``), and their unit rows find the coverage builds of the unit
+testbenches in ccache. Every runner takes its job slots from the jobserver
+of that make. The stages are the targets listed in six Makefile variables.
 
 .. list-table::
    :header-rows: 1
@@ -1000,12 +1015,14 @@ targets listed in six Makefile variables.
 ``make coverage`` builds the testbench at both sizes and the five unit
 testbenches once, with coverage and assertions on, and runs every scenario
 and unit run of ``make test`` on them. Its pass count is the test result of
-the run, so ``CI_TEST`` is empty and no simulator is built twice. Mutants are
-built on their own copies, and the formal groups build their own models.
+the run, so ``CI_TEST`` is empty and no scenario is generated or run twice
+for the same testbench. Mutants are built on their own copies, and the
+formal groups build their own models.
 
 Each stage writes its output to ``build/ci/<stage>.log`` and prints one line
-when it ends, with its status and wall time. A failed stage also prints the
-end of its log. ``dv/ci_summary.py`` then prints a table of the stages and a
+when it ends, with its status, wall time and processor time. A failed stage
+also prints the end of its log, and it ends without an error of its own so
+that the stages ordered after it still run. ``dv/ci_summary.py`` then prints a table of the stages and a
 closing line ``N passed, M failed``, which adds up the last count line of
 every stage log. A stage without a count line counts as one check, and a
 stage that failed with no failure in its count adds one. ``make ci`` fails
@@ -1014,9 +1031,13 @@ own messages.
 
 A block added to the repository includes its own make file in the Makefile
 and appends its targets to these variables, for example ``CI_LINT +=
-vol-lint``. Its stages then run beside the others in the same jobserver. When
-its coverage target runs its tests, as here, only the coverage target is
-appended.
+vol-lint``, before the ordering rule at the end of the Makefile. Its stages
+then run beside the others in the same jobserver. When its coverage target
+runs its tests, as here, only the coverage target is appended. Its mutant
+stage takes its scenarios from its coverage run by a line such as
+``ci-stages: export VOL_MUTANT_ARGS += --stimulus $(VOL_COV_DIR)/tests``, and
+its entry in ``BLOCKS`` of ``dv/mutants/run.py`` names its table, runner,
+testbench folder and unit targets.
 
 The long runs stay out of CI: ``make accuracy``, ``make synth``, ``make
 pnr`` and ``make gls``.

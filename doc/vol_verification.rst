@@ -539,7 +539,7 @@ and compares it, cycle by cycle, with a sequential reference class of its
 own, written from the specification. Both run at the full and the formal
 size with random initial state (``dv/unit/vol_unit.mk``), write ``PASS`` or
 ``FAIL`` into a result file and fail their make target on a mismatch.
-``UNIT_CFLAGS`` sets their C++ optimization, ``-O2`` unless given. ``make -f
+``UNIT_CFLAGS`` sets their C++ optimization, ``-O1`` unless given. ``make -f
 dv/vol/vol.mk vol-unit-cms`` and ``vol-unit-pol`` run them alone.
 
 .. list-table::
@@ -790,8 +790,8 @@ tree once per row into ``build/vol_mutants``, applies the fault and runs the
 test. A top-level row builds the formal-size testbench with ``-O1`` and runs
 the formal-size scenarios from stimulus generated once for all rows,
 smallest first, up to the first failure. Only a row that survives them gets
-the full-size build and scenarios. The unit builds are compiled at ``-O1``
-too, as those of the scan detector. A row is killed by any failure of its
+the full-size build and scenarios. A unit row builds its testbench with the
+coverage target of that run, as the scan detector's unit rows do. A row is killed by any failure of its
 test, including an assertion or the cycle watchdog. A build error or a
 wall-clock time-out is no kill. ``dv/vol/mutant_waivers.txt`` holds at most
 two rows shown to be equivalent, and ``VOL_MUTANT_ARGS="--only V01 V02"``
