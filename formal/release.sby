@@ -1,6 +1,6 @@
 # bounded to 42 cycles from reset: abc pdr did not converge, and each frame from 40 on takes minutes.
-# smtbmc with yices alone: it passed in 577 s of processor time, while abc bmc3 needed 1,499 s once,
-# and a race of the two engines costs the processor time of both
+# smtbmc with yices alone: on one loaded host it passed in 577 s of processor time, where abc bmc3
+# alone reached the time-out in frame 41. a race of the two engines costs the processor time of both.
 [options]
 mode bmc
 depth 42
