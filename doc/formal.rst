@@ -473,7 +473,7 @@ so the depth was not raised. With the release-bound checker that visits sets
 by cursor, abc bmc3 once needed 1,499 s of the 1,500 s time-out and once
 reached it, while smtbmc with yices finished the same depth in 432 s. On a
 shared host with a load average of 17 to 19 on 8 cores, each engine was then
-run alone on a processor of its own. smtbmc with yices passed in 577 s of
+run alone, pinned to one processor. smtbmc with yices passed in 577 s of
 processor time (1,100 s of wall time), and abc bmc3 reached the 1,500 s
 time-out in frame 41, after frame 40 had ended at 271 s. The group runs
 smtbmc with yices only, because a race of both engines costs the processor
