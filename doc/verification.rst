@@ -260,12 +260,11 @@ A new checker of a block is added to that block's file list, with its
 ``bind`` statement in the checker's own file. Both blocks are built by the
 same Verilator command (``tb_verilate`` in ``dv/tb/tb.mk``) with
 ``--assert`` and ``-Wall``. ``TB_CFLAGS`` sets the C++ optimization (``-O2``
-unless given), ``TB_VLT_JOBS`` the compile jobs (``0``, every core, unless
-given) and ``VLT_FLAGS`` any further Verilator options, which also reach the
-unit builds. Every Verilator build compiles through ccache when it is
-installed, with its cache in ``build/ccache``. The gate-level run builds ``tb_top`` on the netlist with the scan
-detector's header and without the bound checkers, because they read
-internal signals of the RTL.
+unless given) and ``TB_VLT_JOBS`` the compile jobs (``0``, every core, unless
+given). Every Verilator build compiles through ccache when it is installed,
+with its cache in ``build/ccache``. The gate-level run builds ``tb_top`` on
+the netlist with the scan detector's header and without the bound checkers,
+because they read internal signals of the RTL.
 
 Running
 -------

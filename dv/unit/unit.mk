@@ -1,11 +1,11 @@
-# the rtl is linted by the lint target; unit testbenches compile the shared packages whole but use
-# only part of them
 # the initial block of a unit testbench becomes one C++ function of tens of thousands of lines, which
 # gcc builds in about 60% of the time at -O1 for a run about 1.6 times as long as at -O2
 UNIT_CFLAGS ?= -O1
-VLT_FLAGS ?=
+
+# the rtl is linted by the lint target; unit testbenches compile the shared packages whole but use
+# only part of them
 UNIT_VLT := verilator --binary --timing --assert -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
-            -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 0 $(VLT_FLAGS)
+            -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 0
 UNIT_DIR := $(BUILD)/unit
 UNIT_RUNS := ram sketch_full sketch_formal bl_full bl_formal
 

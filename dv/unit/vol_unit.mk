@@ -1,9 +1,8 @@
 # the meter's sketch and policer units at the full and formal sizes
 # -O1 for the reason given in dv/unit/unit.mk
 UNIT_CFLAGS ?= -O1
-VLT_FLAGS ?=
 VOL_UNIT_VLT := verilator --binary --timing --assert -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
-                -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 2 $(VLT_FLAGS)
+                -O3 -CFLAGS $(UNIT_CFLAGS) --timescale 1ns/1ps -j 2
 VOL_UNIT_DIR := $(or $(BUILD),build)/unit
 VOL_CMS_RUNS := vol_cms_full vol_cms_formal
 VOL_POL_RUNS := vol_pol_full vol_pol_formal
