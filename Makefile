@@ -141,5 +141,5 @@ ci-stage-%:
 	[ $$status = PASS ] || tail -n 40 $(CI_DIR)/$*.log
 
 # mutant stages start after the coverage stages, which have by then generated the scenarios and
-# filled the compiler cache with every testbench build that the mutant rows repeat
+# filled the compiler cache with every unit testbench build that the mutant rows repeat
 $(addprefix ci-stage-,$(CI_MUTANTS)): | $(addprefix ci-stage-,$(CI_COVERAGE))

@@ -260,8 +260,9 @@ A new checker of a block is added to that block's file list, with its
 ``bind`` statement in the checker's own file. Both blocks are built by the
 same Verilator command (``tb_verilate`` in ``dv/tb/tb.mk``) with
 ``--assert`` and ``-Wall``. ``TB_CFLAGS`` sets the C++ optimization (``-O2``
-unless given) and ``TB_VLT_JOBS`` the compile jobs (``0``, every core, unless
-given). Every Verilator build compiles through ccache when it is installed,
+unless given), ``TB_VLT_JOBS`` the compile jobs (``0``, every core, unless
+given) and ``VLT_FLAGS`` further Verilator options, which the mutant builds
+use. Every Verilator build compiles through ccache when it is installed,
 with its cache in ``build/ccache``. The gate-level run builds ``tb_top`` on
 the netlist with the scan detector's header and without the bound checkers,
 because they read internal signals of the RTL.
@@ -915,14 +916,14 @@ The runner first prepares the unmutated tree. It generates the scenarios
 once into ``build/mutants/stimulus``, or takes them from ``--stimulus``,
 builds both testbenches that the top-level rows use, and runs every unit
 test that the unit rows use. A unit run that fails without a fault stops the
-target, because no row could then be judged by it. Every mutant build is the
-coverage build of its testbench (``build/cov/tb_formal/Vtb_top`` or
-``cov-unit-sketch_full``, for example), and every coverage build is split by
-module (``VLT_SPLIT`` in ``dv/tb/tb.mk``, which turns off module inlining and
-the DFG pass and writes one C++ file per module and function group). A row
-therefore recompiles only the files of the module it changes and takes every
-other object from ccache, which in ``make ci`` the coverage stage has
-filled.
+target, because no row could then be judged by it. The mutant builds are
+split by module (``VLT_SPLIT`` in ``dv/tb/tb.mk``, which turns off module
+inlining and the DFG pass and writes one C++ file per module and function
+group), so a row recompiles only the files of the module it changes and
+takes every other object from ccache. A unit row builds its testbench with
+the coverage target of that run (``cov-unit-sketch_full`` for example),
+whose build is split the same way, so that in ``make ci`` the objects come
+from the coverage stage.
 
 A mutant of a top-level test stops at its first failing scenario
 (``run_tests.py --first-failure``), because one failure kills it. The
@@ -931,8 +932,9 @@ takes about a second where a full-size one takes a minute or more. Only a
 row that it does not kill gets the full-size build, and then runs every
 scenario, smallest stimulus first after the formal-size ones. A waived row
 is expected to survive, so it runs every scenario, largest first, and it
-starts before the other rows together with the unit rows. Rows run in
-parallel, each in its own copy, within the job slots of make.
+starts before the other rows together with the unit rows. The top-level
+mutant builds use ``-O1`` instead of ``-O2``. Rows run in parallel, each in
+its own copy, within the job slots of make.
 
 After the scan schedule, sweep and verdict output became shared modules,
 the table was committed and then run with ``run.py --only`` in two parts on
@@ -981,8 +983,8 @@ Continuous integration
 ``make ci`` runs its stages as targets of one ``make -k -j$(nproc)``. They
 run side by side, except that the mutant stages start once the coverage
 stages have ended. They then take the scenarios that coverage generated
-(``--stimulus``), and find the coverage builds of every testbench in
-ccache. Every runner takes its job slots from the jobserver
+(``--stimulus``), and their unit rows find the coverage builds of the unit
+testbenches in ccache. Every runner takes its job slots from the jobserver
 of that make. The stages are the targets listed in six Makefile variables.
 
 .. list-table::

@@ -787,12 +787,11 @@ policer unit testbench, each at the full size and then at the formal size
 register and top units run the top-level scenarios (``top:vol``). ``make
 vol-mutants`` (``dv/mutants/run.py --block meter``) copies the committed
 tree once per row into ``build/vol_mutants``, applies the fault and runs the
-test. A top-level row builds the formal-size coverage testbench and runs
+test. A top-level row builds the formal-size testbench with ``-O1`` and runs
 the formal-size scenarios from stimulus generated once for all rows,
 smallest first, up to the first failure. Only a row that survives them gets
 the full-size build and scenarios. A unit row builds its testbench with the
-coverage target of that run. Every build is split by module and takes the
-objects of unchanged modules from ccache, as in the scan detector's table. A row is killed by any failure of its
+coverage target of that run, as the scan detector's unit rows do. A row is killed by any failure of its
 test, including an assertion or the cycle watchdog. A build error or a
 wall-clock time-out is no kill. ``dv/vol/mutant_waivers.txt`` holds at most
 two rows shown to be equivalent, and ``VOL_MUTANT_ARGS="--only V01 V02"``

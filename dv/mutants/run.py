@@ -16,10 +16,12 @@ import jobserver  # noqa: E402
 
 PARTS = ("rtl", "dv", "syn", "formal", "Makefile")
 
-# every mutant build is a coverage build, which is split by module, so that ccache takes the objects of
-# every module the row leaves alone from the build of the unmutated tree or of the coverage stage
-# table, waivers, known survivors and work folder of each block, its scenario runner and coverage
-# folder, and the make target and result file of each run of a unit test
+# a lighter compile split by module, so that ccache reuses the objects of every module the row leaves
+# alone. the unit targets are the coverage builds, which the coverage stage has put in the cache.
+TB_FLAGS = ["TB_CFLAGS=-O1", "TB_VLT_JOBS=2", "VLT_FLAGS=$(VLT_SPLIT)"]
+
+# table, waivers, known survivors and work folder of each block, its scenario runner and testbench
+# folders, and the make target and result file of each run of a unit test
 BLOCKS = {
     "scan": {
         "table": "dv/mutants/mutants.tsv",
@@ -27,7 +29,7 @@ BLOCKS = {
         "known": "dv/mutants/known_survivors.txt",
         "work": "build/mutants",
         "runner": ["dv/run_tests.py", "--jobs", "2"],
-        "coverage": "build/cov",
+        "testbench": "tb",
         "units": {name: [(f"cov-unit-{run}", f"build/cov/unit/{run}/result.txt") for run in runs]
                   for name, runs in {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"],
                                      "bl": ["bl_full", "bl_formal"]}.items()},
@@ -38,7 +40,7 @@ BLOCKS = {
         "known": "dv/vol/known_survivors.txt",
         "work": "build/vol_mutants",
         "runner": ["dv/vol/run_tests.py", "--jobs", "1"],
-        "coverage": "build/vol_cov",
+        "testbench": "vol_tb",
         "units": {name: [(f"vol-cov-unit-{run}", f"build/vol_cov/unit/{run}/result.txt") for run in runs]
                   for name, runs in {"vol_cms": ["vol_cms_full", "vol_cms_formal"],
                                      "vol_pol": ["vol_pol_full", "vol_pol_formal"]}.items()},
@@ -90,9 +92,8 @@ def unit_run(tree, unit):
     return "survived"
 
 
-# the coverage make files name their testbenches by absolute path
-def testbenches(block, tree):
-    return tree / block["coverage"] / "tb_formal" / "Vtb_top", tree / block["coverage"] / "tb" / "Vtb_top"
+def testbenches(block):
+    return f"build/{block['testbench']}_formal/Vtb_top", f"build/{block['testbench']}/Vtb_top"
 
 
 # the unmutated tree generates the scenarios and builds every testbench that the rows use, which fills
@@ -101,7 +102,7 @@ def prepare(block, rows, base, work, stimulus, generate, jobs):
     steps = []
     if any(row["test"].startswith("top:") for row in rows):
         steps += [("generate", None)] if generate else []
-        steps += [("top", testbench) for testbench in testbenches(block, base)]
+        steps += [("top", testbench) for testbench in testbenches(block)]
     for name in sorted({row["test"].split(":")[1] for row in rows if row["test"].startswith("unit:")}):
         steps += [("unit", target) for target in block["units"][name]]
 
@@ -114,7 +115,7 @@ def prepare(block, rows, base, work, stimulus, generate, jobs):
         if kind == "unit":
             outcome = unit_run(base, item)
             return f"{item[0]} {outcome}" if outcome != "survived" else ""
-        code = run(["make", "BUILD=build", str(item)], base, work / f"{item.parent.name}.log")
+        code = run(["make", "BUILD=build", *TB_FLAGS, item], base, work / f"{pathlib.Path(item).parent.name}.log")
         return f"{item} exit {code}" if code != 0 else ""
     return [problem for problem in jobserver.run_all(step, steps, jobs) if problem]
 
@@ -142,15 +143,14 @@ def judge(row, block, work, stimulus, waived):
         return "survived"
 
     runner = block["runner"]
-    formal_tb, full_tb = testbenches(block, tree)
+    formal_tb, full_tb = testbenches(block)
 
     def build(target, log):
-        code = run(["make", "BUILD=build", str(target)], tree, tree / log)
+        code = run(["make", "BUILD=build", *TB_FLAGS, target], tree, tree / log)
         return {0: "", None: "timed out"}.get(code, "does not build")
 
     def test(options, log):
-        code = run([sys.executable, *runner, *options, "--sim", str(full_tb), "--sim-formal", str(formal_tb),
-                    "--stimulus", str(stimulus)], tree, tree / log)
+        code = run([sys.executable, *runner, *options, "--stimulus", str(stimulus)], tree, tree / log)
         if "no stimulus" in (tree / log).read_text():
             return "not run"
         return {0: "survived", 3: "timed out", None: "timed out"}.get(code, "killed")

@@ -1,9 +1,11 @@
 TB_BUILD := $(or $(BUILD),build)
 TB_CFLAGS ?= -O2
 TB_VLT_JOBS ?= 0
+VLT_FLAGS ?=
 
 # one C++ file per module and stable names, so that ccache reuses the objects of every module that
-# an edit leaves alone. inlining and the DFG pass would spread one edit over the whole top.
+# an edit leaves alone. inlining and the DFG pass would spread one edit over the whole top. note that
+# a split build draws the random initial values in another order, so one seed gives another start.
 VLT_SPLIT := -fno-inline -fno-dfg --output-groups 0 --output-split 5000 --output-split-cfuncs 5000
 
 # compiler cache of every verilator build. it lives in the build folder, so an empty HOME works, and
@@ -16,7 +18,7 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 # one testbench serves both blocks, and the block's file list adds its package, its DUT and the
 # checkers bound into it. -CFLAGS comes after verilator's own -Os, so the C++ is built at -O2.
 tb_verilate = verilator --binary --timing --assert -Wall --x-initial unique -O3 -CFLAGS $(TB_CFLAGS) \
-	--timescale 1ns/1ps -j $(TB_VLT_JOBS) --top-module tb_top $(1)
+	--timescale 1ns/1ps -j $(TB_VLT_JOBS) $(VLT_FLAGS) --top-module tb_top $(1)
 tb_sources = $(wildcard rtl/*.sv rtl/models/*.sv) rtl/shm_models.f dv/tb/tb_pkg.sv dv/tb/tb_top.sv \
 	$(1) $(filter-out +%,$(shell cat $(1))) $(dir $(1))tb_block.svh
 

@@ -21,19 +21,19 @@ vol-coverage:
 vol-cov-prepare: $(VOL_COV_BINS) $(addprefix vol-cov-unit-,$(VOL_COV_UNIT_RUNS))
 	@rm -rf $(VOL_COV_DIR)/tests
 
-# every coverage build is split by module, because the mutant rows repeat it with one module changed
 $(VOL_COV_DIR)/tb/Vtb_top: $(VOL_TB_SOURCES) $(VOL_COV_BIND)
 	@mkdir -p $(VOL_COV_DIR)
-	$(VOL_VERILATE) $(COV_FLAGS) $(VLT_SPLIT) $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb -o Vtb_top \
+	$(VOL_VERILATE) $(COV_FLAGS) $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb -o Vtb_top \
 	  > $(VOL_COV_DIR)/tb.log 2>&1 || { tail -n 20 $(VOL_COV_DIR)/tb.log; exit 1; }
 
 $(VOL_COV_DIR)/tb_formal/Vtb_top: $(VOL_TB_SOURCES) $(VOL_COV_BIND)
 	@mkdir -p $(VOL_COV_DIR)
-	$(VOL_VERILATE) $(COV_FLAGS) $(VLT_SPLIT) +define+SHM_VOL_SIZE_FORMAL $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb_formal \
+	$(VOL_VERILATE) $(COV_FLAGS) +define+SHM_VOL_SIZE_FORMAL $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb_formal \
 	  -o Vtb_top > $(VOL_COV_DIR)/tb_formal.log 2>&1 || { tail -n 20 $(VOL_COV_DIR)/tb_formal.log; exit 1; }
 
 # the unit testbenches are rebuilt with coverage but without the cover points, which bind into the
-# top level only. a run records PASS or FAIL and leaves its coverage data in its own folder
+# top level only. a run records PASS or FAIL and leaves its coverage data in its own folder. the build
+# is split by module, because the unit rows of the mutant table repeat it with one module changed.
 $(addprefix vol-cov-unit-,$(VOL_COV_UNIT_RUNS)): vol-cov-unit-%:
 	@mkdir -p $(VOL_COV_DIR)/unit/$*
 	@rm -f $(VOL_COV_DIR)/unit/$*/result.txt $(VOL_COV_DIR)/unit/$*/coverage.dat
