@@ -1022,12 +1022,12 @@ formal groups build their own models.
 Each stage writes its output to ``build/ci/<stage>.log`` and prints one line
 when it ends, with its status, wall time and processor time. A failed stage
 also prints the end of its log, and it ends without an error of its own so
-that the stages ordered after it still run. ``dv/ci_summary.py`` then prints a table of the stages and a
-closing line ``N passed, M failed``, which adds up the last count line of
-every stage log. A stage without a count line counts as one check, and a
-stage that failed with no failure in its count adds one. ``make ci`` fails
-when anything failed, and ``.ci/run`` repeats the closing line after make's
-own messages.
+that the stages ordered after it still run. ``dv/ci_summary.py`` then prints
+a table of the stages and a closing line ``N passed, M failed``, which adds
+up the last count line of every stage log. A stage without a count line
+counts as one check, and a stage that failed with no failure in its count
+adds one. ``make ci`` fails when anything failed, and ``.ci/run`` repeats
+the closing line after make's own messages.
 
 A block added to the repository includes its own make file in the Makefile
 and appends its targets to these variables, for example ``CI_LINT +=
