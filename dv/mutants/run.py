@@ -15,13 +15,36 @@ sys.path.insert(0, str(ROOT / "dv"))
 import jobserver  # noqa: E402
 
 PARTS = ("rtl", "dv", "syn", "formal", "Makefile")
-UNIT_RUNS = {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"], "bl": ["bl_full", "bl_formal"],
-             "vol_cms": ["vol_cms_full", "vol_cms_formal"], "vol_pol": ["vol_pol_full", "vol_pol_formal"]}
 
-# table, waivers and work folder of each block
+# a lighter compile split by module, so that ccache reuses the objects of every module the row leaves
+# alone. the unit targets are the coverage builds, which the coverage stage has put in the cache.
+TB_FLAGS = ["TB_CFLAGS=-O1", "TB_VLT_JOBS=2", "VLT_FLAGS=$(VLT_SPLIT)"]
+
+# table, waivers, known survivors and work folder of each block, its scenario runner and testbench
+# folders, and the make target and result file of each run of a unit test
 BLOCKS = {
-    "scan": ("dv/mutants/mutants.tsv", "dv/mutants/waivers.txt", "dv/mutants/known_survivors.txt", "build/mutants"),
-    "meter": ("dv/vol/mutants.tsv", "dv/vol/mutant_waivers.txt", "dv/vol/known_survivors.txt", "build/vol_mutants"),
+    "scan": {
+        "table": "dv/mutants/mutants.tsv",
+        "waivers": "dv/mutants/waivers.txt",
+        "known": "dv/mutants/known_survivors.txt",
+        "work": "build/mutants",
+        "runner": ["dv/run_tests.py", "--jobs", "2"],
+        "testbench": "tb",
+        "units": {name: [(f"cov-unit-{run}", f"build/cov/unit/{run}/result.txt") for run in runs]
+                  for name, runs in {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"],
+                                     "bl": ["bl_full", "bl_formal"]}.items()},
+    },
+    "meter": {
+        "table": "dv/vol/mutants.tsv",
+        "waivers": "dv/vol/mutant_waivers.txt",
+        "known": "dv/vol/known_survivors.txt",
+        "work": "build/vol_mutants",
+        "runner": ["dv/vol/run_tests.py", "--jobs", "1"],
+        "testbench": "vol_tb",
+        "units": {name: [(f"vol-cov-unit-{run}", f"build/vol_cov/unit/{run}/result.txt") for run in runs]
+                  for name, runs in {"vol_cms": ["vol_cms_full", "vol_cms_formal"],
+                                     "vol_pol": ["vol_pol_full", "vol_pol_formal"]}.items()},
+    },
 }
 
 
@@ -54,7 +77,50 @@ def run(command, cwd, log):
             return None
 
 
-def judge(row, work, stimulus, waived):
+def unit_run(tree, unit):
+    target, result = unit
+    if run(["make", "BUILD=build", target], tree, tree / f"{target}.log") is None:
+        return "timed out"
+    result_file = tree / result
+    if not result_file.exists():
+        return "not run"
+    result = result_file.read_text()
+    if "build error" in result:
+        return "does not build"
+    if result.startswith("FAIL"):
+        return "killed"
+    return "survived"
+
+
+def testbenches(block):
+    return f"build/{block['testbench']}_formal/Vtb_top", f"build/{block['testbench']}/Vtb_top"
+
+
+# the unmutated tree generates the scenarios and builds every testbench that the rows use, which fills
+# the cache. its unit runs must pass, because a row cannot fail a unit run that fails without it.
+def prepare(block, rows, base, work, stimulus, generate, jobs):
+    steps = []
+    if any(row["test"].startswith("top:") for row in rows):
+        steps += [("generate", None)] if generate else []
+        steps += [("top", testbench) for testbench in testbenches(block)]
+    for name in sorted({row["test"].split(":")[1] for row in rows if row["test"].startswith("unit:")}):
+        steps += [("unit", target) for target in block["units"][name]]
+
+    def step(entry):
+        kind, item = entry
+        if kind == "generate":
+            code = run([sys.executable, *block["runner"], "--jobs", str(jobs), "--generate-only", "--out", str(stimulus)],
+                       base, work / "stimulus.log")
+            return f"scenario generation exit {code}, see {work / 'stimulus.log'}" if code != 0 else ""
+        if kind == "unit":
+            outcome = unit_run(base, item)
+            return f"{item[0]} {outcome}" if outcome != "survived" else ""
+        code = run(["make", "BUILD=build", *TB_FLAGS, item], base, work / f"{pathlib.Path(item).parent.name}.log")
+        return f"{item} exit {code}" if code != 0 else ""
+    return [problem for problem in jobserver.run_all(step, steps, jobs) if problem]
+
+
+def judge(row, block, work, stimulus, waived):
     tree = work / row["id"]
     if tree.exists():
         shutil.rmtree(tree)
@@ -70,32 +136,17 @@ def judge(row, work, stimulus, waived):
 
     kind, name = row["test"].split(":")
     if kind == "unit":
-        for unit in UNIT_RUNS[name]:
-            target = f"vol-unit-{unit}" if name.startswith("vol_") else f"unit-{unit}"
-            if run(["make", "BUILD=build", "UNIT_CFLAGS=-O1", target], tree, tree / f"unit_{unit}.log") is None:
-                return "timed out"
-            result_file = tree / "build" / "unit" / unit / "result.txt"
-            if not result_file.exists():
-                return "not run"
-            result = result_file.read_text()
-            if "build error" in result:
-                return "does not build"
-            if result.startswith("FAIL"):
-                return "killed"
+        for unit in block["units"][name]:
+            outcome = unit_run(tree, unit)
+            if outcome != "survived":
+                return outcome
         return "survived"
 
-    # a lighter compile: the mutant builds are many and their runs short
-    if name == "vol":
-        flags = ["TB_CFLAGS=-O1", "TB_VLT_JOBS=2"]
-        runner = ["dv/vol/run_tests.py", "--jobs", "1"]
-        formal_tb, full_tb = "build/vol_tb_formal/Vtb_top", "build/vol_tb/Vtb_top"
-    else:
-        flags = ["TB_CFLAGS=-O1"]
-        runner = ["dv/run_tests.py", "--jobs", "2"]
-        formal_tb, full_tb = "build/tb_formal/Vtb_top", "build/tb/Vtb_top"
+    runner = block["runner"]
+    formal_tb, full_tb = testbenches(block)
 
     def build(target, log):
-        code = run(["make", "BUILD=build", *flags, target], tree, tree / log)
+        code = run(["make", "BUILD=build", *TB_FLAGS, target], tree, tree / log)
         return {0: "", None: "timed out"}.get(code, "does not build")
 
     def test(options, log):
@@ -127,8 +178,10 @@ def main():
     parser.add_argument("--work")
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--stimulus", help="scenarios generated by an earlier run of the block's runner")
     args = parser.parse_args()
-    table, waiver_file, known_file, work = (ROOT / path for path in BLOCKS[args.block])
+    block = BLOCKS[args.block]
+    table, waiver_file, known_file, work = (ROOT / block[key] for key in ("table", "waivers", "known", "work"))
 
     rows = [row for row in load(pathlib.Path(args.table or table)) if not args.only or row["id"] in args.only]
     # every row runs in its own copy, so the work folder must not be relative to it
@@ -160,30 +213,31 @@ def main():
     if base.exists():
         shutil.rmtree(base)
     base.mkdir(parents=True)
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
     archive = subprocess.run(["git", "archive", "HEAD", *PARTS], cwd=ROOT,
                              capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(base)], input=archive, check=True)
 
     # the scenarios do not depend on the RTL, so they are generated once for every mutant
     started = time.time()
-    stimulus = work / "stimulus"
-    if stimulus.exists():
+    stimulus = pathlib.Path(args.stimulus).resolve() if args.stimulus else work / "stimulus"
+    if not args.stimulus and stimulus.exists():
         shutil.rmtree(stimulus)
     top_tests = {row["test"] for row in rows if row["test"].startswith("top:")}
-    if top_tests:
-        if len(top_tests) > 1:
-            print(f"one table holds top-level tests of two blocks: {', '.join(sorted(top_tests))}")
-            return 1
-        generate = ["dv/vol/run_tests.py", "--jobs", str(args.jobs)] if top_tests == {"top:vol"} else ["dv/run_tests.py"]
-        code = run([sys.executable, *generate, "--generate-only", "--out", str(stimulus)], base, work / "stimulus.log")
-        if code != 0:
-            print(f"scenario generation failed, see {work / 'stimulus.log'}")
-            print(f"0 passed, {len(rows)} failed")
-            return 1
+    if len(top_tests) > 1:
+        print(f"one table holds top-level tests of two blocks: {', '.join(sorted(top_tests))}")
+        return 1
+    problems = prepare(block, rows, base, work, stimulus, not args.stimulus, args.jobs)
+    if problems:
+        print("the unmutated tree fails: " + ", ".join(problems))
+        print(f"0 passed, {len(rows)} failed")
+        return 1
+    print(f"unmutated tree ready in {time.time() - started:.0f} s", flush=True)
 
     # waived rows and unit rows take longest, so they start first
     def job(row):
-        outcome = judge(row, work, stimulus, row["id"] in waivers or row["id"] in known)
+        outcome = judge(row, block, work, stimulus, row["id"] in waivers or row["id"] in known)
         print(f"{row['id']} {outcome} after {time.time() - started:.0f} s", flush=True)
         return row["id"], outcome
     order = sorted(rows, key=lambda row: (row["id"] not in waivers and row["id"] not in known,
