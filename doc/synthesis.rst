@@ -1465,14 +1465,16 @@ Results
 
 The figures are read by ``syn/pnr_check.py`` from the final reports of
 ``make pnr UNIT=<unit>``, per corner, with the budgets of
-``syn/pnr_budgets.tcl``. Slack is worst / total in picoseconds. The last
-column is the clock latency of the reference pin less the median latency
-of the unit's flops at WC (``7_clock_latency.rpt``).
+``syn/pnr_budgets.tcl``. Slack is worst / total in picoseconds. Peak memory
+is the largest figure that the flow logged for any of its steps. The last
+column is the clock latency of the reference pin less the median latency of
+the unit's flops at WC (``7_clock_latency.rpt``).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Attempt
      - Result
      - Standard cells
      - Area (µm²)
@@ -1482,9 +1484,24 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - Hold BC
      - Router DRC
      - Unrouted nets
+     - Peak memory (GB)
      - Reference less median (ps)
+   * - ``shm_age``
+     - first
+     - pass
+     - 3,535
+     - 411
+     - +2.9 / 0
+     - +41.3 / 0
+     - +157.0 / 0
+     - +17.3 / 0
+     - 0
+     - 0
+     - 2.8
+     - +1.8
    * - ``shm_cfg``
-     - miss (first attempt)
+     - first
+     - miss
      - 10,035
      - 1,390
      - −317.9 / −126,558.4
@@ -1493,8 +1510,10 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - −1.3 / −1.3
      - 0
      - 0
+     - not recorded
      - +0.4
    * - ``shm_key``
+     - first
      - pass
      - 3,599
      - 407
@@ -1504,8 +1523,10 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - +84.6 / 0
      - 0
      - 0
+     - not recorded
      - no clock
    * - ``shm_hash``
+     - first
      - pass
      - 8,324
      - 844
@@ -1515,6 +1536,7 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - +143.6 / 0
      - 0
      - 0
+     - not recorded
      - no clock
 
 The meter's units are measured by ``make vol-pnr UNIT=<unit>`` at full
@@ -1524,6 +1546,7 @@ size, in the same form.
    :header-rows: 1
 
    * - Unit
+     - Attempt
      - Result
      - Standard cells
      - Area (µm²)
@@ -1533,8 +1556,10 @@ size, in the same form.
      - Hold BC
      - Router DRC
      - Unrouted nets
+     - Peak memory (GB)
      - Reference less median (ps)
    * - ``shm_vol_key``
+     - first
      - pass
      - 1,265
      - 85
@@ -1544,8 +1569,10 @@ size, in the same form.
      - +73.9 / 0
      - 0
      - 0
+     - not recorded
      - no clock
    * - ``shm_vol_hash``
+     - first
      - pass
      - 6,072
      - 642
@@ -1555,11 +1582,17 @@ size, in the same form.
      - +133.9 / 0
      - 0
      - 0
+     - not recorded
      - no clock
 
-The ``shm_cfg`` layout was made against the reference-pin constraint before
-the budgets existed, and its final database was then timed with them. The
-setup miss is the S8 store flag of ``shm_bl`` (``i_bl_store``, 2,350 ps
+``shm_age`` passes with 2.9 ps of setup slack at WC on the feed-through from
+``i_mode_flip`` to ``o_window_end``. Its two budgets leave that path 290 ps,
+of which it takes 287 ps through the input buffer, six gates and the output
+buffer.
+
+The first ``shm_cfg`` layout was made against the reference-pin constraint
+before the budgets existed, and its final database was then timed with them.
+The setup miss is the S8 store flag of ``shm_bl`` (``i_bl_store``, 2,350 ps
 budget). In ``shm_cfg_bus`` it refuses a salt write, and that refusal gates
 the write enable of every configuration register, so after placement the
 flag passes an ``AND5`` and two buffer stages to about 250 flop enables and
@@ -1580,35 +1613,20 @@ The units below have not passed with the present constraint and budgets.
    * - Unit
      - State
    * - ``shm_cfg``
-     - first attempt missed (see Results), second attempt not run
-   * - ``shm_evt``
-     - first attempt, laid out before the budgets, met setup with a worst
-       slack of +991.8 ps and had no hold violation after global route. The
-       kernel stopped it in detailed route when memory ran out, because the
-       detailed routes of ``shm_evt`` (12.7 GB) and ``shm_sketch`` together
-       need more than the 23 GB of the machine. Not run again
-   * - ``shm_sketch``
-     - first attempt met setup with a worst slack of +22.6 ps
-       (``i_s8_listed`` to ``o_s8_insert_req``) and had no hold violation
-       after global route. The kernel stopped it in detailed route at 17.2
-       GB, when memory ran out beside the other work on the machine. Not run
-       again
+     - first attempt missed (see Results)
    * - ``shm_bl``
-     - first attempt stopped at global placement to free memory, not run
-       again
-   * - ``shm_age``
-     - not laid out on its current RTL, which takes its scan timer from
-       ``shm_scan_sched`` and its sweep from ``shm_sweep``
-   * - ``shm_vol_pol``, ``shm_vol_cfg``
-     - not laid out
-   * - ``shm_vol_cms``, ``shm_vol_cost``
-     - not laid out on their current RTL, with the live tables in
-       ``fakeregfile_64x64`` macros and the cost unit reading its profile
-       settings at the stage of use
-   * - ``shm_vol_age``
-     - not laid out on its current RTL
+     - not laid out to the end on its current RTL
+   * - ``shm_evt``
+     - not laid out since its earlier layout was stopped in detailed route
+       at 12.7 GB when memory ran out
+   * - ``shm_sketch``
+     - not laid out since its earlier layout was stopped in detailed route
+       at 17.2 GB when memory ran out
+   * - ``shm_vol_cms``, ``shm_vol_pol``, ``shm_vol_cost``, ``shm_vol_cfg``,
+       ``shm_vol_age``
+     - not laid out on their current RTL
    * - ``shm_evt`` of the meter
-     - shares the layout of ``shm_evt``, which has not completed
+     - shares the layout of ``shm_evt``
 
 Limits
 ~~~~~~
