@@ -1539,8 +1539,8 @@ the unit's flops at WC (``7_clock_latency.rpt``).
      - not recorded
      - no clock
 
-The meter's units are measured by ``make vol-pnr UNIT=<unit>`` at full
-size, in the same form.
+The meter's units are measured by ``make vol-pnr UNIT=<unit>`` at full size,
+in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -1585,6 +1585,30 @@ size, in the same form.
      - not recorded
      - no clock
 
+Layouts that were stopped before the end are listed below with the figures
+of the last step that reported timing. After global route the flow times the
+design with parasitics estimated from the route guides, and it gives the
+worst setup and hold slack over both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Attempt
+     - Stopped in
+     - Standard cells
+     - Worst setup (ps)
+     - Worst hold (ps)
+     - Peak memory (GB)
+   * - ``shm_cfg``
+     - second
+     - detailed route, third iteration with 366 violations left, to free
+       its slot for ``shm_vol_age``
+     - 10,945
+     - −9.6 (WC), total −751.8
+     - −7.2 (BC)
+     - 4.9
+
 ``shm_age`` passes with 2.9 ps of setup slack at WC on the feed-through from
 ``i_mode_flip`` to ``o_window_end``. Its two budgets leave that path 290 ps,
 of which it takes 287 ps through the input buffer, six gates and the output
@@ -1593,14 +1617,37 @@ buffer.
 The first ``shm_cfg`` layout was made against the reference-pin constraint
 before the budgets existed, and its final database was then timed with them.
 The setup miss is the S8 store flag of ``shm_bl`` (``i_bl_store``, 2,350 ps
-budget). In ``shm_cfg_bus`` it refuses a salt write, and that refusal gates
-the write enable of every configuration register, so after placement the
-flag passes an ``AND5`` and two buffer stages to about 250 flop enables and
-takes 890 ps, where the synthesis of the block gave 392 ps. Without the
-budgets the same database meets setup by 1,219.6 ps. The hold miss at BC is
-the feed-through from ``i_ms_tick`` to ``o_mode_flip``, which has to take 50
-ps because the skew is folded into both of its ports, and hold repair left
-it 1.3 ps short.
+budget). In ``shm_cfg_bus`` it refuses a blacklist salt write through
+``o_write_ok``, and ``shm_cfg`` forms the write enable of every
+configuration register from ``o_write_ok`` and ``o_write_target``. After
+placement the flag therefore passes an ``AND5`` and two buffer stages to
+about 250 flop enables and takes 890 ps, where the synthesis of the block
+gave 392 ps. Without the budgets the same database meets setup by 1,219.6
+ps.
+
+The second ``shm_cfg`` layout had the budgets from the start. Repair sized
+and cloned gates on the paths of the store flag from placement on, and
+brought the worst setup slack to +0.4 ps after clock tree synthesis and −9.6
+ps after global route (total −751.8 ps). The worst path still starts at
+``i_bl_store``. The refusal cannot be confined to the two salt enables from
+within ``shm_cfg_bus``, because any change of ``o_write_ok`` or
+``o_write_target`` reaches every enable that ``shm_cfg`` decodes from them.
+The fix leaves ``i_bl_store`` out of ``o_write_ok``, keeps it in the error
+of the write response, and gates only the blacklist salt write in
+``shm_cfg`` with it. It needs a change to ``shm_cfg.sv`` that has not been
+made.
+
+The hold miss of ``shm_cfg`` at BC is the feed-through from ``i_ms_tick`` to
+``o_mode_flip``. Its budgets leave it 130 ps at WC (1,860 ps before and 910
+ps after, each with the 50 ps skew), and it must take at least 50 ps at BC,
+because the skew is folded into both of its ports. Hold repair did not close
+it. The first layout ended 1.3 ps short, and the second was 9.4 ps short
+after clock tree synthesis and 7.2 ps short after global route. The path is
+part of a chain that crosses units three times in one cycle: ``o_ms_tick``
+of ``shm_age`` into ``shm_cfg``, ``o_mode_flip`` back into ``shm_age`` and
+``o_window_end`` into ``shm_cfg`` again. The feed-through can only be
+removed in the RTL, for example by registering ``o_mode_flip`` in
+``shm_cfg``, which delays the mode change by one cycle.
 
 Known misses
 ~~~~~~~~~~~~
@@ -1613,18 +1660,21 @@ The units below have not passed with the present constraint and budgets.
    * - Unit
      - State
    * - ``shm_cfg``
-     - first attempt missed (see Results)
+     - first attempt missed, second attempt stopped in detailed route. The
+       best figures are setup −9.6 ps at WC after global route (second
+       attempt) and hold −1.3 ps at BC (first attempt). Both fixes lie in
+       ``shm_cfg.sv``
    * - ``shm_bl``
-     - not laid out to the end on its current RTL
-   * - ``shm_evt``
-     - not laid out since its earlier layout was stopped in detailed route
-       at 12.7 GB when memory ran out
-   * - ``shm_sketch``
-     - not laid out since its earlier layout was stopped in detailed route
-       at 17.2 GB when memory ran out
-   * - ``shm_vol_cms``, ``shm_vol_pol``, ``shm_vol_cost``, ``shm_vol_cfg``,
-       ``shm_vol_age``
+     - first attempt met setup by 10.2 ps and hold by 20.0 ps after global
+       route, and was still in detailed route when these figures were taken
+   * - ``shm_evt``, ``shm_sketch``, ``shm_vol_cms``, ``shm_vol_pol``
+     - not laid out on their current RTL. Each needs the large slot of the
+       machine on its own (12.7 GB and 17.2 GB in the detailed routes of
+       ``shm_evt`` and ``shm_sketch``), and ``shm_bl`` held that slot
+   * - ``shm_vol_cost``, ``shm_vol_cfg``
      - not laid out on their current RTL
+   * - ``shm_vol_age``
+     - first attempt running
    * - ``shm_evt`` of the meter
      - shares the layout of ``shm_evt``
 
