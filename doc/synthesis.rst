@@ -1603,14 +1603,16 @@ Results
 
 The figures are read by ``syn/pnr_check.py`` from the final reports of
 ``make pnr UNIT=<unit>``, per corner, with the budgets of
-``syn/pnr_budgets.tcl``. Slack is worst / total in picoseconds. The last
-column is the clock latency of the reference pin less the median latency
-of the unit's flops at WC (``7_clock_latency.rpt``).
+``syn/pnr_budgets.tcl``. Slack is worst / total in picoseconds. Peak memory
+is the largest figure that the flow logged for any of its steps. The last
+column is the clock latency of the reference pin less the median latency of
+the unit's flops at WC (``7_clock_latency.rpt``).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Attempt
      - Result
      - Standard cells
      - Area (µm²)
@@ -1620,9 +1622,24 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - Hold BC
      - Router DRC
      - Unrouted nets
+     - Peak memory (GB)
      - Reference less median (ps)
+   * - ``shm_age``
+     - first
+     - pass
+     - 3,535
+     - 411
+     - +2.9 / 0
+     - +41.3 / 0
+     - +157.0 / 0
+     - +17.3 / 0
+     - 0
+     - 0
+     - 2.8
+     - +1.8
    * - ``shm_cfg``
-     - miss (first attempt)
+     - first
+     - miss
      - 10,035
      - 1,390
      - −317.9 / −126,558.4
@@ -1631,8 +1648,10 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - −1.3 / −1.3
      - 0
      - 0
+     - not recorded
      - +0.4
    * - ``shm_key``
+     - first
      - pass
      - 3,599
      - 407
@@ -1642,8 +1661,10 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - +84.6 / 0
      - 0
      - 0
+     - not recorded
      - no clock
    * - ``shm_hash``
+     - first
      - pass
      - 8,324
      - 844
@@ -1653,15 +1674,17 @@ of the unit's flops at WC (``7_clock_latency.rpt``).
      - +143.6 / 0
      - 0
      - 0
+     - not recorded
      - no clock
 
-The meter's units are measured by ``make vol-pnr UNIT=<unit>`` at full
-size, in the same form.
+The meter's units are measured by ``make vol-pnr UNIT=<unit>`` at full size,
+in the same form.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Attempt
      - Result
      - Standard cells
      - Area (µm²)
@@ -1671,8 +1694,10 @@ size, in the same form.
      - Hold BC
      - Router DRC
      - Unrouted nets
+     - Peak memory (GB)
      - Reference less median (ps)
    * - ``shm_vol_key``
+     - first
      - pass
      - 1,265
      - 85
@@ -1682,8 +1707,10 @@ size, in the same form.
      - +73.9 / 0
      - 0
      - 0
+     - not recorded
      - no clock
    * - ``shm_vol_hash``
+     - first
      - pass
      - 6,072
      - 642
@@ -1693,19 +1720,72 @@ size, in the same form.
      - +133.9 / 0
      - 0
      - 0
+     - not recorded
      - no clock
 
-The ``shm_cfg`` layout was made against the reference-pin constraint before
-the budgets existed, and its final database was then timed with them. The
-setup miss is the S8 store flag of ``shm_bl`` (``i_bl_store``, 2,350 ps
-budget). In ``shm_cfg_bus`` it refuses a salt write, and that refusal gates
-the write enable of every configuration register, so after placement the
-flag passes an ``AND5`` and two buffer stages to about 250 flop enables and
-takes 890 ps, where the synthesis of the block gave 392 ps. Without the
-budgets the same database meets setup by 1,219.6 ps. The hold miss at BC is
-the feed-through from ``i_ms_tick`` to ``o_mode_flip``, which has to take 50
-ps because the skew is folded into both of its ports, and hold repair left
-it 1.3 ps short.
+Layouts that were stopped before the end are listed below with the figures
+of the last step that reported timing. After global route the flow times the
+design with parasitics estimated from the route guides, and it gives the
+worst setup and hold slack over both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Attempt
+     - Stopped in
+     - Standard cells
+     - Worst setup (ps)
+     - Worst hold (ps)
+     - Peak memory (GB)
+   * - ``shm_cfg``
+     - second
+     - detailed route, third iteration with 366 violations left, to free
+       its slot for ``shm_vol_age``
+     - 10,945
+     - −9.6 (WC), total −751.8
+     - −7.2 (BC)
+     - 4.9
+
+``shm_age`` passes with 2.9 ps of setup slack at WC on the feed-through from
+``i_mode_flip`` to ``o_window_end``. Its two budgets leave that path 290 ps,
+of which it takes 287 ps through the input buffer, six gates and the output
+buffer.
+
+The first ``shm_cfg`` layout was made against the reference-pin constraint
+before the budgets existed, and its final database was then timed with them.
+The setup miss is the S8 store flag of ``shm_bl`` (``i_bl_store``, 2,350 ps
+budget). In ``shm_cfg_bus`` it refuses a blacklist salt write through
+``o_write_ok``, and ``shm_cfg`` forms the write enable of every
+configuration register from ``o_write_ok`` and ``o_write_target``. After
+placement the flag therefore passes an ``AND5`` and two buffer stages to
+about 250 flop enables and takes 890 ps, where the synthesis of the block
+gave 392 ps. Without the budgets the same database meets setup by 1,219.6
+ps.
+
+The second ``shm_cfg`` layout had the budgets from the start. Repair sized
+and cloned gates on the paths of the store flag from placement on, and
+brought the worst setup slack to +0.4 ps after clock tree synthesis and −9.6
+ps after global route (total −751.8 ps). The worst path still starts at
+``i_bl_store``. The refusal cannot be confined to the two salt enables from
+within ``shm_cfg_bus``, because any change of ``o_write_ok`` or
+``o_write_target`` reaches every enable that ``shm_cfg`` decodes from them.
+The fix leaves ``i_bl_store`` out of ``o_write_ok``, keeps it in the error
+of the write response, and gates only the blacklist salt write in
+``shm_cfg`` with it. It needs a change to ``shm_cfg.sv`` that has not been
+made.
+
+The hold miss of ``shm_cfg`` at BC is the feed-through from ``i_ms_tick`` to
+``o_mode_flip``. Its budgets leave it 130 ps at WC (1,860 ps before and 910
+ps after, each with the 50 ps skew), and it must take at least 50 ps at BC,
+because the skew is folded into both of its ports. Hold repair did not close
+it. The first layout ended 1.3 ps short, and the second was 9.4 ps short
+after clock tree synthesis and 7.2 ps short after global route. The path is
+part of a chain that crosses units three times in one cycle: ``o_ms_tick``
+of ``shm_age`` into ``shm_cfg``, ``o_mode_flip`` back into ``shm_age`` and
+``o_window_end`` into ``shm_cfg`` again. The feed-through can only be
+removed in the RTL, for example by registering ``o_mode_flip`` in
+``shm_cfg``, which delays the mode change by one cycle.
 
 Known misses
 ~~~~~~~~~~~~
@@ -1718,35 +1798,23 @@ The units below have not passed with the present constraint and budgets.
    * - Unit
      - State
    * - ``shm_cfg``
-     - first attempt missed (see Results), second attempt not run
-   * - ``shm_evt``
-     - first attempt, laid out before the budgets, met setup with a worst
-       slack of +991.8 ps and had no hold violation after global route. The
-       kernel stopped it in detailed route when memory ran out, because the
-       detailed routes of ``shm_evt`` (12.7 GB) and ``shm_sketch`` together
-       need more than the 23 GB of the machine. Not run again
-   * - ``shm_sketch``
-     - first attempt met setup with a worst slack of +22.6 ps
-       (``i_s8_listed`` to ``o_s8_insert_req``) and had no hold violation
-       after global route. The kernel stopped it in detailed route at 17.2
-       GB, when memory ran out beside the other work on the machine. Not run
-       again
+     - first attempt missed, second attempt stopped in detailed route. The
+       best figures are setup −9.6 ps at WC after global route (second
+       attempt) and hold −1.3 ps at BC (first attempt). Both fixes lie in
+       ``shm_cfg.sv``
    * - ``shm_bl``
-     - first attempt stopped at global placement to free memory, not run
-       again
-   * - ``shm_age``
-     - not laid out on its current RTL, which takes its scan timer from
-       ``shm_scan_sched`` and its sweep from ``shm_sweep``
-   * - ``shm_vol_pol``, ``shm_vol_cfg``
-     - not laid out
-   * - ``shm_vol_cms``, ``shm_vol_cost``
-     - not laid out on their current RTL, with the live tables in
-       ``fakeregfile_64x64`` macros and the cost unit reading its profile
-       settings at the stage of use
+     - first attempt met setup by 10.2 ps and hold by 20.0 ps after global
+       route, and was still in detailed route when these figures were taken
+   * - ``shm_evt``, ``shm_sketch``, ``shm_vol_cms``, ``shm_vol_pol``
+     - not laid out on their current RTL. Each needs the large slot of the
+       machine on its own (12.7 GB and 17.2 GB in the detailed routes of
+       ``shm_evt`` and ``shm_sketch``), and ``shm_bl`` held that slot
+   * - ``shm_vol_cost``, ``shm_vol_cfg``
+     - not laid out on their current RTL
    * - ``shm_vol_age``
-     - not laid out on its current RTL
+     - first attempt running
    * - ``shm_evt`` of the meter
-     - shares the layout of ``shm_evt``, which has not completed
+     - shares the layout of ``shm_evt``
 
 Limits
 ~~~~~~
