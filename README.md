@@ -143,36 +143,67 @@ Features of the meter:
 ## Build and test
 
 The test command is `make ci`. CI runs `.ci/run`, which checks every tool it
-calls, installs what the image lacks and the Python packages, calls `make
-ci` and repeats its closing line. `make ci` runs lint, elab, coverage, formal
-and mutants side by side under one `make -j$(nproc)`, and the scenario, unit,
-formal and mutant runners take their job slots from that make, so the run
-never has more jobs than cores. The coverage stage runs every scenario and
-unit testbench of `make test` on its coverage builds with assertions on, so
-no test runs twice. Each stage logs to `build/ci`, and the run ends with the
-wall and processor time of every stage and a line `N passed, M failed` over
-all of them.
+calls, installs what the image lacks (ccache among them) and the Python
+packages, calls `make ci` and repeats its closing line. `make ci` runs lint,
+elab, coverage, formal and mutants of both blocks under one `make
+-j$(nproc)`, and the scenario, unit, formal and mutant runners take their job
+slots from that make. The stages run side by side, except that the mutant
+stages start once both coverage stages have ended. The coverage stage runs
+every scenario and unit testbench of `make test` on its coverage builds with
+assertions on, so no test runs twice, and the mutant stages take the
+scenarios that coverage generated. Each stage logs to `build/ci`, and the
+run ends with the wall and processor time of every stage and a line `N
+passed, M failed` over all of them.
 
-The last run of `.ci/run`, in a fresh clone with an empty HOME on an 8-core
-machine that a layout and other runs shared for its first half hour, took
-3,226 s of wall time for `make ci` (54 minutes) and 14,281 s of processor
-time, with 226 checks passed and 2 failed. `vol-coverage` failed on an
-exclusion that matched no point and on one constant branch of
-`shm_vol_hash`; both were fixed after the run, and `make vol-coverage` then
-passed on its own. The `release` group of `formal` reached its 1,500 s
-time-out (see Known issues). The table gives each stage as it ran side by
-side with the others.
+Every Verilator build compiles through ccache, whose cache is kept in
+`build/ccache`. The mutant builds and the coverage builds of the unit
+testbenches are split by module, and a mutant's unit row repeats the
+coverage build of its unit testbench with one module changed, so it
+recompiles that module only. The top-level mutant builds are split the same
+way and compiled at `-O1`, after one build of the unmutated tree has filled
+the cache. Unit testbenches are compiled at `-O1`, because the initial block
+of each becomes one C++ function of tens of thousands of lines. The formal
+`release` group runs smtbmc with yices alone (see Known issues).
+
+CI on a 2-core machine has 2 hours for a run, so `make ci` of both blocks
+must stay within 10,000 s of processor time and finish within 100 minutes on
+2 cores.
+
+`.ci/run` was run in a fresh clone of this tree with an empty HOME on the
+8-core machine, which other engineers' builds and a layout run shared for
+the whole run at a load average of 19 to 28. Both mutant stages were ended
+from outside by a termination signal after 806 s, while their rows were
+still running, so the run has no complete figure. Up to then `make ci` took
+3,177 s of wall time and 6,837 s of processor time, and its summary counted
+130 checks passed and 5 failed. Coverage of both blocks passed with the
+figures of the tables above. The mutant stages had killed 23 rows of the
+scan detector and 8 of the meter, and M04 and V33 had survived as their
+waiver and known-survivor lists expect. Three formal groups reached their
+wall-clock time-outs, because each got about a third of a processor or
+less: `forward` (1,203 s of wall time for 349 s of processor time, frame 14
+of 16), `release` (1,502 s, frame 41 of 42) and the meter's `vol_release`
+(1,202 s, frame 20 of 21). The processor time of a group that timed out is
+not counted, because its solver is ended without being waited for. Each of
+the three has passed on its own (see the formal documents). A run on 2
+cores (`taskset -c 0,1` with a job count of 2) has not been made.
 
 | Stage | Wall time | Processor time | Checks |
 | --- | --- | --- | --- |
-| `lint`, `vol-lint` | 12 s, 15 s | 5 s, 7 s | 1, 1 |
-| `elab`, `vol-elab` | 7 s, 6 s | 2 s, 2 s | 1, 1 |
-| `coverage` | 1,837 s | 1,484 s | 61 runs |
-| `vol-coverage` | 1,927 s | 1,408 s | 51 runs, failed before the fix |
-| `formal` | 2,487 s | 1,661 s | 5 groups, `release` timed out |
-| `vol-formal` | 1,853 s | 1,465 s | 11 groups |
-| `mutants` | 3,003 s | 3,731 s | 49 killed, 1 waived |
-| `vol-mutants` | 2,877 s | 4,516 s | 45 killed, 2 waived, 1 known survivor |
+| `lint`, `vol-lint` | 33 s, 37 s | 8 s, 9 s | 1, 1 |
+| `elab`, `vol-elab` | 18 s, 16 s | 4 s, 4 s | 1, 1 |
+| `coverage` | 2,312 s | 1,430 s | 61 passed |
+| `vol-coverage` | 2,365 s | 1,394 s | 51 passed |
+| `formal` | 2,706 s | 1,025 s | 4 passed, `forward` and `release` timed out |
+| `vol-formal` | 2,679 s | 1,342 s | 10 passed, `vol_release` timed out |
+| `mutants` | 806 s, ended from outside | 1,023 s | 23 killed, M04 survived as waived, the rest not run |
+| `vol-mutants` | 806 s, ended from outside | 598 s | 8 killed, V33 survived as a known survivor, the rest not run |
+
+The mutant stages were also measured alone before the last changes, on 3
+and 2 processors of the same loaded machine. `make mutants` took 2,155 s of
+processor time with its own builds of the unit testbenches, which the
+coverage stage now makes for it, and `make vol-mutants`, after `make
+vol-coverage` had filled the cache, took 1,853 s. Both passed with every
+row as in the tables above.
 
 | Target | What it runs |
 | --- | --- |
@@ -195,7 +226,7 @@ side with the others.
 | `make vol-mutants` | The 30 one-line faults of the meter's mutant table |
 | `make vol-accuracy` | The meter's detection and policing accuracy traces, every seed (model) |
 | `make vol-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the meter at full size (not in CI) |
-| `make ci` | lint, elab, coverage (with every test), formal and mutants of both blocks, side by side |
+| `make ci` | lint, elab, coverage (with every test), formal and mutants of both blocks, side by side, with the mutants after coverage |
 
 ## Measured results
 
@@ -283,11 +314,25 @@ and corner are in `doc/synthesis.rst`.
   describes, because admission leaves most benign sources untracked. The
   stress variant of `make accuracy` reaches 86% and meets every target.
 - The gate-level runs are zero-delay and check no timing.
-- The scan detector's formal `release` group timed out at 1,500 s in the
-  measured `make ci` run, and alone it then needed 1,499 s with abc bmc3. It
-  now runs smtbmc with yices beside abc bmc3 and takes the first result,
-  which passed in 432 s on its own (`make formal`), but it has not run inside
-  a whole `make ci` since.
+- The processor-time budget of `make ci` (10,000 s) and its 100 minutes on
+  2 cores are not shown yet. The one run since the time was cut, on the
+  shared 8-core machine at a load average of 19 to 28, had its mutant stages
+  ended from outside and three formal groups at their wall-clock time-outs
+  (see Build and test). Its stages took 6,837 s of processor time up to
+  then. Adding the mutant stages as measured alone (2,155 s and 1,853 s, less
+  the coverage builds that the scan detector's stage no longer repeats) and
+  the solvers that were ended (`release` alone took 577 s) gives an estimate
+  near 10,000 s, not a measurement. Besides the mutants, the time goes to
+  coverage (2,824 s) and formal (2,367 s without the three groups that timed
+  out). The formal time-outs count
+  wall time, so on a loaded machine or on 2 cores a group can time out with
+  a fraction of its processor time, and the stage fails.
+- The scan detector's formal `release` group runs smtbmc with yices alone.
+  Each engine was run alone on a shared host with a load average of 17 to
+  19: yices passed in 577 s of processor time (1,100 s of wall time), and abc
+  bmc3 reached the 1,500 s time-out in frame 41. The time-out counts wall
+  time, so on a machine loaded far beyond its cores the group can reach it
+  without a result, which fails the formal stage.
 - The meter's mutants V11 and V17 are waived as equivalent on an argument
   (`dv/vol/mutant_waivers.txt`). Neither has an eqy or mcy proof, because
   both depend on pipeline state that is related only through an invariant.
