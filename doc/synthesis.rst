@@ -1608,11 +1608,25 @@ worst setup and hold slack over both corners.
      - −9.6 (WC), total −751.8
      - −7.2 (BC)
      - 4.9
+   * - ``shm_bl``
+     - first
+     - detailed route, first pass at 10% after 12 minutes, at 12.9 GB and
+       rising with 3 GB of the machine left
+     - 46,247
+     - +10.2 (WC)
+     - +20.0 (BC)
+     - 12.9
 
 ``shm_age`` passes with 2.9 ps of setup slack at WC on the feed-through from
 ``i_mode_flip`` to ``o_window_end``. Its two budgets leave that path 290 ps,
 of which it takes 287 ps through the input buffer, six gates and the output
 buffer.
+
+The worst path of ``shm_bl`` after global route is the feed-through from
+``i_s8_insert_req`` to ``o_s8_store``, whose budgets leave it 240 ps. The
+S4 lookup from ``i_s4`` to ``o_s4_listed`` missed by 34.4 ps after detailed
+placement, where the set compare of the forwarding selects the row ahead of
+the key compare, and repair closed it during clock tree synthesis.
 
 The first ``shm_cfg`` layout was made against the reference-pin constraint
 before the budgets existed, and its final database was then timed with them.
@@ -1666,11 +1680,12 @@ The units below have not passed with the present constraint and budgets.
        ``shm_cfg.sv``
    * - ``shm_bl``
      - first attempt met setup by 10.2 ps and hold by 20.0 ps after global
-       route, and was still in detailed route when these figures were taken
+       route. It was stopped in detailed route at 12.9 GB, so it needs the
+       large slot of the machine on its own
    * - ``shm_evt``, ``shm_sketch``, ``shm_vol_cms``, ``shm_vol_pol``
      - not laid out on their current RTL. Each needs the large slot of the
        machine on its own (12.7 GB and 17.2 GB in the detailed routes of
-       ``shm_evt`` and ``shm_sketch``), and ``shm_bl`` held that slot
+       ``shm_evt`` and ``shm_sketch``), which ``shm_bl`` held
    * - ``shm_vol_cost``, ``shm_vol_cfg``
      - not laid out on their current RTL
    * - ``shm_vol_age``

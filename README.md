@@ -214,7 +214,7 @@ above.
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_age`, `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net (setup +2.9, +1,095.9 and +148.6 ps at WC). `shm_cfg` misses after two attempts (best setup −9.6 ps at WC after global route, best hold −1.3 ps at BC). `shm_bl` met setup by 10.2 ps after global route and had not finished detailed route. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_age`, `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net (setup +2.9, +1,095.9 and +148.6 ps at WC). `shm_cfg` misses after two attempts (best setup −9.6 ps at WC after global route, best hold −1.3 ps at BC). `shm_bl` met setup by 10.2 ps after global route and was stopped in detailed route at 12.9 GB. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
@@ -249,7 +249,8 @@ and corner are in `doc/synthesis.rst`.
   to `o_mode_flip` feed-through, which its budgets leave 130 ps at WC and
   which must take 50 ps at BC. Both fixes need a change to `shm_cfg.sv`. The
   first `shm_bl` layout met setup by 10.2 ps and hold by 20.0 ps after global
-  route and was still in detailed route when these figures were taken.
+  route and was stopped in detailed route at 12.9 GB, because the machine had
+  3 GB left.
   `shm_evt`, `shm_sketch`, `shm_vol_cms`, `shm_vol_pol`, `shm_vol_cost` and
   `shm_vol_cfg` have not been laid out on their current RTL, because each
   large detailed route (12.7 GB for `shm_evt`, 17.2 GB for `shm_sketch`)
