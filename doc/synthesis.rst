@@ -1558,6 +1558,19 @@ in the same form.
      - Unrouted nets
      - Peak memory (GB)
      - Reference less median (ps)
+   * - ``shm_vol_age``
+     - first
+     - pass
+     - 5,323
+     - 625
+     - +38.1 / 0
+     - +54.5 / 0
+     - +156.7 / 0
+     - +16.4 / 0
+     - 0
+     - 0
+     - 3.2
+     - −0.2
    * - ``shm_vol_key``
      - first
      - pass
@@ -1616,6 +1629,14 @@ worst setup and hold slack over both corners.
      - +10.2 (WC)
      - +20.0 (BC)
      - 12.9
+   * - ``shm_vol_cfg``
+     - first
+     - global route, at the end of the working time, figures after clock
+       tree synthesis
+     - 20,026
+     - −27.7 (WC)
+     - +14.9 (BC)
+     - 0.7
 
 ``shm_age`` passes with 2.9 ps of setup slack at WC on the feed-through from
 ``i_mode_flip`` to ``o_window_end``. Its two budgets leave that path 290 ps,
@@ -1663,6 +1684,12 @@ of ``shm_age`` into ``shm_cfg``, ``o_mode_flip`` back into ``shm_age`` and
 removed in the RTL, for example by registering ``o_mode_flip`` in
 ``shm_cfg``, which delays the mode change by one cycle.
 
+``shm_vol_cfg`` has the same feed-through from ``i_ms_tick`` to
+``o_mode_flip`` in its bank commit. Its budgets leave it 140 ps at WC (1,960
+ps before and 800 ps after, each with the 50 ps skew), and it missed setup by
+56.1 ps after detailed placement and by 27.7 ps after clock tree synthesis
+and repair.
+
 Known misses
 ~~~~~~~~~~~~
 
@@ -1686,10 +1713,12 @@ The units below have not passed with the present constraint and budgets.
      - not laid out on their current RTL. Each needs the large slot of the
        machine on its own (12.7 GB and 17.2 GB in the detailed routes of
        ``shm_evt`` and ``shm_sketch``), which ``shm_bl`` held
-   * - ``shm_vol_cost``, ``shm_vol_cfg``
-     - not laid out on their current RTL
-   * - ``shm_vol_age``
-     - first attempt running
+   * - ``shm_vol_cfg``
+     - first attempt stopped in global route at the end of the working time,
+       with setup −27.7 ps at WC after clock tree synthesis on the
+       ``i_ms_tick`` to ``o_mode_flip`` feed-through of ``shm_vol_cfg.sv``
+   * - ``shm_vol_cost``
+     - not laid out on its current RTL, for lack of time
    * - ``shm_evt`` of the meter
      - shares the layout of ``shm_evt``
 

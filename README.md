@@ -137,7 +137,7 @@ Features of the meter:
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | missed: of 48 rows (24 control, 24 data), 45 killed, V11 and V17 waived as equivalent without an eqy proof, and V33 survives as a known issue, equivalent but beyond the two waivers (see Known issues) | `make vol-mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +328.7 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), 152,825 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,826.7 µm² | `make vol-synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` and `shm_vol_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,266.1 and +580.7 ps at WC); the other meter units have not completed a layout (see Known issues) | `make vol-pnr UNIT=<unit>` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_age`, `shm_vol_key` and `shm_vol_hash` pass at both corners with no DRC violation and no unrouted net (setup +38.1, +1,266.1 and +580.7 ps at WC). `shm_vol_cfg` missed setup by 27.7 ps at WC after clock tree synthesis. The other meter units have not completed a layout (see Known issues) | `make vol-pnr UNIT=<unit>` |
 
 
 ## Build and test
@@ -239,23 +239,25 @@ and corner are in `doc/synthesis.rst`.
 ## Known issues
 
 - Layout (`make pnr UNIT=<unit>`, `make vol-pnr UNIT=<unit>`): `shm_age`,
-  `shm_key`, `shm_hash`, `shm_vol_key` and `shm_vol_hash` pass. `shm_age`
-  meets setup at WC by 2.9 ps. `shm_cfg` misses after two attempts, with a
-  best setup slack of −9.6 ps at WC (second attempt, after global route,
-  stopped in detailed route) and a best hold slack of −1.3 ps at BC (first
-  attempt). The setup paths start at `i_bl_store`, which refuses a salt
-  write through the `o_write_ok` of `shm_cfg_bus` and so reaches every
-  register enable that `shm_cfg` decodes. The hold path is the `i_ms_tick`
-  to `o_mode_flip` feed-through, which its budgets leave 130 ps at WC and
-  which must take 50 ps at BC. Both fixes need a change to `shm_cfg.sv`. The
-  first `shm_bl` layout met setup by 10.2 ps and hold by 20.0 ps after global
-  route and was stopped in detailed route at 12.9 GB, because the machine had
-  3 GB left.
-  `shm_evt`, `shm_sketch`, `shm_vol_cms`, `shm_vol_pol`, `shm_vol_cost` and
-  `shm_vol_cfg` have not been laid out on their current RTL, because each
+  `shm_key`, `shm_hash`, `shm_vol_age`, `shm_vol_key` and `shm_vol_hash`
+  pass. `shm_age` meets setup at WC by 2.9 ps. `shm_cfg` misses after two
+  attempts, with a best setup slack of −9.6 ps at WC (second attempt, after
+  global route, stopped in detailed route) and a best hold slack of −1.3 ps
+  at BC (first attempt). The setup paths start at `i_bl_store`, which
+  refuses a salt write through the `o_write_ok` of `shm_cfg_bus` and so
+  reaches every register enable that `shm_cfg` decodes. The hold path is the
+  `i_ms_tick` to `o_mode_flip` feed-through, which its budgets leave 130 ps
+  at WC and which must take 50 ps at BC. Both fixes need a change to
+  `shm_cfg.sv`. The same feed-through in `shm_vol_cfg` missed setup by 27.7
+  ps at WC after clock tree synthesis, in a first attempt stopped in global
+  route. The first `shm_bl` layout met setup by 10.2 ps and hold by 20.0 ps
+  after global route and was stopped in detailed route at 12.9 GB, because
+  the machine had 3 GB left. `shm_evt`, `shm_sketch`, `shm_vol_cms` and
+  `shm_vol_pol` have not been laid out on their current RTL, because each
   large detailed route (12.7 GB for `shm_evt`, 17.2 GB for `shm_sketch`)
-  must run alone and `shm_bl` held that slot. The meter's event FIFO is
-  `shm_evt` with the same netlist, so one layout stands for both blocks.
+  must run alone and `shm_bl` held that slot. `shm_vol_cost` has not been
+  laid out on its current RTL either. The meter's event FIFO is `shm_evt`
+  with the same netlist, so one layout stands for both blocks.
 - The top-level glue of each block has no layout of its own. Its paths
   between units are timed only before placement, against the budgets
   (worst crossing +1,021.6 ps in `make pnr-paths` and +881.4 ps in `make
