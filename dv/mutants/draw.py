@@ -44,10 +44,24 @@ VOL_UNITS = {
     "rtl/shm_vol_top.sv": "top:vol",
 }
 
+# the package holds types and constants only, so it is not drawn
+SYN_UNITS = {
+    "rtl/shm_syn_cfg.sv": "top:syn",
+    "rtl/shm_syn_cfg_regs.sv": "top:syn",
+    "rtl/shm_syn_class.sv": "top:syn",
+    "rtl/shm_syn_sip.sv": "unit:syn_sip",
+    "rtl/shm_syn_decide.sv": "unit:syn_flow",
+    "rtl/shm_syn_flow_commit.sv": "unit:syn_flow",
+    "rtl/shm_syn_flow.sv": "unit:syn_flow",
+    "rtl/shm_syn_age.sv": "top:syn",
+    "rtl/shm_syn_top.sv": "top:syn",
+}
+
 # units, table, default seed and row prefix of each block
 BLOCKS = {
     "scan": (UNITS, "dv/mutants/mutants.tsv", "shamisen", "M"),
     "meter": (VOL_UNITS, "dv/vol/mutants.tsv", "shamisen-meter", "V"),
+    "syn": (SYN_UNITS, "dv/syn/mutants.tsv", "shamisen-syn", "S"),
 }
 
 # fixed operator list, tried in this order on the drawn line
@@ -96,6 +110,46 @@ def candidates(path):
     return out
 
 
+# the proxy's draw also passes over declarations and lines that name only parameters and loop
+# indices, because their faults change no logic or stop the build at elaboration
+DECLARATION = re.compile(r"^\s*\w+(::\w+)?\s*(\[[^\]]*\]\s*)*\w+\s*(\[[^\]]*\]\s*)*;\s*$")
+KEYWORDS = {"if", "else", "begin", "end", "return", "assign"}
+
+
+def elaborated(code):
+    if DECLARATION.match(code):
+        return True
+    code = re.sub(r"\d*'[sS]?[bdhoBDHO]\w+|begin\s*:\s*\w+", " ", code)
+    names = [name for name in re.findall(r"[A-Za-z_]\w*", code) if name not in KEYWORDS and len(name) > 1]
+    return all(name.isupper() for name in names)
+
+
+def logic_lines(path):
+    lines = pathlib.Path(path).read_text().splitlines()
+    stop = next((i for i, l in enumerate(lines) if l.startswith("`ifndef SYNTHESIS")), len(lines))
+    return sum(1 for line in lines[:stop] if line.strip() and not line.strip().startswith("//"))
+
+
+# largest remainder over the units by size. a unit with fewer lines than its quota keeps them all,
+# and the rest is shared again over the other units.
+def apportion(count, sizes, room):
+    kept = {}
+    while True:
+        free = [unit for unit in sizes if unit not in kept]
+        left = count - sum(kept.values())
+        weight = sum(sizes[unit] for unit in free)
+        quota = {unit: left * sizes[unit] / weight for unit in free}
+        short = [unit for unit in free if room[unit] < quota[unit]]
+        if not short:
+            break
+        kept.update({unit: room[unit] for unit in short})
+    share = {unit: int(quota[unit]) for unit in free}
+    ranked = sorted(free, key=lambda unit: share[unit] - quota[unit])
+    for unit in ranked[:left - sum(share.values())]:
+        share[unit] += 1
+    return {**share, **kept}
+
+
 def shuf(items, count, seed):
     source = pathlib.Path("/tmp/shm_mutant_random")
     source.write_bytes(b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(4096)))
@@ -106,7 +160,8 @@ def shuf(items, count, seed):
 
 
 def drawn_lines(table):
-    rows = [line.split("\t") for line in table.read_text().splitlines()[2:] if line.strip()]
+    lines = [line for line in table.read_text().splitlines() if line.strip() and not line.startswith("#")]
+    rows = [line.split("\t") for line in lines[1:]]
     return {(row[1], " ".join(row[5].split())) for row in rows}, max(int(row[0][1:]) for row in rows)
 
 
@@ -126,6 +181,25 @@ def write_rows(handle, rows, first, prefix, units):
         handle.write(f"{prefix}{index:02d}\t{path}\t{number}\t{kind}\t{units[path]}\t{old.strip()}\t{new.strip()}\n")
 
 
+# each class is shared over the units by their lines of logic, and each unit's lines are taken in
+# the order that shuf gives them. a line that reads as the other class is named in --pass-over and
+# the next one is taken.
+def draw_by_size(units, count, seed, passed_over):
+    pool = [c[:4] + (c[4] or bool(DECISION.search(c[2].split("//")[0])),) for unit in units
+            for c in candidates(unit) if not elaborated(c[2].split("//")[0])]
+    sizes = {unit: logic_lines(unit) for unit in units}
+    rows = []
+    for name, is_control, share in (("control", True, count // 2), ("data", False, count - count // 2)):
+        lines = {unit: [c for c in pool if c[0] == unit and c[4] == is_control] for unit in units}
+        room = {unit: len([c for c in lines[unit] if f"{unit}:{c[1]}" not in passed_over]) for unit in units}
+        if sum(room.values()) < share:
+            sys.exit(f"only {sum(room.values())} {name} lines to draw from")
+        for unit, quota in apportion(share, sizes, room).items():
+            order = shuf(lines[unit], len(lines[unit]), f"{seed}:{name}:{unit}") if quota else []
+            rows += [c for c in order if f"{unit}:{c[1]}" not in passed_over][:quota]
+    return sorted(rows, key=lambda c: (not c[4], list(units).index(c[0]), c[1]))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--block", choices=sorted(BLOCKS), default="scan")
@@ -136,6 +210,8 @@ def main():
     parser.add_argument("--control-only", action="store_true")
     parser.add_argument("--data-only", action="store_true")
     parser.add_argument("--files", nargs="*", help="draw from these units only")
+    parser.add_argument("--pass-over", nargs="*", default=[], metavar="FILE:LINE",
+                        help="drawn lines that read as the other class (the proxy's draw only)")
     args = parser.parse_args()
     units, table_path, seed, prefix = BLOCKS[args.block]
     seed = args.seed or seed
@@ -164,10 +240,24 @@ def main():
         print(f"added {len(rows)} faults to {table}")
         return
 
-    control = shuf([c for c in pool if c[4]], args.count // 2, seed + ":control")
-    data = shuf([c for c in pool if not c[4]], args.count - args.count // 2, seed + ":data")
     if table.exists():
         sys.exit(f"{table} exists: a draw is made once, later draws only add rows")
+    if args.block == "syn":
+        rows = draw_by_size(args.files or units, args.count, seed, set(args.pass_over))
+        with table.open("w") as handle:
+            handle.write(f"# deliberate test bugs, each applied to a copy of rtl/ and never to the product. drawn by "
+                         f"draw.py --block syn --seed {seed}: {args.count // 2} control lines (keyword or decision "
+                         f"words) and {args.count - args.count // 2} data lines (neither), each class shared over "
+                         f"the units by their lines of logic (largest remainder) and taken in the order of shuf, "
+                         f"passing over lines that read as the other class: "
+                         f"{' '.join(sorted(args.pass_over)) or 'none'}\n")
+            handle.write("id\tfile\tline\tclass\ttest\told\tnew\n")
+            write_rows(handle, rows, 1, prefix, units)
+        print(f"drew {len(rows)} faults into {table}")
+        return
+
+    control = shuf([c for c in pool if c[4]], args.count // 2, seed + ":control")
+    data = shuf([c for c in pool if not c[4]], args.count - args.count // 2, seed + ":data")
     with table.open("w") as handle:
         handle.write("# deliberate test bugs: each row is applied to a copy of rtl/ and must be caught\n")
         handle.write("id\tfile\tline\tclass\ttest\told\tnew\n")
