@@ -45,6 +45,17 @@ BLOCKS = {
                   for name, runs in {"vol_cms": ["vol_cms_full", "vol_cms_formal"],
                                      "vol_pol": ["vol_pol_full", "vol_pol_formal"]}.items()},
     },
+    "syn": {
+        "table": "dv/syn/mutants.tsv",
+        "waivers": "dv/syn/mutant_waivers.txt",
+        "known": "dv/syn/known_survivors.txt",
+        "work": "build/syn_mutants",
+        "runner": ["dv/syn/run_tests.py", "--jobs", "1"],
+        "testbench": "syn_tb",
+        "units": {name: [(f"syn-unit-record-{run}", f"build/unit/{run}/result.txt") for run in runs]
+                  for name, runs in {"syn_sip": ["syn_sip_full"],
+                                     "syn_flow": ["syn_flow_formal", "syn_flow_full"]}.items()},
+    },
 }
 
 

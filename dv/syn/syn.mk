@@ -31,3 +31,4 @@ syn-test: $(addprefix syn-unit-record-,$(SYN_UNIT_RUNS)) syn-tb
 	  --sim-formal $(abspath $(SYN_BUILD))/syn_tb_formal/Vtb_top \
 	  --out $(abspath $(SYN_BUILD))/syn_tests --jobs $(SYN_JOBS) \
 	  --unit-results $(foreach run,$(SYN_UNIT_RUNS),$(SYN_UNIT_DIR)/$(run)/result.txt)
+include dv/syn/mutants.mk
