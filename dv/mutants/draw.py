@@ -184,9 +184,13 @@ def write_rows(handle, rows, first, prefix, units):
 # each class is shared over the units by their lines of logic, and each unit's lines are taken in
 # the order that shuf gives them. a line that reads as the other class is named in --pass-over and
 # the next one is taken.
-def draw_by_size(units, count, seed, passed_over):
-    pool = [c[:4] + (c[4] or bool(DECISION.search(c[2].split("//")[0])),) for unit in units
+def syn_pool(units):
+    return [c[:4] + (c[4] or bool(DECISION.search(c[2].split("//")[0])),) for unit in units
             for c in candidates(unit) if not elaborated(c[2].split("//")[0])]
+
+
+def draw_by_size(units, count, seed, passed_over):
+    pool = syn_pool(units)
     sizes = {unit: logic_lines(unit) for unit in units}
     rows = []
     for name, is_control, share in (("control", True, count // 2), ("data", False, count - count // 2)):
@@ -211,7 +215,7 @@ def main():
     parser.add_argument("--data-only", action="store_true")
     parser.add_argument("--files", nargs="*", help="draw from these units only")
     parser.add_argument("--pass-over", nargs="*", default=[], metavar="FILE:LINE",
-                        help="drawn lines that read as the other class (the proxy's draw only)")
+                        help="lines that read as the other class, left out of the proxy's draws")
     args = parser.parse_args()
     units, table_path, seed, prefix = BLOCKS[args.block]
     seed = args.seed or seed
@@ -219,6 +223,8 @@ def main():
     if args.files and not set(args.files) <= set(units):
         sys.exit(f"not a unit of the {args.block} block: {' '.join(sorted(set(args.files) - set(units)))}")
     pool = [c for unit in args.files or units for c in candidates(unit)]
+    if args.block == "syn":
+        pool = [c for c in syn_pool(args.files or units) if f"{c[0]}:{c[1]}" not in args.pass_over]
     table = pathlib.Path(args.table or table_path)
 
     # a later draw adds rows on lines not drawn before and never rewrites the table
