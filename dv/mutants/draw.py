@@ -44,15 +44,17 @@ VOL_UNITS = {
     "rtl/shm_vol_top.sv": "top:vol",
 }
 
-# the package holds types and constants only, so it is not drawn
+# the package holds types and constants only, so it is not drawn. every proxy row runs the top-level
+# scenarios, because they kill each row in seconds where a build of the flow table's unit testbench
+# takes minutes.
 SYN_UNITS = {
     "rtl/shm_syn_cfg.sv": "top:syn",
     "rtl/shm_syn_cfg_regs.sv": "top:syn",
     "rtl/shm_syn_class.sv": "top:syn",
-    "rtl/shm_syn_sip.sv": "unit:syn_sip",
-    "rtl/shm_syn_decide.sv": "unit:syn_flow",
-    "rtl/shm_syn_flow_commit.sv": "unit:syn_flow",
-    "rtl/shm_syn_flow.sv": "unit:syn_flow",
+    "rtl/shm_syn_sip.sv": "top:syn",
+    "rtl/shm_syn_decide.sv": "top:syn",
+    "rtl/shm_syn_flow_commit.sv": "top:syn",
+    "rtl/shm_syn_flow.sv": "top:syn",
     "rtl/shm_syn_age.sv": "top:syn",
     "rtl/shm_syn_top.sv": "top:syn",
 }
