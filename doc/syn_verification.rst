@@ -492,11 +492,18 @@ marked formal.
        while each of two flows is OPENING
      - Two spoofed drops, no release
      - SR-06
+   * - ``opening_acks_counted``
+     - Four flows each get a valid ACK and then an ACK with a wrong cookie
+       while OPENING. After a commit puts the service in bypass mode, each
+       gets the wrong ACK again. The failing-cookie and opening-drop
+       counters are read after each group.
+     - Four cookies valid, eight opening drops
+     - Counters, mutant S30
 
-``make syn-test`` on the tree of this document passed every scenario above
-and the three unit runs (55 passed, 0 failed), so
-``dv/syn/known_failures.txt`` lists none. The flood trace took 183 s to
-generate and 49 s to simulate, on a machine shared with other builds.
+The runner of ``make syn-test`` on the tree of this document passed every
+scenario above and the three unit runs (59 passed, 0 failed), so
+``dv/syn/known_failures.txt`` lists none. The flood trace took 190 s to
+generate and 79 s to simulate, on a machine shared with other builds.
 
 State table coverage
 --------------------
@@ -900,6 +907,127 @@ document.
      - 0
      - 43,432
      - 4,863, 4,057, 3,364, 2,933, 2,494, 2,171
+
+Mutants
+-------
+
+The proxy's mutant table ``dv/syn/mutants.tsv`` holds 30 one-line faults.
+They are deliberate test bugs, applied only to copies of the tree and never
+part of the product. They follow the rules of the scan detector's table
+(see Shamisen-SCD verification, Mutants): a line is drawn when it carries an
+operator of the fixed list, its first operator is swapped, the class column
+is set by reading the line, the table was committed before any run, a row
+leaves it only when it does not build or its line is gone, and later draws
+only add rows.
+
+The first draw was made by ``dv/mutants/draw.py --block syn`` with the seed
+``shamisen-syn``. It draws from the proxy's units (``rtl/shm_syn_*.sv``
+except the package, which holds types and constants). Declarations and
+lines that name only parameters and loop indices are left out, because
+their faults either stop the build at elaboration or change no logic. A
+line goes to the control pool when the keyword rule or the list of decision
+words of the data-only draws matches it, and to the data pool otherwise.
+Each pool gives 15 rows, shared over the units in proportion to their lines
+of logic by largest remainder. A unit with fewer lines in a pool than its
+share gives the rest to the other units by the same rule. Within a unit the
+lines are taken in the order that ``shuf`` gives them from the seed. A drawn
+line that reads as the other class is passed over (``--pass-over``) and the
+next line of the same pool is taken. Sixteen lines were passed over, and
+the table's header names them with the seed and the rule, so the draw can be
+repeated from the table alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Change
+   * - S14
+     - Left the table. Its fault selects ``valid_r[0]`` in the stage load of
+       ``shm_syn_top``, which is out of range, and the testbench build stops
+       on the warning.
+   * - S31
+     - Added by ``--add --control-only --count 1 --seed shamisen-syn-2`` with
+       the same pool and passed-over lines. It reads as control.
+
+The table holds 30 rows, 15 control and 15 data, over nine units: five in
+``shm_syn_cfg``, ``shm_syn_flow`` and ``shm_syn_top``, four in
+``shm_syn_decide`` and ``shm_syn_flow_commit``, three in
+``shm_syn_class``, two in ``shm_syn_cfg_regs`` and ``shm_syn_age`` and one
+in ``shm_syn_sip``.
+
+Every row names ``top:syn`` as its test. ``make syn-mutants``
+(``dv/mutants/run.py --block syn``) copies the committed tree once per row
+into ``build/syn_mutants``, applies the fault, builds the formal-size
+testbench split by module at ``-O1`` and runs the formal-size scenarios,
+smallest first, up to the first failure. Only a row that survives them gets
+the full-size build and then every scenario. A row is killed by any
+failing scenario, including an assertion or the cycle watchdog. A build
+error or a wall-clock time-out is no kill. ``dv/syn/mutant_waivers.txt``
+takes at most two rows shown to be equivalent and
+``dv/syn/known_survivors.txt`` takes survivors that stay as known issues.
+Both are empty. ``SYN_MUTANT_ARGS="--only S01 S02"`` runs part of the table.
+
+The draw first gave the rows of ``shm_syn_sip`` the engine's unit testbench
+and those of ``shm_syn_flow``, ``shm_syn_flow_commit`` and
+``shm_syn_decide`` the flow table's unit testbench at both sizes. On a
+shared machine at a load average of about 40, preparing the three unmutated
+unit runs took 1,072 s of wall time, and the first flow row then took
+440 s. The same 13 rows on the top-level scenarios took 264 s of wall time
+together, and a formal-size scenario killed each of them. The test column
+was therefore set to ``top:syn`` for every row before the complete run. The
+unit testbenches stay available to the runner (``unit:syn_sip`` and
+``unit:syn_flow``).
+
+In ``make ci`` the stage ``syn-mutants`` starts after ``syn-test`` and the
+coverage stages, and takes the scenarios that ``syn-test`` generated in
+``build/syn_tests``. It will take them from the proxy's coverage stage once
+that exists.
+
+The complete table was run with ``make syn-mutants
+SYN_MUTANT_ARGS="--stimulus <folder> --jobs 2"`` on scenarios generated
+beforehand, two rows at a time, on the machine described above. All 30
+rows were killed, 24 of them by a formal-size scenario. The run took 499 s
+of wall time and 302 s of processor time (the runner and every process it
+waited for), without the scenario generation, which in ``make ci`` belongs
+to ``syn-test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Killed by
+     - Rows
+   * - ``key_commit``
+     - S03, S04, S05, S06, S09, S10, S11, S20, S22, S28, S29
+   * - ``full_sets``
+     - S01, S02, S12, S17, S18
+   * - ``fuzz_formal_1``
+     - S08, S23, S25, S26
+   * - ``expiry_each_phase``
+     - S07, S31
+   * - ``fin_both_directions``
+     - S21
+   * - ``fuzz_formal_3``
+     - S27
+   * - ``sw_during_init`` (full size)
+     - S13, S24
+   * - ``regmap`` (full size)
+     - S15
+   * - ``slot_wrap`` (full size)
+     - S16
+   * - ``sw_ops`` (full size)
+     - S19
+   * - ``opening_acks_counted`` (full size)
+     - S30
+
+S30 survived every scenario in the first run. It moves the write of the
+mode field in the tail stage of ``shm_syn_top`` out of range, so that field
+keeps its random initial value. The field reaches only the failing-cookie
+counter, which counts an ACK that meets an OPENING entry of a protected
+service, and no scenario read that counter after such an ACK. The scenario
+``opening_acks_counted`` (``dv/syn/model/syn_kills.py``) reads it after four
+such ACKs in protect mode and again after four in bypass mode. A stale mode
+miscounts one of the two groups whatever its value, so the scenario kills
+S30 for any initial state. It passes on the design.
 
 Limits
 ------

@@ -839,7 +839,7 @@ source, and writes the first operator of each line swapped. The first draw
 took 15 lines that a keyword rule called control and 15 others. The table was
 committed before any run. A row leaves it only when it no longer builds or
 its line is gone, and later draws only add rows, on lines not drawn before in
-either block's table (``draw.py --add``).
+any block's table (``draw.py --add``).
 
 The keyword rule only chooses the pool of a draw. The class column is set
 by reading each row's line in its module. A line is control when it decides

@@ -167,7 +167,7 @@ def drawn_lines(table):
     return {(row[1], " ".join(row[5].split())) for row in rows}, max(int(row[0][1:]) for row in rows)
 
 
-# lines drawn in either table, so that a shared module never carries the same fault twice
+# lines drawn in any table, so that a shared module never carries the same fault twice
 def taken_lines():
     taken = set()
     for _, path, _, _ in BLOCKS.values():
