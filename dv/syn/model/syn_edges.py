@@ -234,12 +234,12 @@ def rst_on_opening(b):
 
 
 @generator
-def state_table_edges(b):
+def state_table_edges(b, gap=3):
     """Flag combinations at the edges of every row, FIN flags through a CLOSING entry reached by an RST,
     and the OPENING column of services moved to bypass and to learn mode."""
     services = [{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81}, {"port_lo": 82, "port_hi": 82}]
     start = b.setup(services=services)
-    s = Script(b, start)
+    s = Script(b, start, gap)
 
     # no live entry, protect
     none = b.connection("none", start)
@@ -273,7 +273,7 @@ def state_table_edges(b):
     # OPEN: FIN without ACK and SYN-ACK inbound are the other row, an outbound SYN with FIN sets its flag
     flow = b.connection("flow", start)
     isn, cookie, server_isn = handshake(b, flow)
-    s.send(b.packet(flow, ACK, isn + 1, cookie + 1), "cookie valid")
+    s.send(b.packet(flow, ACK | FIN, isn + 1, cookie + 1), "cookie valid")
     s.send(b.packet(flow, SYN | ACK, server_isn, isn + 1, inbound=False), "established", inside=True)
     s.send(b.packet(flow, FIN, isn + 1), "tracked")
     s.send(b.packet(flow, SYN | ACK, isn + 1, cookie + 1), "tracked")
@@ -346,6 +346,8 @@ def state_table_edges(b):
         failed = [v for _, item, v in verdicts(result) if REASONS[v["reason"]] == "opening"
                   and item.info.row == 1 and item.info.mode == MODE_PROTECT]
         expect(not failed, "an opening verdict in protect mode among the moved services")
+        inserts = records(result, REC_INSERT)
+        expect(all((r["state"] >> 3) & 3 == 0 for r in inserts), "an insert record with a FIN flag")
     b.check(check)
 
 
@@ -900,6 +902,8 @@ def port_classes(b):
         {"prefix": 0x0A05_0000, "port_lo": 5000, "port_hi": 4000},
         {"ipv4": False, "prefix": v6_exact, "prefix_len": 128, "port_lo": 80, "port_hi": 80},
         {"ipv4": False, "prefix": 0, "prefix_len": 0, "port_lo": 7, "port_hi": 7, "mss": 0xFFFF, "wscale": 14},
+        {"prefix": 0xDEAD_BEEF << 32 | 0x0A06_FFFF, "port_lo": 0, "port_hi": 0xFFFF},
+        {"ipv4": False, "prefix": V6_NET | 0x7FFF << 64, "prefix_len": 33, "port_lo": 443, "port_hi": 443},
     ]
     start = b.setup(services=services, inside=0xFFFE, PORT_CLASS1=1, PORT_CLASS7=1 << 31)
     s = Script(b, start)
@@ -950,6 +954,12 @@ def port_classes(b):
     inbound(server, 80, "cookie sent", 0, junk=b.rng.getrandbits(128))
     inbound(server, 80, "unprotected", port=1)
     inbound(0x0A09_0909, 9, "unprotected", port=255)
+    inbound(0x0A06_0001, 0, "cookie sent", 10)
+    inbound(0x0A06_FFFF, 0xFFFF, "cookie sent", 10)
+    inbound(0x0A07_0001, 0, "unprotected")
+    inbound(V6_NET | 1 << 94 | 5, 8443, "unprotected", ipv4=False, src=0x2A00 << 112 | 5)
+    inbound(V6_NET | 0x7FFF << 64, 443, "untracked", 2, ipv4=False, src=0x2A00 << 112 | 6)
+    spoof(V6_NET | 1 << 94 | 5, 443, 300, "spoofed", 2, ipv4=False)
 
     # port 1 moves outside with a commit, so its outbound header becomes spoofed
     b.write("PORT_CLASS0", 0xFFFC, s.at)
@@ -959,7 +969,8 @@ def port_classes(b):
 
     expected = s.expected
     b.reads(["CNT_DROP_SPOOFED", "CNT_HEADERS"], s.at + 40)
-    expect_contract(b, advertise={0: (1460, 7), 5: (9000, 0), 6: (1460, 7), 8: (1460, 7), 9: (0xFFFF, 14)})
+    expect_contract(b, advertise={0: (1460, 7), 5: (9000, 0), 6: (1460, 7), 8: (1460, 7), 9: (0xFFFF, 14),
+                                  10: (1460, 7)})
 
     def check(result):
         seen = [(REASONS[v["reason"]], v["service"]) for _, _, v in verdicts(result)]
@@ -1182,4 +1193,91 @@ def grace_commits(b, grace_ms=150):
         expect(not [p for p in passes if p <= applied[2]], "a grace pass with a grace time of zero")
         expect(any(applied[2] + grace_ms + 5 < p < applied[6] for p in passes), "the restart did not extend")
         expect(not [p for p in passes if applied[5] + grace_ms + 2 < p <= applied[6]], "the grace period ran on")
+    b.check(check)
+
+
+@generator
+def sw_op_distances(b, distances=(1, 2, 3, 4, 5, 6, 20, 21, 22)):
+    """A software rewrite of a live flow followed by a header of that flow at each short distance, and a
+    header that moves a flow to CLOSING followed by a software read at each distance. The op is pending
+    from the cycle after its command and takes the first cycle without a header."""
+    start = b.setup()
+    s = Script(b, start)
+    flows = {}
+    for distance in distances:
+        for kind in ("rewrite", "read"):
+            conn = b.connection(f"{kind}{distance}", start)
+            isn, cookie, server_isn = handshake(b, conn)
+            s.send(b.packet(conn, ACK, isn + 1, cookie + 1), "cookie valid", gap=1)
+            s.send(b.packet(conn, SYN | ACK, server_isn, isn + 1, inbound=False), "established", inside=True, gap=1)
+            flows[kind, distance] = (conn, isn, cookie, server_isn)
+    at = s.at + 30
+    offsets = []
+    for distance in distances:
+        conn, isn, cookie, _ = flows["rewrite", distance]
+        offset = b.rng.getrandbits(32)
+        command = sw_op(b, 1, raw_tuple(conn), at, value=offset)
+        b.raw(command + 1 + distance, b.packet(conn, ACK | PSH, isn + 1, cookie + 1))
+        offsets.append(offset)
+        conn, isn, cookie, _ = flows["read", distance]
+        command = sw_op(b, 3, raw_tuple(conn), command + distance + 30, command_at=None)
+        b.raw(command + 1 - distance, b.packet(conn, RST, isn + 1))
+        op_results(b, command + 26)
+        at = command + 40
+
+    # a learned insert ignores the offset register
+    conn, isn, cookie, _ = flows["rewrite", distances[0]]
+    command = sw_op(b, 1, raw_tuple(conn), at, value=0x5555_AAAA, learned=True)
+    b.raw(command + 2, b.packet(conn, ACK | PSH, isn + 1, cookie + 1))
+    command = sw_op(b, 3, raw_tuple(conn), command + 30)
+    op_results(b, command + 26)
+    expect_contract(b)
+
+    def check(result):
+        forwarded = [v["value"] for _, item, v in verdicts(result) if v["action"] == ACT_FORWARD
+                     and item.cycle > s.at and v["row"] == 1]
+        expect(forwarded == offsets, f"offsets after the rewrites {forwarded}")
+        phases = [op["phase"] for op in op_fields(result)]
+        expect(phases == [2] * len(distances) + [1], f"phases read {phases}")
+        expect(read_values(result, "OP_RES_VALUE")[-1] == 0, "a learned insert kept the offset")
+        expect(reasons_of(result)[-1] == "tracked" and verdicts(result)[-1][2]["action"] == ACT_PASS,
+               "the header after the learned insert")
+    b.check(check)
+
+
+@generator
+def ctrl_while_pending(b):
+    """CTRL writes while a configuration commit waits for the other bank: a second commit and a commit
+    with a clear are refused whole, a clear alone and a key commit are taken, and a sticky clear in the
+    cycle of a time step keeps the flag."""
+    start = b.setup(SCAN_INTERVAL=4)
+    for index in range(200):
+        conn = Connection("syn", b.rng.getrandbits(32), SERVER_NET | 2, b.rng.randrange(1024, 65536), 80)
+        b.raw(start + index, b.packet(conn, SYN, b.rng.getrandbits(32), mss=1460))
+    at = start + 40
+    b.write("SVC_ADVERTISE0", 7 << 16 | 1000, at)
+    first = b.commit(at)
+    b.write("SVC_ADVERTISE0", 7 << 16 | 1001, first)
+    plan = [(1, 0), (1, 2), (5, 2), (4, 0), (2, 0)]
+    for data, _ in plan:
+        b.write("CTRL", data, first)
+    for offset in range(0, 40, 2):
+        b.read("STATUS", first + offset)
+
+    step = first + 60
+    b.time(step, TIME_BASE_NS + step * 1_000_000 + 5_000_000, 1_000_000)
+    b.write("STICKY", 2, step)
+    b.reads(["STICKY", "CNT_TIME_STEP"], step + 3)
+    b.write("STICKY", 2, step + 10)
+    b.reads(["STICKY", "CNT_TIME_STEP"], step + 13)
+    expect_contract(b, advertise={})
+
+    def check(result):
+        responses = [entry[2] for entry in result.axi if entry[0] == "B"]
+        wanted = [resp for _, resp in plan]
+        expect(responses[-(len(plan) + 2):-2] == wanted, f"CTRL responses {responses[-(len(plan) + 2):]}")
+        expect(len(result.trace["clear"]) == 1, f"clear requests {result.trace['clear']}")
+        expect([ok for _, ok in result.trace["key"]][-1] is False, "a key commit with a commit pending")
+        sticky = read_values(result, "STICKY")
+        expect(sticky[-2] & 2 and not sticky[-1] & 2, f"sticky reads {sticky}")
     b.check(check)
