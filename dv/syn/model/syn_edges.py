@@ -826,8 +826,10 @@ def event_loss_edges(b):
     """The event FIFO with the collector stalled: exactly full loses nothing, the next record is lost, a
     record in the one cycle with ready high is lost because the leaving one makes no room, an item's
     second record is lost when one entry is free, and a sticky clear in the cycle of a loss keeps the
-    flag."""
-    start = b.setup(HANDSHAKE_MS=30, SCAN_INTERVAL=2048)
+    flag. Records lost at the FIFO still count in the counters of their kind, and a software op waits
+    for room."""
+    start = b.setup(services=[{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81}], HANDSHAKE_MS=30,
+                    SCAN_INTERVAL=2048)
     b.ready(start, event=0)
     at = start + 5
     inserts = []
@@ -869,18 +871,28 @@ def event_loss_edges(b):
     b.ready(split + 21, event=0)
     b.raw(split, b.packet(reuse, ACK, reuse_isn + 1, reuse_cookie + 1))
     b.reads(["CNT_EVT_LOSS", "STICKY", "CNT_RELEASE5"], split + 30)
+
+    # a learned insert lost whole, and a software op held back by the room rule
+    learner = b.connection("learner", start)
+    learner.server_port = 81
+    learned_at = split + 50
+    b.raw(learned_at, b.packet(learner, ACK, 1, 2, inbound=False), inside=True)
+    command = sw_op(b, 3, raw_tuple(learner), split + 60)
+    b.reads(["OP_STATUS", "CNT_LEARNED", "CNT_EVT_LOSS"], command + 40)
     b.ready(split + 200, event=1)
-    b.reads(["CNT_EVT_LOSS", "STICKY", "CNT_SCAN_WAIT"], split + 300)
+    b.reads(["CNT_EVT_LOSS", "STICKY", "CNT_SCAN_WAIT", "CNT_LEARNED", "OP_STATUS"], split + 300)
     expect_contract(b)
 
     def check(result):
         lost = [(cycle, (value & 0xF, (value >> 4) & 0xF)) for cycle, value in result.lost]
         wanted = [(lost_first + 21, (REC_INSERT, 0)), (lone + 21, (REC_INSERT, 0)), (clear_at + 21, (REC_INSERT, 0)),
-                  (split + 21, (REC_INSERT, 0))]
+                  (split + 21, (REC_INSERT, 0)), (learned_at + 21, (REC_INSERT, 1))]
         expect(lost == wanted, f"lost records {lost}")
         sticky = read_values(result, "STICKY")
         expect(sticky[:2] == [0, 1] and sticky[2] & 1 and not sticky[3] & 1, f"sticky reads {sticky}")
-        expect(reasons_of(result)[-1] == "cookie valid", "the reusing ACK")
+        expect(reasons_of(result)[-2:] == ["cookie valid", "learned"], "the reusing ACK and the learning header")
+        expect(result.trace["sw"][-1] > split + 200, "the software op did not wait for room")
+        expect(read_values(result, "CNT_LEARNED") == [1, 1], "a lost learned insert is not counted")
     b.check(check)
 
 
@@ -1280,4 +1292,33 @@ def ctrl_while_pending(b):
         expect([ok for _, ok in result.trace["key"]][-1] is False, "a key commit with a commit pending")
         sticky = read_values(result, "STICKY")
         expect(sticky[-2] & 2 and not sticky[-1] & 2, f"sticky reads {sticky}")
+    b.check(check)
+
+
+@generator
+def first_millisecond(b):
+    """Refusals in millisecond 0 after reset, with a slow bus: the first overflow record is written even
+    though no earlier millisecond has had one, and the refusals behind it in that millisecond write
+    none."""
+    start = b.setup(services=[{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81}], inc=2_000,
+                    SCAN_INTERVAL=2048)
+    at = start
+    for index in range(b.prof.entries + 3):
+        conn = b.connection(f"f{index}", start)
+        isn, cookie, _ = handshake(b, conn)
+        b.raw(at, b.packet(conn, ACK, isn + 1, cookie + 1))
+        at += 1
+    learner = b.connection("learner", start)
+    learner.server_port = 81
+    b.raw(at + 2, b.packet(learner, ACK, 1, 2, inbound=False), inside=True)
+    command = sw_op(b, 1, raw_tuple(b.connection("soft", start)), at + 4, value=3)
+    op_results(b, command + 26)
+    b.reads(["MS_NOW", "CNT_REFUSED", "CNT_DROP_TABLE_FULL"], command + 40)
+    expect_contract(b)
+
+    def check(result):
+        refused = [item for item in result.items if item.outcome is not None and item.outcome.refused]
+        expect(len(refused) == 5 and {item.ms for item in refused} == {0}, "refusals in millisecond 0")
+        overflows = records(result, REC_OVERFLOW)
+        expect(len(overflows) == 1 and overflows[0]["ms"] == 0, f"overflow records {overflows}")
     b.check(check)
