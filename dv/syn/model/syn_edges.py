@@ -684,6 +684,12 @@ def sw_ops_phases(b):
     s.sw(3, conn)
     expected.append((0, "passthru"))
 
+    # an IPv4 op ignores the upper words of the address registers
+    conn = make("upper", "open")
+    junk = 0xABCD << 96 | 0x1234 << 64 | 0x5555 << 32
+    s.sw(3, conn, tup=(conn.client_addr | junk, conn.server_addr | junk, conn.client_port, conn.server_port))
+    expected.append((0, "open"))
+
     # an expired entry is not found by a read or a delete
     b.write("IDLE_MS", 20, s.at)
     s.at = b.commit(s.at) + 30
@@ -916,6 +922,8 @@ def port_classes(b):
         {"ipv4": False, "prefix": 0, "prefix_len": 0, "port_lo": 7, "port_hi": 7, "mss": 0xFFFF, "wscale": 14},
         {"prefix": 0xDEAD_BEEF << 32 | 0x0A06_FFFF, "port_lo": 0, "port_hi": 0xFFFF},
         {"ipv4": False, "prefix": V6_NET | 0x7FFF << 64, "prefix_len": 33, "port_lo": 443, "port_hi": 443},
+        None, None, None,
+        {"prefix": 0x0A08_0000, "port_lo": 8080, "port_hi": 8080, "mss": 1200, "wscale": 3},
     ]
     start = b.setup(services=services, inside=0xFFFE, PORT_CLASS1=1, PORT_CLASS7=1 << 31)
     s = Script(b, start)
@@ -972,6 +980,8 @@ def port_classes(b):
     inbound(V6_NET | 1 << 94 | 5, 8443, "unprotected", ipv4=False, src=0x2A00 << 112 | 5)
     inbound(V6_NET | 0x7FFF << 64, 443, "untracked", 2, ipv4=False, src=0x2A00 << 112 | 6)
     spoof(V6_NET | 1 << 94 | 5, 443, 300, "spoofed", 2, ipv4=False)
+    inbound(0x0A08_0001, 8080, "cookie sent", 15)
+    spoof(0x0A08_0001, 8080, 300, "spoofed", 15)
 
     # port 1 moves outside with a commit, so its outbound header becomes spoofed
     b.write("PORT_CLASS0", 0xFFFC, s.at)
@@ -982,7 +992,7 @@ def port_classes(b):
     expected = s.expected
     b.reads(["CNT_DROP_SPOOFED", "CNT_HEADERS"], s.at + 40)
     expect_contract(b, advertise={0: (1460, 7), 5: (9000, 0), 6: (1460, 7), 8: (1460, 7), 9: (0xFFFF, 14),
-                                  10: (1460, 7)})
+                                  10: (1460, 7), 15: (1200, 3)})
 
     def check(result):
         seen = [(REASONS[v["reason"]], v["service"]) for _, _, v in verdicts(result)]
@@ -1166,7 +1176,8 @@ def reset_edges(b):
 def grace_commits(b, grace_ms=150):
     """Which commits start or restart the grace period: into protect mode, a port range or prefix length
     change of a protect service and enabling a disabled protect service do, an advertised option, a learn
-    service, the grace time alone and a zero grace time do not."""
+    service, the grace time alone and a zero grace time do not. The last three rows are the model's
+    reading of a changed prefix and of a disabled service put into protect mode."""
     services = [{"mode": MODE_BYPASS}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81},
                 {"enable": False, "port_lo": 82, "port_hi": 82}]
     start = b.setup(services=services, grace_ms=0)
@@ -1180,13 +1191,16 @@ def grace_commits(b, grace_ms=150):
         (480, [("SVC_CTRL0", service_words(prefix_len=17)[0])], True),
         (560, [("SVC_CTRL0", service_words(mode=MODE_BYPASS, prefix_len=17)[0])], False),
         (640, [("SVC_CTRL0", service_words(prefix_len=17)[0])], True),
+        (820, [("SVC_PREFIX1_0", 0x1234)], True),
+        (1000, [("SVC_CTRL3", service_words(enable=False, port_lo=83, port_hi=83)[0])], True),
+        (1180, [("SVC_PREFIX0_0", SERVER_NET | 0x77)], True),
     ]
     commits = []
     for offset, writes, starts in plan:
         for reg, value in writes:
             b.write(reg, value, start + offset)
         commits.append(b.commit(start + offset))
-    span = 800
+    span = 1300
     for index in range(span):
         conn = Connection("ack", b.rng.getrandbits(32), SERVER_NET | b.rng.randrange(2, 256),
                           b.rng.randrange(1024, 65536), 80)
