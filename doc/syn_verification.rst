@@ -93,6 +93,20 @@ Where the documents leave a choice open, the model takes these readings.
        PASSTHRU column that handles the header
    * - Clear during a clear pass
      - Requests one further pass, which starts at the next pass boundary
+   * - Grace start
+     - A commit starts the grace period when the mode field of any service
+       becomes protect, also of a disabled service, and when any bit of the
+       prefix registers of a service in protect mode changes, also a bit
+       past the prefix length or above bit 31 of an IPv4 prefix
+   * - Records lost at the event FIFO
+     - ``CNT_LEARNED`` and ``CNT_RELEASE`` c count the records an item makes,
+       also those lost at the FIFO. A lost overflow record counts as written
+       for its millisecond (no scenario runs this case).
+   * - Software op of an IPv4 flow
+     - Bits 127:32 of the operand addresses are ignored, as in the descriptor
+   * - Key commit with a configuration commit
+     - A ``CTRL`` write with bits 0 and 1 decides the key before the commit
+       is pending, so the key is accepted when the other conditions hold
 
 SipHash self-check
 ------------------
@@ -492,6 +506,120 @@ marked formal.
        while each of two flows is OPENING
      - Two spoofed drops, no release
      - SR-06
+   * - ``rst_on_opening``
+     - An inbound RST with the exact tuple on OPENING entries, followed by
+       the client's retransmitted ACK, or by the server's SYN-ACK and then
+       the client's first segment. RSTs at distance 1, the server's RST on
+       OPENING, and an OPENING entry of a service moved to bypass mode.
+     - The reason of every header, records insert, release and insert
+       again, the offset against the reinserted cookie, RESET value
+     - State table, OPENING
+   * - ``state_table_edges``, ``state_table_back_to_back``
+     - Flag combinations at the edge of every row (SYN with FIN, SYN with
+       ACK inbound, RST with SYN or ACK, no flags, FIN without ACK), FIN
+       flags through a CLOSING entry reached by an RST, and every row on
+       OPENING entries of services moved to bypass and to learn mode. Headers
+       3 cycles apart, then in consecutive cycles.
+     - The reason of every header, the entry after each step by a software
+       read, no FIN flag in an insert record
+     - State table, SR-02
+   * - ``expiry_edges``
+     - Headers 1 ms before and at the expiry of OPENING, OPEN and CLOSING
+       entries, and with 53 and 52 ms left of a 60 ms timeout
+     - Open again, then an insert that reuses the expired way, refresh at
+       52 ms left only
+     - Liveness, refresh rule
+   * - ``opening_slots``
+     - An OPENING entry across the first slot boundary: the previous slot's
+       cookie, a new SYN and its cookie, a failing cookie
+     - Stored cookie and expiry after each, offset against the stored one
+     - SR-07, cookies
+   * - ``regmap_edges``
+     - Reads of every register after reset and of unmapped gaps, writes at
+       both sides of every range, partial strobes, read-only and unmapped
+       writes, and a read in the cycle of a write to the same register
+     - Every response and every reset value
+     - Register map
+   * - ``key_commit_edges`` (formal)
+     - Key commits with a service in learn mode, a disabled service in
+       protect mode, a valid expired entry and then a clear, together with
+       a configuration commit, and the key change procedure while flows
+       send
+     - Refused, accepted, refused, accepted, accepted. Old flows dropped and
+       new cookies valid after the change.
+     - Key commit
+   * - ``sw_ops_phases``
+     - Read, insert and delete on entries in every phase, reads and deletes
+       of absent and expired flows, a learned insert over a proxied entry
+     - Result and entry fields of every op, releases by software only
+     - Software ops
+   * - ``sw_op_distances``
+     - Software rewrites of live flows with a header of the flow 1 to 6 and
+       20 to 22 cycles behind the op, and RSTs that many cycles ahead of a
+       software read
+     - The new offset in every FORWARD, CLOSING in every read
+     - Software ops against traffic
+   * - ``refusals`` (formal)
+     - All candidate sets full, then refused cookies in every cycle for
+       three milliseconds, an IPv6 cookie, a learning header and refused
+       software inserts
+     - One overflow record per millisecond with a refusal, values and family
+       bits of the records
+     - Overflow records
+   * - ``first_millisecond`` (formal)
+     - Refused cookies, a learning header and a software insert in
+       millisecond 0 after reset
+     - One overflow record, with millisecond 0
+     - Overflow records
+   * - ``clear_in_traffic`` (formal)
+     - A clear requested while headers of eight flows take 80% of the cycles
+     - One clear pass, releases by the clear
+     - Clear
+   * - ``event_loss_edges``
+     - The collector stalled with the FIFO exactly full, one more record, a
+       record in a single cycle of ready, a sticky clear in the cycle of a
+       loss, an item whose second record finds no room, a lost learned
+       insert and a software op waiting for room
+     - The lost records, sticky reads, counters of lost records
+     - Event FIFO, room rule
+   * - ``port_classes``
+     - Class bits of ports 0, 1, 32, 33, 254, 255, outside ports 256 and
+       65535, spoofed sources of services in every mode, services at the
+       limits of prefix length (0, 24, 32, 33, 128), port range (inclusive
+       ends, empty range, full range), family and index (0 to 15), prefix
+       bits past the length, and a class change by a commit
+     - Reason and service of every header
+     - Classification, SR-06
+   * - ``option_edges``
+     - A non-ascending MSS table, MSS values at and around its entries,
+       window scales up to 15, options on the ACK, and an MSS table commit
+       between a SYN and its ACK
+     - MSS index of every cookie, the committed entry in the OPEN
+     - Cookie option encoding
+   * - ``mapped_tuples``
+     - One flow through IPv4 headers and IPv6 headers with the IPv4-mapped
+       addresses, and an IPv6 flow whose client has the same low 32 bits
+     - Equal cookies, the shared entry, software ops of both families
+     - Tuples
+   * - ``reset_edges`` (formal), ``reset_edges_full``
+     - A one-cycle reset with a software op busy, a commit pending, a clear
+       requested, the grace period running and both output streams stalled,
+       a read, an op command and a header in the first cycle after it, and
+       a reset during the sweep that follows a second one
+     - Reset values, the op and headers taken only after the sweep, cookies
+       under key zero
+     - Reset
+   * - ``grace_commits``
+     - Twelve commits while failing ACKs arrive in every cycle
+     - The commits that start or restart the grace period, and when it
+       ends
+     - Grace period
+   * - ``ctrl_while_pending``
+     - ``CTRL`` writes while a commit waits for the other bank, and a
+       ``STICKY`` clear in the cycle of a time step
+     - Commit and commit with clear refused, clear and key commit taken
+       (the key refused), the time step flag kept
+     - Bank commit, sticky flags
 
 ``make syn-test`` on the tree of this document passed every scenario above
 and the three unit runs (55 passed, 0 failed), so
@@ -580,6 +708,9 @@ random and fuzz groups reach most cells as well.
      - OPEN and PASSTHRU with FIN handling, CLOSING, CLOSING by an RST
      - ``connection``, ``rst_each_phase``; ``fin_both_directions``;
        ``spoofed_rst_and_syn``
+   * - every row
+     - OPENING of a service in bypass or learn mode
+     - ``state_table_edges``, ``state_table_back_to_back``
 
 Target traces
 -------------
@@ -933,6 +1064,9 @@ written. The specification allows them, and the scenarios avoid them.
   2,000 ms.
 * An inbound RST of the exact tuple releases an OPENING entry, so a spoofed
   RST can cancel a handshake in progress. The client's next segment, with
-  the same cookie, opens the flow again while the cookie is valid. No
-  scenario runs this case, and ``random_mix`` keeps its spoofed headers off
-  the exact tuples of its connections for that reason.
+  the same cookie, opens the flow again while the cookie is valid.
+  ``rst_on_opening`` runs this with scripted headers. A server's SYN-ACK
+  that arrives before that segment finds no entry and passes to the client
+  untranslated, which the endpoint models count as an error, so no
+  closed-loop scenario runs it, and ``random_mix`` keeps its spoofed headers
+  off the exact tuples of its connections.
