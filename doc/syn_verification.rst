@@ -531,9 +531,11 @@ marked formal.
      - Liveness, refresh rule
    * - ``opening_slots``
      - An OPENING entry across the first slot boundary: the previous slot's
-       cookie, a new SYN and its cookie, a failing cookie
-     - Stored cookie and expiry after each, offset against the stored one
-     - SR-07, cookies
+       cookie, a new SYN and its cookie, a failing cookie. Then a slot
+       length committed in the cycle of the next advance.
+     - Stored cookie and expiry after each, offset against the stored one,
+       the new length from the advance after the commit
+     - SR-07, cookies, slots
    * - ``regmap_edges``
      - Reads of every register after reset and of unmapped gaps, writes at
        both sides of every range, partial strobes, read-only and unmapped

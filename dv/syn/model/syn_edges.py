@@ -448,6 +448,12 @@ def opening_slots(b):
     s.close()
     expect_contract(b)
 
+    # a slot length committed in the cycle of the next advance applies from the advance after it
+    b.write("SLOT_SEC", 3, first + 997)
+    commit = b.commit(first + 999)
+    for offset in (2, 1002, 1998, 2002, 4002):
+        b.read("SLOT_NOW", commit + offset)
+
     def check(result):
         values = read_values(result, "OP_RES_VALUE")
         expiries = read_values(result, "OP_RES_EXPIRY")
@@ -455,6 +461,9 @@ def opening_slots(b):
         expect(expiries[0] == expiries[1] and expiries[2] != expiries[1], f"expiries {expiries}")
         last = [v for _, _, v in verdicts(result)][-1]
         expect(last["value"] == (server_isn - cookie) & M32, "the offset is not taken against the stored cookie")
+        slots = result.trace["slot"]
+        expect(result.trace["commit"][-1] == slots[1], "the commit did not apply in the cycle of the advance")
+        expect(slots[2] - slots[1] == 1000 and slots[3] - slots[2] == 3000, f"slot advances {slots}")
     b.check(check)
 
 
