@@ -234,9 +234,10 @@ def rst_on_opening(b):
 
 
 @generator
-def state_table_edges(b, gap=3):
+def state_table_edges(b, gap=3, tail=0):
     """Flag combinations at the edges of every row, FIN flags through a CLOSING entry reached by an RST,
-    and the OPENING column of services moved to bypass and to learn mode."""
+    and the OPENING column of services moved to bypass and to learn mode. A tail of random headers
+    follows with every flag byte, ingress ports at the class edges and short timeouts."""
     services = [{}, {"mode": MODE_LEARN, "port_lo": 81, "port_hi": 81}, {"port_lo": 82, "port_hi": 82}]
     start = b.setup(services=services)
     s = Script(b, start, gap)
@@ -335,6 +336,10 @@ def state_table_edges(b, gap=3):
             else:
                 s.send(b.packet(conn, ACK, server_o + 1, isn_o + 1, inbound=False), "opening", inside=True)
     b.reads(["CNT_DROP_OPENING", "CNT_COOKIES_FAILED", "CNT_COOKIES_VALID", "OCCUPANCY"], s.at + 40)
+    tail_start = s.at
+    if tail:
+        random_tail(b, s, tail, [value for key, value in opening.items() if key[1] == 80] + [
+            (learned, 1, 2, 1), (flow, isn, cookie, server_isn), (other, isn2, cookie2, server_isn2)])
     s.close()
     expect_contract(b, advertise={0: (1460, 7), 2: (1460, 7)})
 
@@ -342,13 +347,42 @@ def state_table_edges(b, gap=3):
         phases = [(op["learned"], op["phase"], op["fin_in"], op["fin_out"]) for op in op_fields(result)]
         wanted = [(1, 1, 0, 0), (1, 1, 0, 1), (1, 2, 1, 1), (0, 1, 0, 0), (0, 2, 1, 0), (0, 2, 1, 0),
                   (0, 2, 1, 1), (0, 2, 1, 1), (0, 1, 0, 0)]
-        expect(phases == wanted, f"entries read {phases}")
+        expect(phases[:len(wanted)] == wanted, f"entries read {phases}")
         failed = [v for _, item, v in verdicts(result) if REASONS[v["reason"]] == "opening"
-                  and item.info.row == 1 and item.info.mode == MODE_PROTECT]
+                  and item.info.row == 1 and item.info.mode == MODE_PROTECT and item.cycle < tail_start]
         expect(not failed, "an opening verdict in protect mode among the moved services")
         inserts = records(result, REC_INSERT)
         expect(all((r["state"] >> 3) & 3 == 0 for r in inserts), "an insert record with a FIN flag")
     b.check(check)
+
+
+def random_tail(b, s, count, flows):
+    """Random headers of the given flows: any flag byte, sequence and acknowledgement numbers near the
+    flow's own, ingress ports on both sides of the class edges, junk in the ignored bits and random
+    options, with short timeouts and scan ops."""
+    rng = b.rng
+    for name, value in (("HANDSHAKE_MS", 40), ("IDLE_MS", 60), ("CLOSE_MS", 30), ("SCAN_INTERVAL", 4)):
+        b.write(name, value, s.at)
+    b.write("SVC_CTRL0", service_words()[0], s.at)
+    s.at = b.commit(s.at) + 30
+    inside_ports = (0, 4, 15)
+    outside_ports = (16, 255, 256, 300, 0xFFFF)
+    for index in range(count):
+        conn, isn, cookie, server_isn = rng.choice(flows)
+        outbound = rng.random() < 0.4
+        flags = rng.getrandbits(8)
+        if outbound:
+            seq, ack = server_isn + rng.choice([0, 1, rng.randrange(5000)]), isn + 1
+        else:
+            seq, ack = isn + rng.choice([0, 1]), cookie + rng.choice([1, 1, 2, rng.randrange(5000)])
+        packet = b.packet(conn, flags, seq, ack, inbound=not outbound, mss=rng.choice([None, 536, 1460, 0xFFFF]),
+                          wscale=rng.choice([None, 0, 14, 15]), sack_ok=rng.random() < 0.5)
+        port = rng.choice(inside_ports if outbound else outside_ports)
+        if rng.random() < 0.05:
+            port = rng.choice(outside_ports if outbound else inside_ports)
+        s.send(packet, None, port=port, junk=rng.getrandbits(128), gap=1 if rng.random() < 0.85 else 2)
+        if index % 400 == 399:
+            s.sw(3, conn)
 
 
 @generator
