@@ -230,6 +230,9 @@ def rst_on_opening(b):
         expect(by_cycle[synack_at]["value"] == (server_isn - cookie) & M32, "offset after the reopen")
         reset = [v for _, _, v in verdicts(result) if v["action"] == ACT_RESET]
         expect([v["value"] for v in reset] == [(cookie4 + 1) & M32], "RESET value")
+        counts = [read_values(result, name) for name in ("CNT_DROP_CLIENT_RESET", "CNT_RELEASE3", "CNT_RELEASE4",
+                                                         "CNT_DROP_NO_FLOW", "OCCUPANCY")]
+        expect(counts == [[4], [4], [1], [1], [3]], f"counters {counts}")
     b.check(check)
 
 
@@ -489,6 +492,9 @@ def opening_slots(b):
         b.read("SLOT_NOW", commit + offset)
 
     def check(result):
+        counts = [read_values(result, name) for name in ("CNT_COOKIES_VALID", "CNT_COOKIES_FAILED",
+                                                         "CNT_DROP_OPENING", "CNT_OPENED")]
+        expect(counts == [[4], [1], [1], [4]], f"counters {counts}")
         values = read_values(result, "OP_RES_VALUE")
         expiries = read_values(result, "OP_RES_EXPIRY")
         expect(values == [cookie, cookie, second], f"stored cookies {values}")
@@ -821,6 +827,9 @@ def refusals(b):
         expect(len(v6_records) == 1 and v6_records[0]["state"] == 0, "the IPv6 overflow record")
         results = [op["result"] for op in op_fields(result)]
         expect(results == [3, 3, 3], f"op results {results}")
+        counts = [read_values(result, name) for name in ("CNT_REFUSED", "CNT_DROP_TABLE_FULL", "CNT_COOKIES_VALID",
+                                                         "OCCUPANCY")]
+        expect(counts == [[35], [31], [39], [8]], f"counters {counts}")
     b.check(check)
 
 
