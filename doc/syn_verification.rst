@@ -104,6 +104,10 @@ Where the documents leave a choice open, the model takes these readings.
        for its millisecond (no scenario runs this case).
    * - Software op of an IPv4 flow
      - Bits 127:32 of the operand addresses are ignored, as in the descriptor
+   * - IPv4 bit of a record
+     - Taken from the family of the header or op, so an insert by an IPv6
+       header with IPv4-mapped addresses has bit 6 clear although its tuple
+       equals that of the IPv4 flow
    * - Key commit with a configuration commit
      - A ``CTRL`` write with bits 0 and 1 decides the key before the commit
        is pending, so the key is accepted when the other conditions hold
