@@ -1054,6 +1054,8 @@ These are left open by the current scenarios.
 * The endpoint models send no data on the handshake ACK and keep a fixed
   window, so the consumed data of an OPEN is only the first segment that a
   client sends before the server has answered.
+* No scenario makes a counter wrap, which takes 2^16 events at the formal
+  size, and none loses an overflow record at the event FIFO.
 
 Three consequences of the state table came up while the scenarios were
 written. The specification allows them, and the scenarios avoid them.
