@@ -750,6 +750,17 @@ def sw_ops_phases(b):
     expected.append((1, None))
     s.sw(2, conn)
     expected.append((1, None))
+
+    # while an op runs, OP_STATUS shows busy with the fields of the op before it
+    conn = make("busy", "closing")
+    s.sw(3, conn)
+    expected.append((0, "closing"))
+    command = sw_op(b, 2, raw_tuple(b.connection("absent", start)), s.at)
+    busy_read = b.read("OP_STATUS", command + 1)
+    expected.append((0, "closing"))
+    op_results(b, command + 26)
+    expected.append((1, None))
+    s.at = command + 32
     b.reads(["OCCUPANCY", "CNT_RELEASE7", "CNT_REFUSED"], s.at + 10)
     s.close()
     expect_contract(b)
@@ -769,6 +780,8 @@ def sw_ops_phases(b):
                 expect(op["valid"] == 1 and shape == shapes[phase], f"op {index}: entry {shape}, expected {phase}")
         causes = [r["cause"] for r in records(result, REC_RELEASE)]
         expect(causes == [7] * len(phases), f"release causes {causes}")
+        words = [word for _, cycle, _, word, _ in results_of(result, "OP_STATUS") if cycle == busy_read + 1]
+        expect(words and words[0] & 3 == 1, f"OP_STATUS while busy {words}")
     b.check(check)
 
 
