@@ -628,9 +628,11 @@ marked formal.
      - Bank commit, sticky flags
 
 ``make syn-test`` on the tree of this document passed every scenario above
-and the three unit runs (55 passed, 0 failed), so
-``dv/syn/known_failures.txt`` lists none. The flood trace took 183 s to
-generate and 49 s to simulate, on a machine shared with other builds.
+and the three unit runs (78 passed, 0 failed), so
+``dv/syn/known_failures.txt`` lists none. The flood trace took 266 s to
+generate and 282 s to simulate, on a machine shared with other builds at a
+load average near 40. The 20 edge scenarios from ``rst_on_opening`` on took
+8 s to generate and 25 s to simulate in that run.
 
 State table coverage
 --------------------

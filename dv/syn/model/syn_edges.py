@@ -3,7 +3,7 @@ from syn_model import make_cookie, mss_index
 from syn_params import (
     M32, FIN, SYN, RST, ACK, PSH, MODE_BYPASS, MODE_LEARN, MODE_PROTECT, MSS_TABLE_RESET, REG, REASONS,
     ACT_PASS, ACT_DROP, ACT_SYNACK, ACT_OPEN, ACT_ESTABLISH, ACT_FORWARD, ACT_RESET, ROW_NONE, COL_NONE,
-    REC_INSERT, REC_RELEASE, REC_OVERFLOW, ipv4_mapped, make_desc, parse_desc, unpack_record,
+    REC_INSERT, REC_RELEASE, REC_OVERFLOW, ipv4_mapped, make_desc, parse_desc,
 )
 from syn_scenarios import (
     CLIENT_PORT, SERVER_NET, SERVER_PORT, TIME_BASE_NS, expect, generator, op_results, raw_tuple, reasons_of,
@@ -1278,7 +1278,8 @@ def grace_commits(b, grace_ms=150):
         applied = [cycle for cycle in result.trace["commit"] if cycle >= start]
         expect(len(applied) == len(plan), f"{len(applied)} commits applied")
         wanted = [cycle for cycle, (_, _, starts) in zip(applied, plan) if starts]
-        expect([cycle for cycle in result.trace["grace"] if cycle >= start] == wanted, f"grace starts {result.trace['grace']}, expected {wanted}")
+        started = [cycle for cycle in result.trace["grace"] if cycle >= start]
+        expect(started == wanted, f"grace starts {started}, expected {wanted}")
         passes = [item.cycle for item in result.items if item.kind == "hdr"
                   and REASONS[item.outcome.reason] == "grace pass"]
         expect(not [p for p in passes if p <= applied[2]], "a grace pass with a grace time of zero")
@@ -1311,7 +1312,7 @@ def sw_op_distances(b, distances=(1, 2, 3, 4, 5, 6, 20, 21, 22)):
         b.raw(command + 1 + distance, b.packet(conn, ACK | PSH, isn + 1, cookie + 1))
         offsets.append(offset)
         conn, isn, cookie, _ = flows["read", distance]
-        command = sw_op(b, 3, raw_tuple(conn), command + distance + 30, command_at=None)
+        command = sw_op(b, 3, raw_tuple(conn), command + distance + 30)
         b.raw(command + 1 - distance, b.packet(conn, RST, isn + 1))
         op_results(b, command + 26)
         at = command + 40
