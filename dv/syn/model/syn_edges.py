@@ -53,8 +53,8 @@ def inbound_tuple(desc):
 
 
 def expect_contract(b, advertise=None, mss_table_at=None, check_mac=True):
-    """The verdict fields that the interface fixes for every action, recomputed from the descriptor. The
-    cookie of a SYNACK is recomputed from the flow with the scenario's key."""
+    """Verdict fields of every action, recomputed from the descriptor, and the cookie of a SYNACK from the
+    flow with the scenario's key."""
     advertise = advertise if advertise is not None else {0: (1460, 7)}
     mss_table_at = mss_table_at or (lambda item: b.mss_table)
 
