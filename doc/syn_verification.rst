@@ -523,7 +523,9 @@ marked formal.
        ACK inbound, RST with SYN or ACK, no flags, FIN without ACK), FIN
        flags through a CLOSING entry reached by an RST, and every row on
        OPENING entries of services moved to bypass and to learn mode. Headers
-       3 cycles apart, then in consecutive cycles.
+       3 cycles apart, then in consecutive cycles and followed by 2,000
+       random headers with any flag byte, ingress ports at the class edges,
+       junk in the ignored bits and timeouts of 30 to 60 ms.
      - The reason of every header, the entry after each step by a software
        read, no FIN flag in an insert record
      - State table, SR-02
@@ -544,7 +546,7 @@ marked formal.
      - Reads of every register after reset and of unmapped gaps, writes at
        both sides of every range, partial strobes, read-only and unmapped
        writes, and a read in the cycle of a write to the same register
-     - Every response and every reset value
+     - Every response, and every reset value that does not move with time
      - Register map
    * - ``key_commit_edges`` (formal)
      - Key commits with a service in learn mode, a disabled service in
@@ -556,7 +558,9 @@ marked formal.
      - Key commit
    * - ``sw_ops_phases``
      - Read, insert and delete on entries in every phase, reads and deletes
-       of absent and expired flows, a learned insert over a proxied entry
+       of absent and expired flows, a learned insert over a proxied entry,
+       an IPv4 op with junk in the upper address words, and ``OP_STATUS``
+       read while an op runs
      - Result and entry fields of every op, releases by software only
      - Software ops
    * - ``sw_op_distances``
