@@ -219,7 +219,8 @@ Features of the proxy:
 The scenarios (`dv/tests/cases/syn`), the unit testbenches of the SipHash
 engine and the flow table, and the model's SipHash self-check against the
 published vectors and the `siphash24` package run in `make syn-test`. Every
-cell of the state table is reached by a scenario (`doc/syn_verification.rst`).
+cell of the state table, and every row on an OPENING entry of a service in
+bypass or learn mode, is reached by a scenario (`doc/syn_verification.rst`).
 
 ## Build and test
 
@@ -483,7 +484,19 @@ and corner are in `doc/synthesis.rst`.
   learned, and its inbound headers are dropped as bad cookies afterwards.
 - An RST with a flow's exact tuple releases its OPENING entry, as the state
   table says, so an attacker who knows the client's address and port can
-  cancel a handshake in progress. No scenario runs this case.
+  cancel a handshake in progress. The client's retransmitted ACK or first
+  segment opens the flow again while its cookie is valid (scenario
+  `rst_on_opening`), but a server SYN-ACK that arrives before it finds no
+  entry and passes to the client untranslated.
+- The grace period is one flag for the block. A commit that adds or changes
+  one service in protect mode, changes only prefix register bits that take
+  no part in the match, or puts a disabled service into protect mode passes
+  the failing ACKs of every protected service as grace passes for the grace
+  time and lets their outbound headers be learned.
+- Every header of a CLOSING entry refreshes it, so RSTs with the exact tuple
+  of a closed flow keep its entry until they stop.
+- No proxy scenario makes a counter wrap or loses an overflow record at the
+  event FIFO.
 - A service switched from protect to bypass mode during a handshake keeps
   the OPENING entry, and the client's ACK is dropped with reason opening
   until the handshake timeout.
