@@ -640,12 +640,12 @@ marked formal.
      - Counters, mutant S30
 
 
-``make syn-test`` on the tree of this document passed every scenario above
-and the three unit runs (78 passed, 0 failed), so
-``dv/syn/known_failures.txt`` lists none. The flood trace took 266 s to
-generate and 282 s to simulate, on a machine shared with other builds at a
-load average near 40. The 20 edge scenarios from ``rst_on_opening`` on took
-8 s to generate and 25 s to simulate in that run.
+The runner of ``make syn-test`` on the tree of this document passed every
+scenario above and the three unit runs (79 passed, 0 failed), so
+``dv/syn/known_failures.txt`` lists none. The flood trace took 207 s to
+generate and 90 s to simulate, on a machine shared with other builds at a
+load average near 30. The 20 edge scenarios from ``rst_on_opening`` on took
+13 s to generate and 22 s to simulate in that run.
 
 State table coverage
 --------------------
@@ -1129,10 +1129,11 @@ coverage stages, and takes the scenarios that ``syn-test`` generated in
 that exists.
 
 The complete table was run with ``make syn-mutants
-SYN_MUTANT_ARGS="--stimulus <folder> --jobs 2"`` on scenarios generated
-beforehand, two rows at a time, on the machine described above. All 30
-rows were killed, 24 of them by a formal-size scenario. The run took 499 s
-of wall time and 302 s of processor time (the runner and every process it
+SYN_MUTANT_ARGS="--stimulus build/syn_tests --jobs 2"`` after the runner of
+``syn-test`` had generated the scenarios there, as in ``make ci``, two rows
+at a time on the machine described above at a load average near 30. All 30
+rows were killed, 26 of them by a formal-size scenario. The run took 460 s
+of wall time and 298 s of processor time (the runner and every process it
 waited for), without the scenario generation, which in ``make ci`` belongs
 to ``syn-test``.
 
@@ -1143,36 +1144,41 @@ to ``syn-test``.
      - Rows
    * - ``key_commit``
      - S03, S04, S05, S06, S09, S10, S11, S20, S22, S28, S29
-   * - ``full_sets``
+   * - ``first_millisecond``
      - S01, S02, S12, S17, S18
-   * - ``fuzz_formal_1``
-     - S08, S23, S25, S26
+   * - ``clear_in_traffic``
+     - S08, S23
    * - ``expiry_each_phase``
      - S07, S31
+   * - ``fuzz_formal_1``
+     - S25, S26
    * - ``fin_both_directions``
      - S21
    * - ``fuzz_formal_3``
      - S27
-   * - ``sw_during_init`` (full size)
-     - S13, S24
+   * - ``refusals``
+     - S19
+   * - ``reset_edges``
+     - S13
    * - ``regmap`` (full size)
      - S15
    * - ``slot_wrap`` (full size)
      - S16
-   * - ``sw_ops`` (full size)
-     - S19
+   * - ``sw_during_init`` (full size)
+     - S24
    * - ``opening_acks_counted`` (full size)
      - S30
 
-S30 survived every scenario in the first run. It moves the write of the
-mode field in the tail stage of ``shm_syn_top`` out of range, so that field
-keeps its random initial value. The field reaches only the failing-cookie
-counter, which counts an ACK that meets an OPENING entry of a protected
-service, and no scenario read that counter after such an ACK. The scenario
-``opening_acks_counted`` (``dv/syn/model/syn_kills.py``) reads it after four
-such ACKs in protect mode and again after four in bypass mode. A stale mode
-miscounts one of the two groups whatever its value, so the scenario kills
-S30 for any initial state. It passes on the design.
+S30 survived every scenario in the first run, and the 20 edge scenarios from
+``rst_on_opening`` on, added later, also pass on it. It moves the write of
+the mode field in the tail stage of ``shm_syn_top`` out of range, so that
+field keeps its random initial value. The field reaches only the failing-
+cookie counter, which counts an ACK that meets an OPENING entry of a
+protected service, and no scenario read that counter after such an ACK. The
+scenario ``opening_acks_counted`` (``dv/syn/model/syn_kills.py``) reads it
+after four such ACKs in protect mode and again after four in bypass mode. A
+stale mode miscounts one of the two groups whatever its value, so the
+scenario kills S30 for any initial state. It passes on the design.
 
 Limits
 ------
