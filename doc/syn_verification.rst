@@ -1172,8 +1172,8 @@ to ``syn-test``.
 S30 survived every scenario in the first run, and the 20 edge scenarios from
 ``rst_on_opening`` on, added later, also pass on it. It moves the write of
 the mode field in the tail stage of ``shm_syn_top`` out of range, so that
-field keeps its random initial value. The field reaches only the failing-
-cookie counter, which counts an ACK that meets an OPENING entry of a
+field keeps its random initial value. The field reaches only the
+failing-cookie counter, which counts an ACK that meets an OPENING entry of a
 protected service, and no scenario read that counter after such an ACK. The
 scenario ``opening_acks_counted`` (``dv/syn/model/syn_kills.py``) reads it
 after four such ACKs in protect mode and again after four in bypass mode. A
