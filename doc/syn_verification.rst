@@ -1125,8 +1125,10 @@ unit testbenches stay available to the runner (``unit:syn_sip`` and
 
 In ``make ci`` the stage ``syn-mutants`` starts after ``syn-test`` and the
 coverage stages, and takes the scenarios that ``syn-test`` generated in
-``build/syn_tests``. It will take them from the proxy's coverage stage once
-that exists.
+``build/syn_tests``. Once a proxy coverage stage sets ``SYN_COV_DIR`` and
+``syn-test`` is no longer a stage of its own, the mutant stage takes the
+scenarios from ``$(SYN_COV_DIR)/tests`` and waits for the coverage stages
+only (``dv/syn/mutants.mk``).
 
 The complete table was run with ``make syn-mutants
 SYN_MUTANT_ARGS="--stimulus build/syn_tests --jobs 2"`` after the runner of

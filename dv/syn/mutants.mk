@@ -2,10 +2,11 @@ CI_MUTANTS += syn-mutants
 
 .PHONY: syn-mutants
 
-# until the proxy has a coverage stage, the mutant stage of make ci takes the scenarios that syn-test
-# generated, so it waits for that stage
-ci-stages: export SYN_MUTANT_ARGS += --stimulus $(abspath $(SYN_BUILD))/syn_tests
-ci-stage-syn-mutants: | ci-stage-syn-test
+# the mutant stage of make ci takes the scenarios of the proxy's coverage stage, or those of syn-test
+# while syn-test is a stage of its own, and then waits for it
+SYN_MUTANT_STIMULUS = $(if $(SYN_COV_DIR),$(SYN_COV_DIR)/tests,$(abspath $(SYN_BUILD))/syn_tests)
+ci-stages: export SYN_MUTANT_ARGS += --stimulus $(SYN_MUTANT_STIMULUS)
+ci-stage-syn-mutants: | $(if $(filter syn-test,$(CI_TEST)),ci-stage-syn-test)
 
 # one-line faults from the proxy's mutant table, each on a copy of the committed tree
 syn-mutants:
