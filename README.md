@@ -214,7 +214,8 @@ Features of the proxy:
 | Capacity trace, seeds 1 to 3 | at most 0.1% of valid handshakes refused at 70% occupancy | 0.0060%, 0.0030% and 0% (2, 1 and 0 of 33,119) | `make syn-targets` |
 | Low power | unprotected headers make no table access, a SYN and a failing ACK write nothing, a tracked flow writes only on a change or a refresh, only scan and init ops touch the RAMs when idle | held in every scenario (assertions of `shm_syn_flow`) | `make syn-test` |
 | Timing at 333 MHz, slow corner, units alone before placement | no negative slack | `shm_syn_sip` +191.1 ps (round stage +555.4 ps), `shm_syn_class` +1,300.6 ps, `shm_syn_flow` +776.3 ps (commit stage +1,207.5 ps), `shm_syn_age` +857.7 ps | `make syn-unit-synth UNIT=<unit>` |
-| Proofs, coverage, mutants, whole-block synthesis, layout | as for the other blocks | not built yet (see Known issues) | |
+| Proofs, coverage, whole-block synthesis, layout | as for the other blocks | not built yet (see Known issues) | |
+| Mutants | all killed, at most two waived | of 30 rows (15 control, 15 data), 30 killed and none waived. S14 left the table because it does not build, and S31 was drawn in its place | `make syn-mutants` |
 
 The scenarios (`dv/tests/cases/syn`), the unit testbenches of the SipHash
 engine and the flow table, and the model's SipHash self-check against the
@@ -310,6 +311,7 @@ row as in the tables above.
 | `make vol-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the meter at full size (not in CI) |
 | `make syn-lint`, `make syn-elab` | The same checks on the proxy's file list |
 | `make syn-test` | The proxy model's SipHash self-check, the unit testbenches of `shm_syn_sip` and `shm_syn_flow`, and every proxy scenario against the model |
+| `make syn-mutants` | The 30 one-line faults of the proxy's mutant table, each on a copy of the tree against the proxy's top-level scenarios |
 | `make syn-targets` | The proxy's flood and capacity traces on seeds 1 to 3 through the full-size RTL, scored (not in CI) |
 | `make syn-unit-synth UNIT=<unit>` | Yosys and OpenSTA on ASAP7 at the slow corner, one proxy unit alone (not in CI) |
 | `make ci` | lint, elab, coverage (with every test), formal and mutants of the scan detector and the meter, and the proxy's lint, elab and test, side by side, with the mutants after coverage |
