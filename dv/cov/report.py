@@ -10,7 +10,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 RTL_FILE = re.compile(r"rtl/[^/]+\.sv")
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*$")
-KINDS = ("ifndef", "function")
+KINDS = ("ifndef", "function", "statement")
 
 
 # a failed or crashed run writes no data, and counts as a failure
@@ -78,6 +78,18 @@ def excluded_lines(rule, source):
             elif stripped.startswith("`ifndef") and stripped.split()[1:2] == [selector]:
                 depth = 1
                 lines.add(number)
+    elif kind == "statement":
+        # a statement that starts on a line holding the selector, through the end of its begin block.
+        # an end before the selector on that line closes an outer block.
+        depth = 0
+        for number, text in enumerate(source, 1):
+            code = text.split("//")[0]
+            if not depth and selector in code:
+                lines.add(number)
+                depth = len(re.findall(r"\bbegin\b", code[code.index(selector):]))
+            elif depth:
+                lines.add(number)
+                depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
     else:
         inside = False
         for number, text in enumerate(source, 1):
