@@ -10,8 +10,9 @@ SYN_JOBS ?= $(shell nproc)
 
 include dv/unit/syn_unit.mk
 
-# the proxy has no coverage stage yet, so its unit testbenches and scenarios run in the test stage
-CI_TEST += syn-test
+# the coverage stage runs every unit testbench and scenario of syn-test with assertions on, so
+# syn-test is not a stage of make ci
+CI_COVERAGE += syn-coverage
 
 .PHONY: syn-tb syn-test
 
@@ -31,3 +32,5 @@ syn-test: $(addprefix syn-unit-record-,$(SYN_UNIT_RUNS)) syn-tb
 	  --sim-formal $(abspath $(SYN_BUILD))/syn_tb_formal/Vtb_top \
 	  --out $(abspath $(SYN_BUILD))/syn_tests --jobs $(SYN_JOBS) \
 	  --unit-results $(foreach run,$(SYN_UNIT_RUNS),$(SYN_UNIT_DIR)/$(run)/result.txt)
+
+include dv/syn/cov.mk
