@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 import scenario_runner  # noqa: E402
 import syn_scenarios  # noqa: E402
 import syn_review  # noqa: E402,F401
+import syn_closure  # noqa: E402,F401
 import syn_selfcheck  # noqa: E402
 from stimulus import write_files  # noqa: E402
 
