@@ -430,7 +430,6 @@ endmodule
 module shm_syn_cover_cfg (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_commit_write,
     input logic i_commit_pending,
     input logic i_commit_apply,
     input logic i_key_write,
@@ -443,12 +442,24 @@ module shm_syn_cover_cfg (
   // commit and key
   c_commit_waits :
   cover property (i_commit_pending && !i_commit_apply);
-  c_commit_while_pending :
-  cover property (i_commit_write && i_commit_pending);
   c_key_accepted :
   cover property (i_key_write && i_key_allowed);
   c_key_refused :
   cover property (i_key_write && !i_key_allowed);
+endmodule
+
+module shm_syn_cover_regs (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_commit_refused
+);
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // a commit written while the last one waits for its bank is refused
+  c_commit_refused :
+  cover property (i_commit_refused);
 endmodule
 
 bind shm_syn_flow shm_syn_cover_decide u_cover_decide (
@@ -523,9 +534,14 @@ bind shm_syn_age shm_syn_cover_age u_cover (
 bind shm_syn_cfg shm_syn_cover_cfg u_cover (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_commit_write  (commit_write),
     .i_commit_pending(commit_pending),
     .i_commit_apply  (commit_apply),
     .i_key_write     (key_write),
     .i_key_allowed   (key_allowed)
+);
+
+bind shm_syn_cfg_regs shm_syn_cover_regs u_cover (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_commit_refused(i_write_req && (write_address.target == REG_CTRL) && write_error)
 );

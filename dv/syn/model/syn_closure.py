@@ -1,4 +1,4 @@
-from syn_params import REG, ACK, REC_OVERFLOW
+from syn_params import REG, SYN, ACK, REC_OVERFLOW, REC_RELEASE
 from syn_scenarios import expect, generator, op_results, raw_tuple, records, results_of, sw_op
 
 
@@ -49,4 +49,34 @@ def sw_insert_full(b):
         codes = [(value >> 4) & 7 for _, _, _, value, _ in results_of(result, "OP_STATUS")]
         expect(codes == [3, 2], f"op results {codes}")
         expect(len(records(result, REC_OVERFLOW)) >= 1, "no overflow record")
+    b.check(check)
+
+
+@generator
+def replace_last_subtable(b, handshake_ms=20):
+    """With one set per sub-table, eight cookies fill the four sets in turn. The server answers all but
+    the two flows of the last sub-table, whose OPENING entries then expire, so a new flow finds that
+    sub-table with the most available ways and no free one, and replaces an expired entry there."""
+    start = b.setup(HANDSHAKE_MS=handshake_ms, IDLE_MS=100_000, SCAN_INTERVAL=2048)
+    flows = []
+    at = start
+    for index in range(b.prof.entries):
+        conn = b.connection(f"f{index}", start)
+        isn = b.rng.getrandbits(32)
+        b.raw(at, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, 7, True) + 1))
+        flows.append((conn, isn))
+        at += 2
+    last = b.prof.subtables - 1
+    for index, (conn, isn) in enumerate(flows):
+        if index % b.prof.subtables != last:
+            b.raw(at, b.packet(conn, SYN | ACK, b.rng.getrandbits(32), isn + 1, inbound=False), inside=True)
+            at += 2
+    conn = b.connection("late", start)
+    isn = b.rng.getrandbits(32)
+    b.raw(at + handshake_ms + 5, b.packet(conn, ACK, isn + 1, b.cookie(conn, isn, 0, 1460, 7, True) + 1))
+    b.reads(["OCCUPANCY", "CNT_RELEASE6"], at + handshake_ms + 60)
+
+    def check(result):
+        replaced = [r for r in records(result, REC_RELEASE) if r["cause"] == 6]
+        expect([r["subtable"] for r in replaced] == [last], f"replacements {replaced}")
     b.check(check)
