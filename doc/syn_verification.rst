@@ -216,6 +216,13 @@ a missing simulator, a crash or a time-out counts as a failure. Scenarios
 that fail on the current RTL are listed in ``dv/syn/known_failures.txt`` with
 a reason, and are counted as in the other blocks.
 
+``make syn-coverage`` runs the same scenarios and unit testbenches on
+coverage builds, with assertions on, and fails unless every line, branch and
+cover point is reached. It is the proxy's stage of ``make ci``, so
+``make syn-test`` does not run in CI. The generated scenarios are left in
+``build/syn_cov/tests`` in the layout of the other blocks' coverage stages,
+so that a mutant run can take them with ``--stimulus``.
+
 A case file is a small JSON object with the scenario name, the generator, the
 size, the seed, generator parameters and a one-line description. The bus runs
 faster than real time, 1 ms a cycle unless a scenario says otherwise, so that
@@ -492,9 +499,28 @@ marked formal.
        while each of two flows is OPENING
      - Two spoofed drops, no release
      - SR-06
+   * - ``regmap_holes`` (formal)
+     - Writes and reads at unaligned addresses, at the unused word of two
+       service blocks and past the counters, and reads of the operand and
+       command registers
+     - Every hole access refused, operands read back as written
+     - Register decode
+   * - ``sw_insert_full`` (formal)
+     - Nine valid cookies for eight ways, then a software insert of a new
+       flow and one of a stored flow
+     - Results full and updated, an overflow record
+     - Refused software insert
+   * - ``replace_last_subtable`` (formal)
+     - Eight cookies fill the four sets, the server answers all flows but
+       the two of the last sub-table, and a new flow arrives after their
+       handshake timeout
+     - One replacement release, in the last sub-table
+     - Insert choice
 
-``make syn-test`` on the tree of this document passed every scenario above
-and the three unit runs (55 passed, 0 failed), so
+The last three scenarios were added to close the proxy's coverage (see the
+proxy's coverage document). ``make syn-test`` passed every other scenario
+above and the three unit runs (55 passed, 0 failed) before they were added,
+and ``make syn-coverage`` passed all 58 scenarios and the unit runs, so
 ``dv/syn/known_failures.txt`` lists none. The flood trace took 183 s to
 generate and 49 s to simulate, on a machine shared with other builds.
 
@@ -505,7 +531,9 @@ Every cell of the state table is reached by at least one scenario.
 ``python3 dv/syn/model/syn_cells.py`` lists the cells each scenario reaches,
 and the table names one or two of them per cell. A cell with a condition
 (protect, learning, cookie) is listed under each outcome. Scenarios in the
-random and fuzz groups reach most cells as well.
+random and fuzz groups reach most cells as well. The cover points of the RTL
+count every cell at the commit stage, with CLOSING split by how it was
+reached, and their hits are in the proxy's coverage document.
 
 .. list-table::
    :header-rows: 1
