@@ -11,6 +11,8 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 import syn_scenarios  # noqa: E402
+import syn_review  # noqa: E402,F401
+import syn_closure  # noqa: E402,F401
 from syn_params import (  # noqa: E402
     ROW_NAMES, COL_NAMES, REASONS, MODE_PROTECT, ROW_NONE, ROW_IN_ACK, ROW_OUT_OTHER, unpack_verdict,
 )
