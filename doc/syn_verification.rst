@@ -234,6 +234,13 @@ a missing simulator, a crash or a time-out counts as a failure. Scenarios
 that fail on the current RTL are listed in ``dv/syn/known_failures.txt`` with
 a reason, and are counted as in the other blocks.
 
+``make syn-coverage`` runs the same scenarios and unit testbenches on
+coverage builds, with assertions on, and fails unless every line, branch and
+cover point is reached. It is the proxy's stage of ``make ci``, so
+``make syn-test`` does not run in CI. The generated scenarios are left in
+``build/syn_cov/tests`` in the layout of the other blocks' coverage stages,
+so that a mutant run can take them with ``--stimulus``.
+
 A case file is a small JSON object with the scenario name, the generator, the
 size, the seed, generator parameters and a one-line description. The bus runs
 faster than real time, 1 ms a cycle unless a scenario says otherwise, so that
@@ -639,13 +646,33 @@ marked formal.
      - Four cookies valid, eight opening drops
      - Counters, mutant S30
 
+   * - ``regmap_holes`` (formal)
+     - Writes and reads at unaligned addresses, at the unused word of two
+       service blocks and past the counters, and reads of the operand and
+       command registers
+     - Every hole access refused, operands read back as written
+     - Register decode
+   * - ``sw_insert_full`` (formal)
+     - Nine valid cookies for eight ways, then a software insert of a new
+       flow and one of a stored flow
+     - Results full and updated, an overflow record
+     - Refused software insert
+   * - ``replace_last_subtable`` (formal)
+     - Eight cookies fill the four sets, the server answers all flows but
+       the two of the last sub-table, and a new flow arrives after their
+       handshake timeout
+     - One replacement release, in the last sub-table
+     - Insert choice
 
-The runner of ``make syn-test`` on the tree of this document passed every
-scenario above and the three unit runs (79 passed, 0 failed), so
-``dv/syn/known_failures.txt`` lists none. The flood trace took 207 s to
-generate and 90 s to simulate, on a machine shared with other builds at a
-load average near 30. The 20 edge scenarios from ``rst_on_opening`` on took
-13 s to generate and 22 s to simulate in that run.
+The last three scenarios were added to close the proxy's coverage (see the
+proxy's coverage document). Before the scenario sets were merged, ``make
+syn-test`` passed the edge scenarios from ``rst_on_opening`` on,
+``opening_acks_counted`` and every earlier scenario with the three unit runs
+(79 passed, 0 failed), and ``make syn-coverage`` passed the three closure
+scenarios with every scenario before ``rst_on_opening`` and the unit runs (61
+passed, 0 failed). ``dv/syn/known_failures.txt`` lists none. The flood trace
+took about 200 s to generate and 50 s to 90 s to simulate, on a machine
+shared with other builds at a load average near 30.
 
 State table coverage
 --------------------
@@ -654,7 +681,9 @@ Every cell of the state table is reached by at least one scenario.
 ``python3 dv/syn/model/syn_cells.py`` lists the cells each scenario reaches,
 and the table names one or two of them per cell. A cell with a condition
 (protect, learning, cookie) is listed under each outcome. Scenarios in the
-random and fuzz groups reach most cells as well.
+random and fuzz groups reach most cells as well. The cover points of the RTL
+count every cell at the commit stage, with CLOSING split by how it was
+reached, and their hits are in the proxy's coverage document.
 
 .. list-table::
    :header-rows: 1

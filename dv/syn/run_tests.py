@@ -12,6 +12,7 @@ import syn_scenarios  # noqa: E402
 import syn_review  # noqa: E402,F401
 import syn_edges  # noqa: E402,F401
 import syn_kills  # noqa: E402,F401
+import syn_closure  # noqa: E402,F401
 import syn_selfcheck  # noqa: E402
 from stimulus import write_files  # noqa: E402
 
