@@ -214,8 +214,10 @@ Features of the proxy:
 | Capacity trace, seeds 1 to 3 | at most 0.1% of valid handshakes refused at 70% occupancy | 0.0060%, 0.0030% and 0% (2, 1 and 0 of 33,119) | `make syn-targets` |
 | Low power | unprotected headers make no table access, a SYN and a failing ACK write nothing, a tracked flow writes only on a change or a refresh, only scan and init ops touch the RAMs when idle | held in every scenario (assertions of `shm_syn_flow`) | `make syn-test` |
 | Timing at 333 MHz, slow corner, units alone before placement | no negative slack | `shm_syn_sip` +191.1 ps (round stage +555.4 ps), `shm_syn_class` +1,300.6 ps, `shm_syn_flow` +776.3 ps (commit stage +1,207.5 ps), `shm_syn_age` +857.7 ps | `make syn-unit-synth UNIT=<unit>` |
-| Proofs, coverage, whole-block synthesis, layout | as for the other blocks | not built yet (see Known issues) | |
-| Mutants | all killed, at most two waived | of 30 rows (15 control, 15 data), 30 killed and none waived. S14 left the table because it does not build, and S31 was drawn in its place | `make syn-mutants` |
+| Line and branch coverage | 90% (the proxy's stage checks 100%) | 100% of 351 line points and 380 branch points, 59 excluded with reasons, all 123 cover points hit | `make syn-coverage` |
+| Proofs, whole-block synthesis, layout | as for the other blocks | not built yet (see Known issues) | |
+| Mutants | all killed, at most two waived | of 30 rows (15 control, 15 data), 30 killed and none waived. S14 left the table because it does not build, and S31 was drawn in its place | `make syn-coverage` | The proxy's line, branch and cover-point coverage over every proxy scenario and unit run, passing only at 100% with every cover point hit |
+| `make syn-mutants` |
 
 The scenarios (`dv/tests/cases/syn`), the unit testbenches of the SipHash
 engine and the flow table, and the model's SipHash self-check against the
