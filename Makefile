@@ -33,6 +33,8 @@ CI_COVERAGE += vol-coverage
 CI_FORMAL   += vol-formal
 CI_MUTANTS  += vol-mutants
 
+CI_FORMAL   += syn-formal
+
 .PHONY: all lint test elab accuracy mutants ci ci-stages clean
 
 all: lint test elab
@@ -95,6 +97,7 @@ include syn/gls.mk
 include syn/pnr.mk
 include formal/formal.mk
 include formal/vol/vol_formal.mk
+include formal/syn/syn_formal.mk
 include dv/vol/vol.mk
 include syn/syn_lint.mk
 include dv/syn/syn.mk
