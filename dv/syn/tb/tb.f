@@ -4,3 +4,5 @@ dv/tb/tb_top.sv
 dv/tb/tb_stream.sv
 dv/syn/tb/tb_syn_bind.sv
 dv/syn/tb/tb_syn_records.sv
+dv/syn/tb/tb_syn_power.sv
+formal/syn/shm_syn_phase_props.sv
