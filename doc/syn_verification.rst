@@ -198,6 +198,55 @@ and IPv4-mapped addresses for an IPv4 flow, and, while the collector has
 taken every record since the reset, that an insert goes to a way without a
 live insert and a release removes the way's inserted entry.
 
+The low-power checker ``tb_syn_power`` (``dv/syn/tb/tb_syn_power.sv``) is
+bound into ``shm_syn_top`` in every scenario as well. It follows each header
+that classification leaves unprotected (row NONE, spoofed headers included)
+from S3 to the verdict, and checks the low-power rules of the specification
+at the enables of the hash engine, the side buffer and the flow table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Statement
+   * - ``unprotected_no_hash_stage``
+     - An unprotected header enables no round stage of the flow branch or
+       the MAC branch.
+   * - ``unprotected_no_side_buffer``
+     - An unprotected header writes no tuple into the side buffer at S3 and
+       reads none at S20.
+   * - ``unprotected_no_table_read``, ``unprotected_no_table_write``
+     - An unprotected header reads no sub-table at S17 and writes none at
+       S21.
+   * - ``quiet_header_writes_nothing``
+     - No sub-table is written at S21 for an inbound SYN, for an inbound
+       ACK-bearing header whose cookie fails while its flow has no live entry
+       or an OPENING one, or for a header of a live flow whose commit leaves
+       the entry's phase, FIN flags and stored value unchanged and refreshes
+       no expiry that the refresh rule calls for.
+   * - ``table_read_by_item``, ``table_write_by_item``
+     - A sub-table is read only for a header, a software op or a scan op at
+       S17, and written only for one of these at S21 or for an init op
+       before the input opens. With no traffic only scan ops touch the table.
+
+The cookie result that ``quiet_header_writes_nothing`` takes is the commit
+stage's own, which ``p_cookie_check`` ties to the cut MAC (see Proofs). A
+change of the stored value counts as a state change, because a valid cookie
+that differs from the stored one replaces it in an OPENING entry.
+
+``shm_syn_phase_props`` (``formal/syn/shm_syn_phase_props.sv``) is bound
+into ``shm_syn_top`` in every scenario and in the formal harness. Its
+properties are one-expression clocked assertions that both Verilator and
+Yosys read, grouped by the parameter ``CHECKS``, and every group runs in
+simulation. The assumption ``a_one_match`` of the phase group is checked
+like an assertion there. Two assertions run in simulation only, because
+they depend on table contents and on classification many stages back:
+``p_cookie_reason`` (an inbound ACK-bearing header of a protected service
+gets a cookie reason exactly when its cookie is valid and its flow has no
+live entry, an OPENING entry or a CLOSING one) and ``p_synack_mac`` (a
+SYNACK verdict belongs to a header that had its MAC computed).
+
 Running
 -------
 
@@ -900,6 +949,86 @@ document.
      - 0
      - 43,432
      - 4,863, 4,057, 3,364, 2,933, 2,494, 2,171
+
+Proofs
+------
+
+``make syn-formal`` runs the groups below on the harness ``shm_syn_formal``
+at the formal size. The order, commit, phase and cookie groups check the
+assertions of ``shm_syn_phase_props`` by k-induction from reset, so each
+proof holds for every depth. Each ``.sby`` file picks its group of assertions
+with the macro ``SYN_PHASE_CHECKS``, which sets the parameter ``CHECKS``.
+Every one of these groups cuts the flow hash and the MAC at the
+outputs of ``shm_syn_sip``, the item info, message and tuple at the S3
+outputs of ``shm_syn_class`` (with the relations that the harness assumes),
+the event count and the millisecond time (which stays or moves on by one).
+The processor times were measured by the group rule of ``make syn-formal``
+(``make build/syn_formal/<group>.result``) on the shared host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 12 24 12
+
+   * - Group
+     - Properties and what else is cut
+     - Engine
+     - Depth and why it is enough
+     - Result (processor time)
+   * - syn_order
+     - P2. A header accepted in cycle t reaches the verdict stage in cycle
+       t + 23 and nothing else does, the verdict FIFO never overflows, every
+       verdict carries the number of verdicts taken before it, and no
+       verdict leaves while no header is owed. The inductive figures tie the
+       headers owed to the pipeline and the FIFO and number every stage and
+       FIFO entry. The configuration and the flow table's decision (every
+       verdict field but the sequence number) are cut.
+     - smtbmc bitwuzla
+     - Unbounded, induction over 2 cycles.
+     - Pass, 61 s
+   * - syn_commit
+     - P5. Every item carries the bank that was active at its S0, the
+       active bank changes only to a bank that no item in S1 to S21 took, a
+       bank in use keeps its contents, the grace period starts only with a
+       bank change, and the key changes only while the table is empty and
+       every service of the banks in use is disabled or in bypass mode. The
+       register block, the AXI4-Lite slave and the commit logic are kept,
+       and only the values written into the shadow registers are cut, with
+       the occupancy steps and software results of the flow table.
+     - smtbmc bitwuzla
+     - Unbounded, induction over 2 cycles.
+     - Pass, 25 s
+   * - syn_phase
+     - P6. A write leaves a proxied entry in OPEN only when the item's live
+       entry was OPENING and the header is an outbound SYN-ACK, when it was a
+       CLOSING entry without both FIN flags and the header is no RST and no
+       inbound SYN, or for a software insert. A write leaves an entry in
+       OPENING only for an inbound ACK-bearing header of a protected service
+       whose cookie is valid against the cut MAC, and creates a learned
+       entry only for an outbound header or a software insert. The
+       configuration is cut. The group assumes that at most one way of the
+       rows at S20 holds the item's flow (``a_one_match``), which is the
+       no-flow-twice property of syn_flows.
+     - smtbmc yices
+     - Unbounded, induction over 3 cycles.
+     - Pass, 19 s
+   * - syn_cookie
+     - P8. The cookie result at S20 is true exactly for a header whose MAC
+       was computed and whose acknowledgement number minus one agrees with
+       the low 23 bits of its own cut MAC, the cookie of a SYN is its slot
+       parity, option byte and the low 23 bits of the MAC, and a SYNACK
+       verdict of a header with a MAC carries that cookie. The configuration
+       is cut.
+     - smtbmc yices
+     - Unbounded, induction over 3 cycles.
+     - Pass, 12 s
+
+Because the MAC is cut, syn_cookie proves the decision on whatever MAC the
+engine gives and says nothing about the MAC message (the slot that the
+cookie's parity picks, the option byte of an ACK), which the SipHash unit
+testbench and the scenarios check against the model. syn_commit does not
+check the register decode, which the scenarios check at the register
+ports. The two assertions of ``shm_syn_phase_props`` that run in
+simulation only are named under Testbench.
 
 Limits
 ------

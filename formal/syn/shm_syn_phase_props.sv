@@ -131,9 +131,13 @@ module shm_syn_phase_props
     item_bank_r <= {item_bank_r[LAST-1:1], i_bank};
   end
 
-  // verdicts owed and sent
+  // verdicts owed and sent, and the header count of every stage
+  // the count that a stage holds is the number of headers accepted before the item in it, so
+  // neighbouring stages differ by one where the older one holds a header
   logic [ SEQ_W-1:0] sent_seq_r;
   logic [OWED_W-1:0] owed_r;
+  logic [ SEQ_W-1:0] accept_count_r;
+  logic [LAST:1][SEQ_W-1:0] stage_count_r;
   logic              verdict_take;
 
   assign verdict_take = i_verdict_valid && i_verdict_ready;
@@ -142,28 +146,34 @@ module shm_syn_phase_props
     if (!i_rst_n) begin
       sent_seq_r <= '0;
       owed_r <= '0;
+      accept_count_r <= '0;
+      for (int k = 1; k <= LAST; k++) begin
+        stage_count_r[k] <= '0;
+      end
     end else begin
       sent_seq_r <= sent_seq_r + SEQ_W'(verdict_take);
       owed_r <= owed_r + OWED_W'(i_hdr_accept) - OWED_W'(verdict_take);
+      accept_count_r <= accept_count_r + SEQ_W'(i_hdr_accept);
+      stage_count_r[1] <= accept_count_r;
+      for (int k = 2; k <= LAST; k++) begin
+        stage_count_r[k] <= stage_count_r[k-1];
+      end
     end
   end
 
   // order figures of the pipeline and the fifo
   logic [OWED_W-1:0] owed_count;
-  logic [SEQ_W-1:0] younger;
+  logic [LAST:1] count_step_ok;
   logic [LAST:1] stage_seq_ok;
   logic [VFIFO_DEPTH-1:0] fifo_seq_ok;
 
   always_comb begin
     owed_count = OWED_W'(i_fifo_count);
-    younger = '0;
-    stage_seq_ok = '1;
     for (int k = 1; k <= LAST; k++) begin
-      if (i_stage_valid[k] && stage_hdr[k]) begin
-        owed_count += OWED_W'(1);
-        younger += SEQ_W'(1);
-        stage_seq_ok[k] = stage_seq[k] == i_seq_next - younger;
-      end
+      owed_count += OWED_W'(accepted_r[k]);
+      count_step_ok[k] = ((k == 1) ? accept_count_r : stage_count_r[k-1]) ==
+          stage_count_r[k] + SEQ_W'(accepted_r[k]);
+      stage_seq_ok[k] = !(i_stage_valid[k] && stage_hdr[k]) || (stage_seq[k] == stage_count_r[k]);
     end
     for (int i = 0; i < VFIFO_DEPTH; i++) begin
       logic [FIFO_PW-1:0] place;
@@ -327,8 +337,13 @@ module shm_syn_phase_props
     assert property (@(posedge i_clk) !i_rst_n || (owed_r == owed_count));
     p_owed_room :
     assert property (@(posedge i_clk) !i_rst_n || (owed_r <= OWED_W'(VFIFO_DEPTH)));
-    p_owed_seq :
-    assert property (@(posedge i_clk) !i_rst_n || (i_seq_next == sent_seq_r + SEQ_W'(owed_r)));
+    p_seq_next :
+    assert property (@(posedge i_clk) !i_rst_n || (i_seq_next == accept_count_r));
+    p_count_steps :
+    assert property (@(posedge i_clk) !i_rst_n || (&count_step_ok));
+    p_sent_count :
+    assert property (@(posedge i_clk)
+      !i_rst_n || (sent_seq_r + SEQ_W'(i_fifo_count) == stage_count_r[LAST]));
     p_stage_hdr :
     assert property (@(posedge i_clk) !i_rst_n || ((i_stage_valid & stage_hdr) == accepted_r));
     p_stage_seq :
