@@ -97,8 +97,10 @@ module shm_syn_formal
     desc_data_r <= i_s_axis_desc_tdata;
   end
 
+`ifndef CUT_FLOW
   assume property (@(posedge i_clk)
     !desc_held_r || (i_s_axis_desc_tvalid && (i_s_axis_desc_tdata == desc_data_r)));
+`endif
 
 `ifndef CUT_CONFIG
   // register bus
@@ -133,11 +135,9 @@ module shm_syn_formal
   // the .sby script cuts the banks, the active bank, the key, the slot and grace settings, the
   // clear request, the software command and the scan interval. the cut values keep the register
   // ranges that the flow table and the scanner rely on.
-  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_bank_range
-    assume property (@(posedge i_clk)
-      (u_dut.banks[b].handshake_ms != '0) && (u_dut.banks[b].idle_ms != '0) &&
-      (u_dut.banks[b].close_ms != '0));
-  end
+  assume property (@(posedge i_clk)
+    (u_dut.u_flow.i_handshake_ms != '0) && (u_dut.u_flow.i_idle_ms != '0) &&
+    (u_dut.u_flow.i_close_ms != '0));
 
   assume property (@(posedge i_clk)
     (u_dut.scan_interval >= SCAN_INTERVAL_W'(SCAN_INTERVAL_MIN)) &&
@@ -193,6 +193,63 @@ module shm_syn_formal
 
   assume property (@(posedge i_clk)
     !(u_dut.class_valid && (class_kind inside {ITEM_INIT, ITEM_SCAN})) || (class_info == '0));
+`endif
+
+`ifdef CUT_FLOW
+  // cut flow table inputs
+  // the .sby script cuts every input of shm_syn_flow, so any sequence of items enters at s17 and
+  // the stages in front of it drop out. the items keep the relations that those stages give them:
+  // each takes the millisecond clock of its cycle, which stays or moves on by one per cycle, and
+  // its info at s19 agrees with its kind and with its lookup at s17.
+  logic [MS_BITS-1:0] flow_ms_r;
+  logic [MS_BITS-1:0] flow_ms;
+  item_info_t flow_info;
+  item_kind_e flow_kind;
+  logic flow_in_row;
+  logic flow_out_row;
+
+  always_ff @(posedge i_clk) begin
+    flow_ms_r <= flow_ms;
+  end
+
+  assume property (@(posedge i_clk) !started_r || (flow_ms == flow_ms_r) ||
+                                    (flow_ms == flow_ms_r + MS_BITS'(1)));
+  assume property (@(posedge i_clk) !u_dut.u_flow.i_valid || (u_dut.u_flow.i_ctx.ms == flow_ms));
+
+  // initialization ended before the warm start
+  assume property (@(posedge i_clk)
+    !u_dut.u_flow.i_valid || (u_dut.u_flow.i_ctx.kind != ITEM_INIT));
+
+  assign flow_info = u_dut.u_flow.i_info;
+  assign flow_kind = u_dut.u_flow.s19_ctx_r.kind;
+  assign flow_in_row = flow_info.row inside {ROW_IN_SYN, ROW_IN_ACK, ROW_IN_RST, ROW_IN_OTHER};
+  assign flow_out_row = flow_info.row inside {ROW_OUT_SYNACK, ROW_OUT_RST, ROW_OUT_OTHER};
+
+  assume property (@(posedge i_clk)
+    !(u_dut.u_flow.s19_valid_r && (flow_kind == ITEM_HDR)) ||
+    ((flow_info.lookup == u_dut.u_flow.s19_lookup_r) &&
+     (flow_info.lookup == (flow_info.row != ROW_NONE)) &&
+     !(flow_info.spoofed && flow_info.lookup) &&
+     (flow_info.outbound == flow_out_row) &&
+     (flow_info.mode != 2'd3) &&
+     (flow_info.lookup || (flow_info.mode == MODE_BYPASS)) &&
+     (flow_info.mac_needed ==
+      (flow_in_row && (flow_info.mode == MODE_PROTECT) &&
+       (flow_info.row inside {ROW_IN_SYN, ROW_IN_ACK}))) &&
+     (!flow_info.learning || flow_info.lookup) &&
+     ((flow_info.row != ROW_IN_ACK) || flow_info.ack_bearing) &&
+     (flow_info.sw_op == OP_NONE)));
+
+  assume property (@(posedge i_clk)
+    !(u_dut.u_flow.s19_valid_r && (flow_kind == ITEM_SW)) ||
+    (flow_info.lookup && u_dut.u_flow.s19_lookup_r && !flow_info.mac_needed &&
+     !flow_info.spoofed && !flow_info.outbound && (flow_info.row == ROW_IN_SYN) &&
+     (flow_info.mode == MODE_BYPASS) && !flow_info.learning &&
+     (flow_info.sw_op inside {OP_INSERT, OP_DELETE, OP_READ})));
+
+  assume property (@(posedge i_clk)
+    !(u_dut.u_flow.s19_valid_r && (flow_kind inside {ITEM_INIT, ITEM_SCAN})) ||
+    (flow_info == '0));
 `endif
 
   // first cycle out of reset of a warm start
@@ -265,12 +322,15 @@ module shm_syn_formal
   // commit stage views
   logic s20_valid;
   logic s20_hdr;
+  logic s20_lookup;
   item_info_t s20_info;
   logic [SUBTABLES-1:0][WAYS-1:0] hit_ways;
 
   assign s20_valid = u_dut.u_flow.s20_valid_r;
   assign s20_hdr = s20_valid && (u_dut.u_flow.s20_ctx_r.kind == ITEM_HDR);
   assign s20_info = u_dut.u_flow.s20_info_r;
+  assign s20_lookup = s20_valid && s20_info.lookup &&
+      (u_dut.u_flow.s20_ctx_r.kind inside {ITEM_HDR, ITEM_SW});
   assign hit_ways = u_dut.u_flow.u_commit.hit_ways;
 
   function automatic logic states_legal(flow_row_t row);
@@ -332,12 +392,14 @@ module shm_syn_formal
   always_comb begin
     warm_table = table_once;
     for (int t = 0; t < SUBTABLES; t++) begin
+`ifndef ASSUME_FORWARD
       warm_table &= u_shadow.table_r[t][0] == warm_row[t];
-      warm_table &= states_legal(warm_row[t]);
+`endif
+      warm_table &= states_legal(u_shadow.table_r[t][0]);
 `ifdef NARROW_DATA
       for (int w = 0; w < WAYS; w++) begin
-        warm_table &= warm_row[t][w].fp[FP_W-1:FP_KEPT] == '0;
-        warm_table &= warm_row[t][w].expiry[MS_BITS-1:EXPIRY_KEPT] == '0;
+        warm_table &= u_shadow.table_r[t][0][w].fp[FP_W-1:FP_KEPT] == '0;
+        warm_table &= u_shadow.table_r[t][0][w].expiry[MS_BITS-1:EXPIRY_KEPT] == '0;
       end
 `endif
     end
@@ -349,15 +411,48 @@ module shm_syn_formal
 `endif
 
 `ifdef NARROW_DATA
-  assume property (@(posedge i_clk) u_dut.flow_hash[HASH_W-1:FP_KEPT] == '0);
+  assume property (@(posedge i_clk) u_dut.u_flow.i_flow_hash[HASH_W-1:FP_KEPT] == '0);
+  assume property (@(posedge i_clk) u_dut.u_flow.i_ctx.ms[MS_BITS-1:MS_KEPT] == '0);
+  assume property (@(posedge i_clk)
+    (u_dut.u_flow.i_handshake_ms[TIMEOUT_W-1:MS_KEPT] == '0) &&
+    (u_dut.u_flow.i_idle_ms[TIMEOUT_W-1:MS_KEPT] == '0) &&
+    (u_dut.u_flow.i_close_ms[TIMEOUT_W-1:MS_KEPT] == '0));
+`ifndef CUT_FLOW
   assume property (@(posedge i_clk) u_dut.u_age.ms[MS_BITS-1:MS_KEPT] == '0);
+`endif
+`endif
 
-  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_narrow_bank
-    assume property (@(posedge i_clk)
-      (u_dut.banks[b].handshake_ms[TIMEOUT_W-1:MS_KEPT] == '0) &&
-      (u_dut.banks[b].idle_ms[TIMEOUT_W-1:MS_KEPT] == '0) &&
-      (u_dut.banks[b].close_ms[TIMEOUT_W-1:MS_KEPT] == '0));
+`ifdef ASSUME_FORWARD
+  // the .sby script cuts the rows, valid bits, matches and figures that the commit stage works
+  // from, and they are replaced by those of the sequential table, which syn_forward proves. the
+  // valid bits are cut with the rows because they are formed in the same process, whose own
+  // readers would otherwise still see the forwarded rows.
+  logic forward_assumed;
+
+  always_comb begin
+    forward_assumed = 1'b1;
+    for (int t = 0; t < SUBTABLES; t++) begin
+      if (ref_reads[t]) begin
+        forward_assumed &= u_dut.u_flow.u_commit.row[t] == ref_row[t];
+      end
+      for (int w = 0; w < WAYS; w++) begin
+        forward_assumed &= u_dut.u_flow.u_commit.valid[t][w] == (ref_reads[t] && ref_row[t][w].valid);
+        if (s20_lookup) begin
+          forward_assumed &= u_dut.u_flow.u_commit.match[t][w] == ref_match[t][w];
+        end
+        forward_assumed &= u_dut.u_flow.u_commit.live[t][w] == ref_live[t][w];
+        forward_assumed &= u_dut.u_flow.u_commit.refresh[t][w] == ref_refresh[t][w];
+      end
+    end
+    if (s20_lookup && ref_hit && (ref_hit_entry.phase == PHASE_OPENING)) begin
+      forward_assumed &= u_dut.u_flow.u_commit.u_decide.i_offset == s20_info.seq - ref_hit_entry.value;
+      forward_assumed &= u_dut.u_flow.u_commit.u_decide.i_reset_value == ref_hit_entry.value + 32'd1;
+      forward_assumed &= u_dut.u_flow.u_commit.u_decide.i_cookie_same ==
+          (s20_info.cookie_rx == ref_hit_entry.value);
+    end
   end
+
+  assume property (@(posedge i_clk) !(i_rst_n && s20_valid) || forward_assumed);
 `endif
 
 `ifdef CHECK_SMOKE
@@ -381,7 +476,7 @@ module shm_syn_formal
         forward_rows_ok &= u_dut.u_flow.u_commit.row[t] == ref_row[t];
       end
       for (int w = 0; w < WAYS; w++) begin
-        forward_ways_ok &= u_dut.u_flow.u_commit.match[t][w] == ref_match[t][w];
+        forward_ways_ok &= !s20_lookup || (u_dut.u_flow.u_commit.match[t][w] == ref_match[t][w]);
         forward_ways_ok &= u_dut.u_flow.u_commit.live[t][w] == ref_live[t][w];
         if (hit_ways[t][w]) begin
           forward_ways_ok &= u_dut.u_flow.u_commit.refresh[t][w] == ref_refresh[t][w];
@@ -390,6 +485,7 @@ module shm_syn_formal
     end
   end
 
+`ifdef CHECK_FORWARD_ROWS
   f_forward_reads :
   assert property (@(posedge i_clk)
     !(i_rst_n && s20_valid) || (u_dut.u_flow.s20_reads_r == ref_reads));
@@ -397,6 +493,9 @@ module shm_syn_formal
   f_forward_rows :
   assert property (@(posedge i_clk) !(i_rst_n && s20_valid) || forward_rows_ok);
 
+`endif
+
+`ifdef CHECK_FORWARD_WAYS
   f_forward_ways :
   assert property (@(posedge i_clk) !(i_rst_n && s20_valid) || forward_ways_ok);
 
@@ -404,13 +503,15 @@ module shm_syn_formal
   assert property (@(posedge i_clk)
     !(i_rst_n && s20_valid) || (u_dut.u_flow.u_commit.full == ref_full));
 
-  // the figures prepared before the commit from the value of the flow's entry
+  // the figures prepared before the commit from the value of the flow's entry, which the state
+  // table reads for an OPENING entry only
   f_forward_value :
   assert property (@(posedge i_clk)
-    !(i_rst_n && s20_valid && ref_hit) ||
+    !(i_rst_n && s20_lookup && ref_hit && (ref_hit_entry.phase == PHASE_OPENING)) ||
     ((u_dut.u_flow.u_commit.u_decide.i_offset == s20_info.seq - ref_hit_entry.value) &&
      (u_dut.u_flow.u_commit.u_decide.i_reset_value == ref_hit_entry.value + 32'd1) &&
      (u_dut.u_flow.u_commit.u_decide.i_cookie_same == (s20_info.cookie_rx == ref_hit_entry.value))));
+`endif
 `endif
 
 `ifdef CHECK_FLOWS
@@ -425,11 +526,11 @@ module shm_syn_formal
   // a flow is found exactly when the sequential table holds it live at the item's own time
   f_hit_live :
   assert property (@(posedge i_clk)
-    !(i_rst_n && s20_valid) || (u_dut.u_flow.u_commit.hit == ref_hit));
+    !(i_rst_n && s20_lookup) || (u_dut.u_flow.u_commit.hit == ref_hit));
 
   f_hit_entry :
   assert property (@(posedge i_clk)
-    !(i_rst_n && s20_valid && ref_hit) || (u_dut.u_flow.u_commit.hit_entry == ref_hit_entry));
+    !(i_rst_n && s20_lookup && ref_hit) || (u_dut.u_flow.u_commit.hit_entry == ref_hit_entry));
 `endif
 
 `ifdef CHECK_RELEASE
@@ -438,6 +539,126 @@ module shm_syn_formal
 
   f_release_lag :
   assert property (@(posedge i_clk) !i_rst_n || !release_lag);
+`endif
+
+`ifdef CHECK_SCHEDULE
+  // scan visits at s0
+  // after a scan op of a sub-table is injected, the next one of that sub-table follows within
+  // SCAN_OPS scan intervals plus the wait for a free cycle, while the release premise holds.
+  // reset counts as a visit of every sub-table, because the pass starts again at sub-table 0.
+  localparam int BUSY_MAX = 15;
+  localparam int SINCE_W = $clog2(SCAN_OPS * SCAN_INTERVAL_MAX + 64);
+
+  logic [SUBTABLES-1:0] visit;
+  logic [SUBTABLES-1:0] visit_late;
+  logic [SUBTABLES-1:0][SINCE_W-1:0] since_r;
+  logic [SUBTABLES-1:0] kept_r;
+  logic [SUBTABLES-1:0][SCAN_INTERVAL_W-1:0] interval_r;
+
+  always_comb begin
+    for (int t = 0; t < SUBTABLES; t++) begin
+      logic [SCAN_INTERVAL_W-1:0] interval;
+      logic [SCAN_INTERVAL_W-1:0] gap;
+      logic [SINCE_W+1:0] limit;
+      visit[t] = u_dut.item_valid && (u_dut.age_ctx.kind == ITEM_SCAN) &&
+          (u_dut.age_ctx.maint_pos[SCAN_POS_W-1-:SUB_W] == SUB_W'(t));
+      interval = (u_dut.scan_interval > interval_r[t]) ? u_dut.scan_interval : interval_r[t];
+      gap = (interval - SCAN_INTERVAL_W'(3) > SCAN_INTERVAL_W'(BUSY_MAX + 1)) ?
+          SCAN_INTERVAL_W'(BUSY_MAX + 1) : interval - SCAN_INTERVAL_W'(3);
+      limit = (SINCE_W + 2)'(SCAN_OPS) * (SINCE_W + 2)'(interval) + (SINCE_W + 2)'(gap) - 1;
+      visit_late[t] = !visit[t] && kept_r[t] && u_shadow.premise &&
+          ((SINCE_W + 2)'(since_r[t]) + 1 > limit);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < SUBTABLES; t++) begin
+      if (!i_rst_n || visit[t]) begin
+        since_r[t] <= '0;
+        kept_r[t] <= 1'b1;
+        interval_r[t] <= u_dut.scan_interval;
+      end else begin
+        since_r[t] <= (since_r[t] == '1) ? since_r[t] : since_r[t] + SINCE_W'(1);
+        kept_r[t] <= kept_r[t] && u_shadow.premise;
+        interval_r[t] <= (u_dut.scan_interval > interval_r[t]) ? u_dut.scan_interval : interval_r[t];
+      end
+    end
+  end
+
+  f_scan_visit :
+  assert property (@(posedge i_clk) !i_rst_n || (visit_late == '0));
+`endif
+
+`ifdef CHECK_PIPE
+  // every item reaches the commit stage 20 cycles after s0 with the kind, scan position and
+  // millisecond time that it took there
+  typedef struct packed {
+    logic               valid;
+    item_kind_e         kind;
+    logic [SCAN_POS_W-1:0] maint_pos;
+    logic [MS_BITS-1:0] ms;
+  } s0_item_t;
+
+  s0_item_t s0_item;
+  s0_item_t [STAGE_COMMIT:1] s0_delay_r;
+
+  always_comb begin
+    s0_item.valid = u_dut.item_valid;
+    s0_item.kind = u_dut.age_ctx.kind;
+    s0_item.maint_pos = u_dut.age_ctx.maint_pos;
+    s0_item.ms = u_dut.age_ctx.ms;
+  end
+
+  always_ff @(posedge i_clk) begin
+    s0_delay_r[1] <= i_rst_n ? s0_item : '0;
+    for (int k = 2; k <= STAGE_COMMIT; k++) begin
+      s0_delay_r[k] <= i_rst_n ? s0_delay_r[k-1] : '0;
+    end
+  end
+
+  f_pipe_valid :
+  assert property (@(posedge i_clk)
+    !i_rst_n || (u_dut.u_flow.s20_valid_r == s0_delay_r[STAGE_COMMIT].valid));
+
+  f_pipe_item :
+  assert property (@(posedge i_clk)
+    !(i_rst_n && u_dut.u_flow.s20_valid_r) ||
+    ((u_dut.u_flow.s20_ctx_r.kind == s0_delay_r[STAGE_COMMIT].kind) &&
+     (u_dut.u_flow.s20_ctx_r.maint_pos == s0_delay_r[STAGE_COMMIT].maint_pos) &&
+     (u_dut.u_flow.s20_ctx_r.ms == s0_delay_r[STAGE_COMMIT].ms)));
+`endif
+
+`ifdef CHECK_SCAN
+  // a scan op clears every way of its set that is valid and not live at its own time, by the
+  // write at s21 in the next cycle
+  logic s20_scan;
+  logic [SUB_W-1:0] scan_subtable;
+  logic [SUB_W-1:0] scan_subtable_r;
+  logic [WAYS-1:0] scan_expired_r;
+  logic scan_cleared;
+
+  assign s20_scan = s20_valid && (u_dut.u_flow.s20_ctx_r.kind == ITEM_SCAN);
+  assign scan_subtable = u_dut.u_flow.s20_ctx_r.maint_pos[SCAN_POS_W-1-:SUB_W];
+
+  always_ff @(posedge i_clk) begin
+    scan_subtable_r <= scan_subtable;
+    for (int w = 0; w < WAYS; w++) begin
+      scan_expired_r[w] <= i_rst_n && s20_scan && ref_row[scan_subtable][w].valid &&
+          !ref_live[scan_subtable][w];
+    end
+  end
+
+  always_comb begin
+    scan_cleared = 1'b1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (scan_expired_r[w]) begin
+        scan_cleared &= wr_en[scan_subtable_r] && !wr_row[scan_subtable_r][w].valid;
+      end
+    end
+  end
+
+  f_scan_clears :
+  assert property (@(posedge i_clk) !i_rst_n || scan_cleared);
 `endif
 
 `ifdef CHECK_RECORDS

@@ -26,7 +26,9 @@ module shm_syn_shadow
     input  logic           [         HASH_W-1:0]                 i_s20_hash,
     input  logic           [        MS_BITS-1:0]                 i_s20_ms,
     // scanner premise
+    /* verilator lint_off UNUSEDSIGNAL */  // the release wait is kept at the formal size only
     input  logic           [        MS_BITS-1:0]                 i_ms,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [SCAN_INTERVAL_W-1:0]                 i_scan_interval,
     input  logic                                                 i_busy,
     input  logic                                                 i_scan_due,
@@ -88,14 +90,14 @@ module shm_syn_shadow
     return left > 0;
   endfunction
 
-  // refreshed when less than seven eighths of the timeout is left
+  // refreshed when less than seven eighths of the timeout is left, with an eighth rounded down
   function automatic logic refresh_due(logic [MS_BITS-1:0] expiry, logic [MS_BITS-1:0] now,
                                        logic [TIMEOUT_W-1:0] timeout);
-    logic [MS_BITS+2:0] eighths_left;
-    logic [MS_BITS+2:0] eighths_limit;
-    eighths_left  = {expiry - now, 3'b000};
-    eighths_limit = (MS_BITS + 3)'(timeout) * (MS_BITS + 3)'(7);
-    return eighths_left < eighths_limit;
+    logic [MS_BITS-1:0] left;
+    logic [MS_BITS-1:0] limit;
+    left  = expiry - now;
+    limit = MS_BITS'(timeout) - MS_BITS'(timeout / 8);
+    return left < limit;
   endfunction
 
   // table as a sequential machine holds it
@@ -136,13 +138,22 @@ module shm_syn_shadow
       ((i_s20_kind == ITEM_HDR) || (i_s20_kind == ITEM_SW));
   assign s20_scan_subtable = i_s20_maint_pos[SCAN_POS_W-1-:SUB_W];
 
+  // scan op p visits set p mod SETS of sub-table p / SETS
+  set_t scan_set;
+
+  if (SET_BITS > 0) begin : g_scan_set
+    assign scan_set = i_s20_maint_pos[SET_BITS-1:0];
+  end else begin : g_one_set
+    assign scan_set = '0;
+  end
+
   always_comb begin
     o_hit = 1'b0;
     o_hit_entry = '0;
     o_full = 1'b1;
     for (int t = 0; t < SUBTABLES; t++) begin
       o_reads[t] = s20_lookup || (s20_scan && (s20_scan_subtable == SUB_W'(t)));
-      o_set[t] = s20_scan ? set_t'(i_s20_maint_pos) : set_of(i_s20_hash, t);
+      o_set[t] = s20_scan ? scan_set : set_of(i_s20_hash, t);
       o_fp[t] = fp_of(i_s20_hash, t);
       o_row[t] = row_after(t, o_set[t]);
       for (int w = 0; w < WAYS; w++) begin
@@ -167,97 +178,125 @@ module shm_syn_shadow
 
   // no flow twice
   // every way written in this cycle is compared with every way of its flow's candidate sets
+  logic      [SUBTABLES-1:0][WAYS-1:0][HASH_W-1:0]       written_flow;
+  flow_row_t [SUBTABLES-1:0][WAYS-1:0][SUBTABLES-1:0]    candidate_row;
+  logic      [SUBTABLES-1:0][WAYS-1:0][SUBTABLES-1:0][WAYS-1:0] twice;
+
   always_comb begin
-    o_flows_once = 1'b1;
     for (int t = 0; t < SUBTABLES; t++) begin
       for (int w = 0; w < WAYS; w++) begin
-        logic [HASH_W-1:0] flow;
-        flow_row_t other;
-        flow  = hash_of(t, i_wr_set[t], i_wr_row[t][w].fp);
-        other = '0;
-        if (i_wr_en[t] && i_wr_row[t][w].valid) begin
-          for (int u = 0; u < SUBTABLES; u++) begin
-            other = row_after(u, set_of(flow, u));
-            for (int v = 0; v < WAYS; v++) begin
-              if (((u != t) || (v != w)) && other[v].valid && (other[v].fp == fp_of(flow, u))) begin
-                o_flows_once = 1'b0;
-              end
-            end
+        written_flow[t][w] = hash_of(t, i_wr_set[t], i_wr_row[t][w].fp);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < SUBTABLES; t++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        for (int u = 0; u < SUBTABLES; u++) begin
+          candidate_row[t][w][u] = row_after(u, set_of(written_flow[t][w], u));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < SUBTABLES; t++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        for (int u = 0; u < SUBTABLES; u++) begin
+          for (int v = 0; v < WAYS; v++) begin
+            twice[t][w][u][v] = i_wr_en[t] && i_wr_row[t][w].valid && ((u != t) || (v != w)) &&
+                candidate_row[t][w][u][v].valid &&
+                (candidate_row[t][w][u][v].fp == fp_of(written_flow[t][w], u));
           end
         end
       end
     end
   end
 
-  // records
-  // every way has had one insert record more than release records exactly while it is valid
-  typedef logic [SUBTABLES-1:0][SETS-1:0][WAYS-1:0] cell_bits_t;
-  typedef logic [SUBTABLES-1:0][SETS-1:0][WAYS-1:0][TALLY_W-1:0] cell_tally_t;
+  assign o_flows_once = twice == '0;
 
-  cell_bits_t  held_r;
-  cell_bits_t  held_nxt;
-  cell_tally_t made_r;
-  cell_tally_t made_nxt;
-  cell_bits_t  touched;
+  // records
+  // every way has had one insert record more than release records exactly while it is valid.
+  // the tally is kept per way and checked at the ways that a record or a write touches.
+  typedef struct packed {
+    logic [SUB_W-1:0] subtable;
+    set_t             set;
+    logic [WAY_W-1:0] way;
+  } cell_t;
+
+  logic  [TALLY_W-1:0] made_r                                  [SUBTABLES][SETS][WAYS];
+  cell_t [RECS_PER_ITEM-1:0]                  rec_cell;
+  logic  [RECS_PER_ITEM-1:0][TALLY_W-1:0]     rec_step;
+  logic  [RECS_PER_ITEM-1:0][TALLY_W-1:0]     rec_made;
+  logic  [RECS_PER_ITEM-1:0]                  rec_ok;
+  logic  [SUBTABLES-1:0][WAYS-1:0]            write_ok;
 
   always_comb begin
-    held_nxt = held_r;
-    made_nxt = made_r;
-    touched  = '0;
-    for (int t = 0; t < SUBTABLES; t++) begin
-      if (i_wr_en[t]) begin
-        for (int w = 0; w < WAYS; w++) begin
-          held_nxt[t][i_wr_set[t]][w] = i_wr_row[t][w].valid;
-          touched[t][i_wr_set[t]][w]  = 1'b1;
-        end
-      end
-    end
     for (int r = 0; r < RECS_PER_ITEM; r++) begin
-      logic [SUB_W-1:0] subtable;
-      set_t set;
-      logic [WAY_W-1:0] way;
-      subtable = SUB_W'(i_rec[r].subtable);
-      set = set_t'(i_rec[r].set);
-      way = WAY_W'(i_rec[r].way);
+      rec_cell[r].subtable = SUB_W'(i_rec[r].subtable);
+      rec_cell[r].set = set_t'(i_rec[r].set);
+      rec_cell[r].way = WAY_W'(i_rec[r].way);
+      rec_step[r] = '0;
       if (i_rec_valid[r] && (i_rec[r].kind == REC_INSERT)) begin
-        made_nxt[subtable][set][way] += TALLY_W'(1);
-        touched[subtable][set][way] = 1'b1;
+        rec_step[r] = TALLY_W'(1);
       end
       if (i_rec_valid[r] && (i_rec[r].kind == REC_RELEASE)) begin
-        made_nxt[subtable][set][way] -= TALLY_W'(1);
-        touched[subtable][set][way] = 1'b1;
+        rec_step[r] = '1;
       end
     end
 
-    // cells that nothing touched keep their tally and valid bit
-    o_records_ok = 1'b1;
-    for (int t = 0; t < SUBTABLES; t++) begin
-      for (int s = 0; s < SETS; s++) begin
-        for (int w = 0; w < WAYS; w++) begin
-          if (touched[t][s][w] && (made_nxt[t][s][w] != TALLY_W'(held_nxt[t][s][w]))) begin
-            o_records_ok = 1'b0;
-          end
+    // tally of the way of each record after every record of this cycle
+    for (int r = 0; r < RECS_PER_ITEM; r++) begin
+      rec_made[r] = made_r[rec_cell[r].subtable][rec_cell[r].set][rec_cell[r].way];
+      for (int q = 0; q < RECS_PER_ITEM; q++) begin
+        if (rec_cell[q] == rec_cell[r]) begin
+          rec_made[r] += rec_step[q];
         end
       end
+      rec_ok[r] = (rec_step[r] == '0) || (rec_made[r] ==
+          TALLY_W'(row_after(int'(rec_cell[r].subtable), rec_cell[r].set)[rec_cell[r].way].valid));
     end
+
+    for (int t = 0; t < SUBTABLES; t++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        logic [TALLY_W-1:0] tally;
+        tally = made_r[t][i_wr_set[t]][w];
+        for (int q = 0; q < RECS_PER_ITEM; q++) begin
+          if (rec_cell[q] == {SUB_W'(t), i_wr_set[t], WAY_W'(w)}) begin
+            tally += rec_step[q];
+          end
+        end
+        write_ok[t][w] = !i_wr_en[t] || (tally == TALLY_W'(i_wr_row[t][w].valid));
+      end
+    end
+
+    o_records_ok = (&rec_ok) && (&write_ok);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r <= '0;
-      made_r <= '0;
+      for (int t = 0; t < SUBTABLES; t++) begin
+        for (int s = 0; s < SETS; s++) begin
+          for (int w = 0; w < WAYS; w++) begin
+            made_r[t][s][w] <= '0;
+          end
+        end
+      end
     end else if (i_load) begin
       for (int t = 0; t < SUBTABLES; t++) begin
         for (int s = 0; s < SETS; s++) begin
           for (int w = 0; w < WAYS; w++) begin
-            held_r[t][s][w] <= table_r[t][s][w].valid;
             made_r[t][s][w] <= TALLY_W'(table_r[t][s][w].valid);
           end
         end
       end
     end else begin
-      held_r <= held_nxt;
-      made_r <= made_nxt;
+      for (int r = 0; r < RECS_PER_ITEM; r++) begin
+        if (rec_step[r] != '0) begin
+          made_r[rec_cell[r].subtable][rec_cell[r].set][rec_cell[r].way] <= rec_made[r];
+        end
+      end
     end
   end
 
@@ -266,10 +305,12 @@ module shm_syn_shadow
   // clock, and is released when a write at s21 changes its way. the wait of every expired entry
   // is checked against one pass of scan ops plus the pipeline, under the premise that free cycles
   // and event room come.
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the release wait at the formal size only
   logic [SCAN_INTERVAL_W-1:0] interval_prev_r;
+  logic premise;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [4:0] busy_run_r;
   logic [4:0] busy_run;
-  logic premise;
 
   always_comb begin
     busy_run = i_busy ? ((busy_run_r == 5'd31) ? busy_run_r : busy_run_r + 5'd1) : '0;

@@ -1,20 +1,20 @@
-# bounded: 28 cycles from a warm start
+# bounded: 12 cycles from a warm start
 [options]
 mode bmc
-depth 28
+depth 12
 timeout 1200
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D SHM_SYN_SIZE_FORMAL -D CHECK_FLOWS -D WARM_START -D CUT_CONFIG -D CUT_TIME -D CUT_CLASS -D NARROW_DATA --top shm_syn_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv fakeregfile_64x64.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_axil_slave.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_evt.sv shm_bank_commit.sv shm_syn_pkg.sv shm_syn_class.sv shm_syn_sip.sv shm_syn_decide.sv shm_syn_flow_commit.sv shm_syn_flow.sv shm_syn_age.sv shm_syn_cfg_regs.sv shm_syn_cfg.sv shm_syn_top.sv shm_syn_shadow.sv shm_syn_formal.sv
-cutpoint w:u_dut.flow_hash w:u_dut.mac
-cutpoint w:u_dut.u_class.s3_info_r w:u_dut.u_class.s3_msg_r w:u_dut.u_class.s3_tuple_r
+read_slang -D SYNTHESIS -D SHM_SYN_SIZE_FORMAL -D CHECK_FLOWS -D ASSUME_FORWARD -D WARM_START -D CUT_CONFIG -D CUT_FLOW -D NARROW_DATA --top shm_syn_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv fakeregfile_64x64.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_axil_slave.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_evt.sv shm_bank_commit.sv shm_syn_pkg.sv shm_syn_class.sv shm_syn_sip.sv shm_syn_decide.sv shm_syn_flow_commit.sv shm_syn_flow.sv shm_syn_age.sv shm_syn_cfg_regs.sv shm_syn_cfg.sv shm_syn_top.sv shm_syn_shadow.sv shm_syn_formal.sv
+cutpoint w:u_dut.u_flow.i_valid w:u_dut.u_flow.i_ctx w:u_dut.u_flow.i_lookup w:u_dut.u_flow.i_flow_hash w:u_dut.u_flow.i_info
+cutpoint w:u_dut.u_flow.i_mac w:u_dut.u_flow.i_handshake_ms w:u_dut.u_flow.i_idle_ms w:u_dut.u_flow.i_close_ms
+cutpoint w:u_dut.u_flow.u_commit.row w:u_dut.u_flow.u_commit.valid w:u_dut.u_flow.u_commit.match w:u_dut.u_flow.u_commit.live w:u_dut.u_flow.u_commit.refresh
+cutpoint w:u_dut.u_flow.u_commit.u_decide.i_offset w:u_dut.u_flow.u_commit.u_decide.i_reset_value w:u_dut.u_flow.u_commit.u_decide.i_cookie_same
 cutpoint w:u_dut.banks w:u_dut.active_bank w:u_dut.key w:u_dut.slot_sec w:u_dut.grace_ms w:u_dut.grace_start
 cutpoint w:u_dut.clear_req w:u_dut.sw_pending w:u_dut.sw_cmd w:u_dut.scan_interval
-cutpoint w:u_dut.evt_count w:u_dut.evt_lost
-cutpoint w:u_dut.u_age.ms w:u_dut.u_age.ms_tick w:u_dut.u_age.time_step
 cutpoint w:u_dut.u_age.init_count_r w:u_dut.u_age.init_done_r
 prep -top shm_syn_formal
 

@@ -1,5 +1,5 @@
 SYN_FORMAL_BUILD   := $(or $(BUILD),build)/syn_formal
-SYN_FORMAL_GROUPS  := syn_flows
+SYN_FORMAL_GROUPS  := syn_forward syn_expiry syn_flows syn_records syn_scan syn_schedule
 SYN_FORMAL_SOURCES := $(shell cat rtl/shm_models.f rtl/shm_syn.f) $(wildcard formal/syn/*.sv)
 SYN_FORMAL_RESULTS := $(SYN_FORMAL_GROUPS:%=$(SYN_FORMAL_BUILD)/%.result)
 
