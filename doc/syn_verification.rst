@@ -984,7 +984,7 @@ The processor times were measured by the group rule of ``make syn-formal``
        verdict field but the sequence number) are cut.
      - smtbmc bitwuzla
      - Unbounded, induction over 2 cycles.
-     - Pass, 61 s
+     - Pass, 133 s
    * - syn_commit
      - P5. Every item carries the bank that was active at its S0, the
        active bank changes only to a bank that no item in S1 to S21 took, a
@@ -996,7 +996,7 @@ The processor times were measured by the group rule of ``make syn-formal``
        the occupancy steps and software results of the flow table.
      - smtbmc bitwuzla
      - Unbounded, induction over 2 cycles.
-     - Pass, 25 s
+     - Pass, 29 s
    * - syn_phase
      - P6. A write leaves a proxied entry in OPEN only when the item's live
        entry was OPENING and the header is an outbound SYN-ACK, when it was a
@@ -1010,7 +1010,7 @@ The processor times were measured by the group rule of ``make syn-formal``
        no-flow-twice property of syn_flows.
      - smtbmc yices
      - Unbounded, induction over 3 cycles.
-     - Pass, 19 s
+     - Pass, 18 s
    * - syn_cookie
      - P8. The cookie result at S20 is true exactly for a header whose MAC
        was computed and whose acknowledgement number minus one agrees with
@@ -1020,7 +1020,7 @@ The processor times were measured by the group rule of ``make syn-formal``
        is cut.
      - smtbmc yices
      - Unbounded, induction over 3 cycles.
-     - Pass, 12 s
+     - Pass, 18 s
 
 Because the MAC is cut, syn_cookie proves the decision on whatever MAC the
 engine gives and says nothing about the MAC message (the slot that the
