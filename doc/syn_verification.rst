@@ -975,7 +975,7 @@ The processor times were measured by the group rule of ``make syn-formal``
      - Depth and why it is enough
      - Result (processor time)
    * - syn_order
-     - P2. A header accepted in cycle t reaches the verdict stage in cycle
+     - A header accepted in cycle t reaches the verdict stage in cycle
        t + 23 and nothing else does, the verdict FIFO never overflows, every
        verdict carries the number of verdicts taken before it, and no
        verdict leaves while no header is owed. The inductive figures tie the
@@ -986,7 +986,7 @@ The processor times were measured by the group rule of ``make syn-formal``
      - Unbounded, induction over 2 cycles.
      - Pass, 133 s
    * - syn_commit
-     - P5. Every item carries the bank that was active at its S0, the
+     - Every item carries the bank that was active at its S0, the
        active bank changes only to a bank that no item in S1 to S21 took, a
        bank in use keeps its contents, the grace period starts only with a
        bank change, and the key changes only while the table is empty and
@@ -998,7 +998,7 @@ The processor times were measured by the group rule of ``make syn-formal``
      - Unbounded, induction over 2 cycles.
      - Pass, 29 s
    * - syn_phase
-     - P6. A write leaves a proxied entry in OPEN only when the item's live
+     - A write leaves a proxied entry in OPEN only when the item's live
        entry was OPENING and the header is an outbound SYN-ACK, when it was a
        CLOSING entry without both FIN flags and the header is no RST and no
        inbound SYN, or for a software insert. A write leaves an entry in
@@ -1012,7 +1012,7 @@ The processor times were measured by the group rule of ``make syn-formal``
      - Unbounded, induction over 3 cycles.
      - Pass, 18 s
    * - syn_cookie
-     - P8. The cookie result at S20 is true exactly for a header whose MAC
+     - The cookie result at S20 is true exactly for a header whose MAC
        was computed and whose acknowledgement number minus one agrees with
        the low 23 bits of its own cut MAC, the cookie of a SYN is its slot
        parity, option byte and the low 23 bits of the MAC, and a SYNACK
