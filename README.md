@@ -212,7 +212,7 @@ Features of the proxy:
 | Upstream stall | none over each 200,000-header trace with verdict ready high | none: 200,000 headers accepted in 200,000 consecutive cycles on each of the six target traces | `make syn-targets` |
 | Flood trace, seeds 1 to 3 | every legitimate connection opens and carries its data, no spoofed SYN or failing ACK writes the table, at most one random ACK admitted | met on every seed: 1,000 of 1,000 connections complete at both endpoint models, 8 of 8 established flows learned once, 0 inserts by flood headers, 0 random ACKs admitted (about 151,600 spoofed SYNs and 30,900 random ACKs per seed) | `make syn-targets` |
 | Capacity trace, seeds 1 to 3 | at most 0.1% of valid handshakes refused at 70% occupancy | 0.0060%, 0.0030% and 0% (2, 1 and 0 of 33,119) | `make syn-targets` |
-| Low power | unprotected headers make no table access, a SYN and a failing ACK write nothing, a tracked flow writes only on a change or a refresh, only scan and init ops touch the RAMs when idle | held in every scenario (assertions of `shm_syn_flow`) | `make syn-test` |
+| Low power | unprotected headers make no hash and no table access, a SYN and a failing ACK write nothing, a tracked flow writes only on a change or a refresh, only scan and init ops touch the RAMs when idle | held in every scenario (assertions of `shm_syn_flow` and `tb_syn_power`) | `make syn-test`, `make syn-coverage` |
 | Timing at 333 MHz, slow corner, units alone before placement | no negative slack | `shm_syn_sip` +191.1 ps (round stage +555.4 ps), `shm_syn_class` +1,300.6 ps, `shm_syn_flow` +776.3 ps (commit stage +1,207.5 ps), `shm_syn_age` +857.7 ps | `make syn-unit-synth UNIT=<unit>` |
 | Line and branch coverage | 90% (the proxy's stage checks 100%) | 100% of 351 line points and 380 branch points, 59 excluded with reasons, all 123 cover points hit | `make syn-coverage` |
 | Proofs, whole-block synthesis, layout | as for the other blocks | not built yet (see Known issues) | |
