@@ -7,7 +7,7 @@ module shm_age
     input  logic                               i_hdr_accept,
     input  logic      [    WINDOW_MS_BITS-1:0] i_window_ms,
     input  logic      [SCAN_INTERVAL_BITS-1:0] i_scan_interval,
-    input  logic                               i_mode_flip,
+    input  logic                               i_mode_armed,
     input  logic                               i_sw_pending,
     input  sw_op_e                             i_sw_op,
     input  logic      [       EVT_COUNT_W-1:0] i_evt_count,
@@ -44,6 +44,7 @@ module shm_age
 
   logic time_step;
   logic ms_tick;
+  logic mode_flip;
   logic window_end;
   logic [MS_BITS-1:0] ms_now;
   logic [EPOCH_W-1:0] epoch_now;
@@ -70,6 +71,8 @@ module shm_age
   end
 
   // millisecond clock and window epoch
+  assign mode_flip = i_mode_armed && ms_tick;
+
   shm_time_base #(
       .TIME_W       (TIME_BITS),
       .MS_W         (MS_BITS),
@@ -82,7 +85,7 @@ module shm_age
       .i_rst_n     (i_rst_n),
       .i_time_ns   (i_time_ns),
       .i_window_ms (i_window_ms),
-      .i_mode_flip (i_mode_flip),
+      .i_mode_flip (mode_flip),
       .o_ms_tick   (ms_tick),
       .o_time_step (time_step),
       .o_window_end(window_end),

@@ -28,7 +28,7 @@ module shm_cfg
     output logic                                      o_bank,
     input  logic      [    CFG_BANKS-1:0]             i_bank_inflight,
     input  logic                                      i_ms_tick,
-    output logic                                      o_mode_flip,
+    output logic                                      o_mode_armed,
     input  logic                                      i_window_end,
     output logic      [       WSALTS-1:0][SALT_W-1:0] o_wsalt,
     output logic                                      o_wsalt_sel,
@@ -231,7 +231,10 @@ module shm_cfg
   assign active = bank_cfg[bank];
   assign o_bank_cfg = bank_cfg;
   assign o_bank = bank;
-  assign o_mode_flip = commit_apply && commit_mode_change;
+
+  // shm_age ends the window where this flag meets its own tick, so the tick never passes through
+  // this unit and back within one cycle. the flag is the apply condition without the tick
+  assign o_mode_armed = commit_pending && commit_mode_change && !i_bank_inflight[!bank];
 
   // window salt
   assign wsalt_write = write_ok && (write_target == TARGET_CTRL) && wdata[1];
@@ -270,7 +273,7 @@ module shm_cfg
 
   // blacklist salt
   assign bsalt_write = write_ok &&
-      ((write_target == TARGET_BSALT_LO) || (write_target == TARGET_BSALT_HI));
+      ((write_target == TARGET_BSALT_LO) || (write_target == TARGET_BSALT_HI)) && !i_bl_store;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -446,8 +449,9 @@ module shm_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_inflight[!o_bank] |=> $stable(
       o_bank
   ));
-  a_mode_flip_on_tick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_flip |-> i_ms_tick);
+  a_flip_with_armed_tick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (commit_apply && commit_mode_change) == (o_mode_armed && i_ms_tick));
   a_flip_needs_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit_pending |=> $stable(o_bank));
 

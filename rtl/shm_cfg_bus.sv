@@ -113,6 +113,8 @@ module shm_cfg_bus
   write_target_e                    write_target;
   logic                             write_error;
   logic                             write_ok;
+  logic                             salt_target;
+  logic                             response_error;
 
   // read decode
   logic          [      DATA_W-1:0] read_value;
@@ -151,7 +153,7 @@ module shm_cfg_bus
       .o_wr_addr      (write_addr),
       .o_wr_data      (wdata),
       .o_wr_strb      (write_strb),
-      .i_wr_error     (write_error),
+      .i_wr_error     (response_error),
       .o_rd_req       (read_take),
       .o_rd_addr      (read_addr),
       .i_rd_data      (read_value),
@@ -230,15 +232,14 @@ module shm_cfg_bus
     if (write_strb != STRB_FULL) begin
       write_error = 1'b1;
     end
-
-    // apply the s8 store last, because it settles late in the cycle
-    if (i_bl_store &&
-        ((write_target == TARGET_BSALT_LO) || (write_target == TARGET_BSALT_HI))) begin
-      write_error = 1'b1;
-    end
   end
 
   assign write_ok = write_take && !write_error;
+
+  // the s8 store flag settles late in the cycle, so it is kept out of the write strobe and only
+  // turns the response into an error. shm_cfg gates the blacklist salt enables with it
+  assign salt_target = (write_target == TARGET_BSALT_LO) || (write_target == TARGET_BSALT_HI);
+  assign response_error = write_error || (i_bl_store && salt_target);
 
   assign o_write_ok = write_ok;
   assign o_write_target = write_target;

@@ -274,7 +274,7 @@ bind shm_cfg shm_cover_cfg u_cover (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_commit_waits(commit_pending && i_bank_inflight[!bank]),
-    .i_mode_flip   (o_mode_flip),
+    .i_mode_flip   (o_mode_armed && i_ms_tick),
     .i_wsalt_apply (wsalt_apply)
 );
 
