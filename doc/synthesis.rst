@@ -1189,6 +1189,60 @@ count of ``shm_cfg``. It runs from the S8 pipeline register through
 ``shm_bl``, ``shm_sketch`` and ``shm_bl`` again into ``shm_cfg``, so five
 parts share its 1,033.4 ps of slack, and it sets the common margin.
 
+The table and the budgets were measured before ``o_mode_armed`` replaced
+``o_mode_flip`` and before the store flag left the write strobe of
+``shm_cfg``. The two budget entries of the renamed pair (``o_mode_armed`` of
+``shm_cfg`` and ``i_mode_armed`` of ``shm_age``) keep the figures of the
+pair they replace. A ``make pnr-paths`` run on the present RTL gives the
+figures below for the changed crossings. It also moves most other budgets,
+by up to 250 ps, and leaves twelve further ports to the defaults, because
+the S8 loop between ``shm_bl`` and ``shm_sketch`` now sets a common margin
+of 0.37. Its budgets were not taken, so that every unit keeps the budgets
+that its layout was measured with.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Before (ps)
+     - Glue (ps)
+     - After (ps)
+     - Slack (ps)
+     - Output budget of the run (ps)
+     - Input budget of the run (ps)
+   * - ``shm_bl`` ``o_s8_store``
+     - ``shm_cfg`` ``i_bl_store``
+     - 1,452.0
+     - 0.0
+     - 269.2
+     - 1,230.3
+     - 480
+     - 2,470
+   * - glue
+     - ``shm_cfg`` ``i_bank_inflight``
+     - 0.0
+     - 369.0
+     - 632.2
+     - 1,948.8
+     - 
+     - 1,180
+   * - ``shm_cfg`` ``o_mode_armed``
+     - ``shm_age`` ``i_mode_armed``
+     - 459.4
+     - 0.0
+     - 541.8
+     - 1,948.8
+     - 1,530
+     - 1,420
+
+The armed flag starts from ``i_bank_inflight``, which passes the same AND
+into ``o_mode_armed`` as it passed into ``o_mode_flip`` before. With the
+committed budgets that feed-through has 730 ps at WC (1,260 ps before and
+910 ps after, each with the skew). The budgets of the run would leave it
+190 ps, close to the 130 ps that the tick feed-through could not meet on
+hold.
+
 The table below lists the crossings of the meter from ``make
 vol-pnr-paths``, in the same form. The largest common margin is 0.36, and
 the budgets give every part a window of at least 1.32 (d + 200 ps) − 200 ps.
@@ -1805,10 +1859,13 @@ ps after global route (total −751.8 ps). The worst path still starts at
 ``i_bl_store``. The refusal cannot be confined to the two salt enables from
 within ``shm_cfg_bus``, because any change of ``o_write_ok`` or
 ``o_write_target`` reaches every enable that ``shm_cfg`` decodes from them.
-The fix leaves ``i_bl_store`` out of ``o_write_ok``, keeps it in the error
-of the write response, and gates only the blacklist salt write in
-``shm_cfg`` with it. It needs a change to ``shm_cfg.sv`` that has not been
-made.
+
+The RTL has since been changed. ``shm_cfg_bus`` leaves ``i_bl_store`` out of
+``o_write_ok`` and uses it only for the error of the write response, and
+``shm_cfg`` gates the enables of ``BSALT_LO``, ``BSALT_HI`` and the salt
+generation with it. The store flag now reaches 68 flop enables and the
+response flop. A salt write in the cycle of a storing S8 decision is still
+refused with ``SLVERR`` and changes neither the salt nor its generation.
 
 The hold miss of ``shm_cfg`` at BC is the feed-through from ``i_ms_tick`` to
 ``o_mode_flip``. Its budgets leave it 130 ps at WC (1,860 ps before and 910
@@ -1818,9 +1875,17 @@ it. The first layout ended 1.3 ps short, and the second was 9.4 ps short
 after clock tree synthesis and 7.2 ps short after global route. The path is
 part of a chain that crosses units three times in one cycle: ``o_ms_tick``
 of ``shm_age`` into ``shm_cfg``, ``o_mode_flip`` back into ``shm_age`` and
-``o_window_end`` into ``shm_cfg`` again. The feed-through can only be
-removed in the RTL, for example by registering ``o_mode_flip`` in
-``shm_cfg``, which delays the mode change by one cycle.
+``o_window_end`` into ``shm_cfg`` again.
+
+The RTL now removes the feed-through without delaying the mode change.
+``shm_cfg`` exports ``o_mode_armed``, which is the apply condition of a
+pending commit that changes the key mode or the counted field, less the
+tick. ``shm_age`` ANDs it with its own tick and ends the window there. The
+commit still applies in the tick cycle, and the assertion
+``a_flip_with_armed_tick`` of ``shm_cfg`` checks in simulation that the
+window ends exactly where the bank flips for such a commit. ``i_ms_tick``
+still enters ``shm_cfg``, but it ends there in the pending flag, the bank
+select and the bank copies.
 
 ``shm_vol_cfg`` has the same feed-through from ``i_ms_tick`` to
 ``o_mode_flip`` in its bank commit. Its budgets leave it 140 ps at WC (1,960

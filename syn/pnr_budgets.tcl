@@ -5,13 +5,16 @@
 # glue and the receiving unit to its register. The two figures of a port pair add up to the
 # period less the skew between the units. The entries are written by make pnr-paths and
 # make vol-pnr-paths (syn/pnr_paths.tcl) from the flow's synthesis of each block.
+# The mode pair of shm/shm_cfg and shm/shm_age was renamed by hand from o_mode_flip and
+# i_mode_flip with its figures kept, so that the other budgets stay those the layouts were
+# measured with.
 proc shm_port_budgets {block unit} {
   switch -- $block/$unit {
     shm/shm_age {
       return {
         in  i_evt_count               840
         in  i_hdr_accept             1250
-        in  i_mode_flip              2040
+        in  i_mode_armed             2040
         in  i_scan_interval          1170
         in  i_sw_pending             1080
         in  i_window_ms              1070
@@ -62,7 +65,7 @@ proc shm_port_budgets {block unit} {
         out o_bank                   2180
         out o_bank_cfg               2130
         out o_bsalt_gen              1860
-        out o_mode_flip               910
+        out o_mode_armed              910
         out o_sw_cmd                 2090
         out o_sw_pending             1870
         out o_wsalt                  2090
