@@ -1833,7 +1833,11 @@ worst setup and hold slack over both corners.
 ``shm_age`` passes with 2.9 ps of setup slack at WC on the feed-through from
 ``i_mode_flip`` to ``o_window_end``. Its two budgets leave that path 290 ps,
 of which it takes 287 ps through the input buffer, six gates and the output
-buffer.
+buffer. That layout was made before the armed flag. The same path now starts
+at ``i_mode_armed``, which keeps the budget of ``i_mode_flip``. The new AND
+with the tick is logically redundant on that path, because the time base
+already gates the window end with the same tick, but no layout has timed
+the path since.
 
 The worst path of ``shm_bl`` after global route is the feed-through from
 ``i_s8_insert_req`` to ``o_s8_store``, whose budgets leave it 240 ps. The
@@ -1904,10 +1908,14 @@ The units below have not passed with the present constraint and budgets.
    * - Unit
      - State
    * - ``shm_cfg``
-     - first attempt missed, second attempt stopped in detailed route. The
+     - first attempt missed, second attempt stopped in detailed route, both
+       on the RTL before the fixes of the store flag and the armed flag. The
        best figures are setup −9.6 ps at WC after global route (second
-       attempt) and hold −1.3 ps at BC (first attempt). Both fixes lie in
-       ``shm_cfg.sv``
+       attempt) and hold −1.3 ps at BC (first attempt). The fixed RTL has
+       not been laid out
+   * - ``shm_age``
+     - passed on the RTL before the armed flag and has not been laid out
+       since
    * - ``shm_bl``
      - first attempt met setup by 10.2 ps and hold by 20.0 ps after global
        route. It was stopped in detailed route at 12.9 GB, so it needs the
