@@ -901,6 +901,331 @@ document.
      - 43,432
      - 4,863, 4,057, 3,364, 2,933, 2,494, 2,171
 
+Proofs
+------
+
+The proofs run SymbiYosys on the whole of ``shm_syn_top`` at the formal size
+(``SHM_SYN_SIZE_FORMAL``): four sub-tables of one set by two ways with 16-bit
+fingerprints. At this size every flow reads set 0 of all four sub-tables and
+has the same fingerprint in each, and the RAM wrapper holds the sub-tables in
+flops. The harness ``shm_syn_formal`` instantiates the top with every input
+free and reaches internal signals by hierarchical reference. It changes no
+port or behaviour of the RTL, which is read with ``SYNTHESIS`` defined.
+
+The reference, ``shm_syn_shadow``, holds the table as a sequential machine
+does: a copy of every row, written with every table write at S21. The item
+at S20 must see that copy with the write of the item one ahead (at S21 in
+the same cycle) applied, because every older item has written already. From
+the copy the reference derives what the commit stage works from: the rows
+read, for each way the match (valid and same fingerprint) and liveness at
+the item's own millisecond time, the refresh figure of the way it hits, the
+hit entry and whether every candidate way is live. The same module keeps,
+for every way, the insert records minus the release records, and the wait of
+every expired entry. ``shm_syn_props`` instantiates it again and states the
+properties as concurrent assertions. It is bound into ``shm_syn_top`` in
+every proxy scenario through ``dv/syn/tb/tb.f``.
+
+Starting state
+~~~~~~~~~~~~~~
+
+Every group starts warm. Reset is asserted in the first cycle only, so every
+control register and valid bit starts in its reset state. The scripts cut
+the initialization counter and its done flag, which the harness holds at
+their final values, so no initialization item runs and the table keeps
+arbitrary contents. In the first cycle after reset the table is constrained
+only by the invariants that the design keeps: the reference copy equals the
+table, no two valid ways hold one flow, and every valid entry has a phase of
+OPENING, OPEN or CLOSING, an OPENING entry is proxied with both FIN flags
+clear, and no OPEN entry has both FIN flags set.
+
+Data is narrowed, because the solvers cannot carry 32-bit times and 64-bit
+hashes through these depths. The flow hash has its upper 61 bits zero, so
+eight fingerprints make every way of the table match or differ. The
+millisecond time is below 64, every timeout is 1 to 63 ms and every expiry
+in the starting table is below 128. Live, expired and refreshed entries are
+all reached with these values. A restriction removes behaviour, so a pass
+holds for the restricted values only.
+
+Cuts and assumptions
+~~~~~~~~~~~~~~~~~~~~
+
+A cut replaces a signal by a free value in every cycle. A cut only adds
+behaviour, so a pass also holds for the real logic, while a failure has to be
+checked against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Groups
+     - Signals cut
+   * - every group
+     - The configuration outputs of ``shm_syn_cfg`` (both banks, active
+       bank, key, slot length, grace start and length, clear request,
+       software command and pending flag, scan interval) and the
+       initialization counter and done flag
+   * - syn_forward, syn_expiry, syn_flows, syn_records, syn_scan
+     - Every input of ``shm_syn_flow`` (item valid, context, lookup flag and
+       flow hash at S17, item info and MAC at S19, the three timeouts), so
+       any sequence of items enters at S17 and the stages in front of it
+       drop out
+   * - syn_flows, syn_records, syn_scan
+     - The rows, valid bits, matches, liveness and refresh figures that the
+       commit stage works from, and the offset, reset value and cookie
+       compare prepared for ``shm_syn_decide``. The harness replaces them
+       by the reference, which syn_forward and syn_expiry prove.
+   * - syn_schedule
+     - The flow hash and MAC of ``shm_syn_sip``, the item info, message and
+       tuple that leave ``shm_syn_class``, the event FIFO count and loss
+       count, and the millisecond clock, tick and step of the time base
+
+The cut values keep what the real units guarantee. Every timeout seen by
+the flow table is at least 1 ms and the scan interval is 4 to 2,048. The
+millisecond clock, and in the flow groups the time of each item entering at
+S17, stays or moves on by one per cycle. No initialization item enters after
+the warm start. The item info of a header agrees with its lookup flag at
+S17: a header is looked up exactly when its row is not none, a spoofed header
+is not looked up, outbound exactly for the outbound rows, mode bypass when
+not looked up, the MAC needed exactly for an inbound SYN or ACK-bearing row
+of a protected service, learning only when looked up, and an inbound ACK row
+is ACK-bearing. A software op is looked up with a valid op code and no MAC,
+and a scan op carries zero info. When the configuration is not cut, the
+harness assumes the AXI4-Lite rule that an address or write request stays,
+unchanged, until it is taken. When the flow inputs are not cut, a
+descriptor that is offered stays, unchanged, until it is taken.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 8 22 57
+
+   * - Group
+     - Property
+     - Assertion
+     - Statement
+   * - syn_forward
+     - P1
+     - ``f_forward_reads``, ``f_forward_rows``
+     - The item at S20 reads the sub-tables that its kind gives (all four
+       for a header or software op that is looked up, the scanned one for a
+       scan op) and works from the reference row of each, with the write at
+       S21 applied.
+   * - syn_expiry
+     - P1
+     - ``f_forward_ways``, ``f_forward_full``
+     - For every way, the match of a looked-up item and the liveness at the
+       item's own time equal the reference. The refresh figure of a hit way
+       is the reference rule (``expiry - now`` below ``T - T/8`` for the
+       timeout of the entry's phase, never for OPENING). The table counts as
+       full exactly when every way read is live.
+   * - syn_expiry
+     - P1
+     - ``f_forward_value``
+     - For a hit on an OPENING entry, the offset (sequence number minus the
+       stored value), the reset value (stored value plus one) and the cookie
+       compare are those of the reference entry. The state table reads them
+       for an OPENING entry only.
+   * - syn_expiry
+     - P4
+     - ``f_hit_live``, ``f_hit_entry``
+     - A looked-up item finds its flow exactly when the reference holds it
+       in a valid way that is live at the item's own millisecond time, and
+       then finds that entry.
+   * - syn_flows
+     - P3
+     - ``f_flows_once``, ``f_table_once``
+     - Every valid way written at S21 holds a flow that no other valid way
+       of its candidate sets holds after the write, and no two valid ways of
+       the reference table hold one flow.
+   * - syn_records
+     - P7
+     - ``f_records_pair``
+     - For every way, the insert records that leave S21 minus the release
+       records equal the way's valid bit after the write of the same cycle,
+       at every way that a record or a write touches. The count starts at
+       the valid bits of the starting table.
+   * - syn_scan
+     - P4
+     - ``f_scan_clears``
+     - A scan op at S20 clears, by the write at S21 in the next cycle, every
+       way of its set that the reference holds valid and not live at the
+       scan op's own time.
+   * - syn_schedule
+     - P4
+     - ``f_scan_visit``
+     - After a scan op of a sub-table is injected at S0 (and after reset),
+       the next scan op of that sub-table is injected within 4 x
+       ``SCAN_INTERVAL`` + W - 1 cycles while the release premise holds, with
+       W = min(16, ``SCAN_INTERVAL`` - 3) and the largest interval in force
+       since the previous visit.
+   * - syn_schedule
+     - P4
+     - ``f_pipe_valid``, ``f_pipe_item``
+     - Every item reaches S20 exactly 20 cycles after S0, with the kind,
+       scan position and millisecond time that it took at S0.
+
+The release bound of the specification (one pass plus 35 cycles) is proved
+in parts. An end-to-end check would need about 40 cycles of the whole
+pipeline, far beyond the 9 to 11 cycles that the P1 groups reach on the flow
+table alone, so it is not run as a proof. Let an entry first be
+expired in cycle e, and let x be the last scan op of its sub-table injected
+before e (or reset). By ``f_scan_visit`` the next one is injected in a cycle
+y with e <= y <= x + 4 x ``SCAN_INTERVAL`` + W - 1. By ``f_pipe_item`` it is
+at S20 in y + 20 with a millisecond time no earlier than that of cycle e, so
+the entry is still not live at it. By ``f_forward_rows`` and
+``f_forward_ways`` it sees the entry as the reference holds it, and by
+``f_scan_clears`` it is released by the write at S21 in y + 21, which is at
+most e + 4 x ``SCAN_INTERVAL`` + W + 19 cycles, the bound with W = 16. An
+entry changed by an older item in the meantime is released earlier.
+
+In simulation the same bound is checked end to end by ``p_release_bound``
+and ``p_release_lag`` of ``shm_syn_props``. The reference keeps the wait of
+every way, the premise (no run of accepted headers or software ops longer
+than 15 cycles or than ``SCAN_INTERVAL`` - 4, at most 18 records in the
+event FIFO whenever a scan op is due) and the largest scan interval, and
+reports an entry that waits past e + 4N x ``SCAN_INTERVAL`` + 35, or past
+the lag form with W, while the premise has held since e. It does so only at
+the formal size, because a wait per way of the full table in every cycle
+would slow every scenario. The other assertions of ``shm_syn_props`` run at
+every size: ``p_forward_reads``, ``p_forward_rows``, ``p_forward_ways``,
+``p_forward_full`` and ``p_forward_value`` (P1), ``p_flows_once`` (P3),
+``p_hit_live`` and ``p_hit_entry`` (P4) and ``p_records_pair`` (P7). At the
+full size ``p_flows_once`` rebuilds the flow hash of every written way from
+its place and fingerprint and looks into the candidate sets of that flow.
+
+Proof results
+~~~~~~~~~~~~~
+
+``make syn-formal`` runs every group and fails when any group fails, errs or
+times out (``formal/verdict.py``), unless it is listed in
+``formal/known_failures.txt``. Each ``.sby`` file states its depth and sets
+a time-out of 1,200 s. A clocked assertion is evaluated on the values of the
+cycle before, so a depth of N cycles checks cycles 0 to N - 2. An item that
+enters the flow table at S17 in cycle 1 is at S20 in cycle 4 and writes at
+S21 in cycle 5. A read at S17 sees the writes of items five or more ahead
+through the table and the nearer ones through forwarding, so an item at S20
+in cycle n follows n - 4 items in a row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 8 16 37 13 13
+
+   * - Group
+     - Property
+     - Engine
+     - Depth, and why it is enough
+     - Processor time
+     - Result
+   * - syn_forward
+     - P1
+     - smtbmc bitwuzla
+     - 11 cycles. The item at S20 in cycle 9 follows five items in a row,
+       so the rows are checked at every forwarding distance (1 to 4) and at
+       the first distance served by the table (5).
+     - 126 s
+     - Pass
+   * - syn_expiry
+     - P1, P4
+     - smtbmc bitwuzla
+     - 9 cycles. The item at S20 in cycle 7 follows three items, so the
+       figures are checked behind writes at distances 1 to 3. Distances 4
+       and 5 are not reached (see below).
+     - 202 s
+     - Pass
+   * - syn_flows
+     - P3
+     - smtbmc bitwuzla
+     - 12 cycles: seven commits in a row from any starting table that the
+       invariants allow. The commit works from the reference rows, so one
+       commit of each kind already meets every table that the invariants
+       allow.
+     - 91 s
+     - Pass
+   * - syn_records
+     - P7
+     - smtbmc bitwuzla
+     - 12 cycles, as syn_flows, with records from cycle 5 on
+     - RECORDS_TIME
+     - Pass
+   * - syn_scan
+     - P4
+     - smtbmc bitwuzla
+     - 12 cycles, as syn_flows. One scan op at S20 meets every starting
+       table.
+     - 17 s
+     - Pass
+   * - syn_schedule
+     - P4
+     - smtbmc bitwuzla
+     - 24 cycles. At an interval of 4 the visit bound is 16 cycles, so the
+       check reaches the first visit of every sub-table after reset and the
+       following one of the first sub-tables. Longer intervals are not
+       reached. Items accepted in cycles 1 and 2 reach S20 in the depth.
+     - 45 s
+     - Pass
+
+Each processor time is that of one group, run by ``make syn-formal`` at up
+to three groups at a time on a shared host with a load average of 30 to 40
+on 8 cores. syn_expiry at 9 cycles took 859 s of wall time. With all P1
+checks in one group, smtbmc bitwuzla reached 10 of 11 cycles and abc bmc3
+fewer before the time-out of 1,200 s, so the rows and the figures run as two
+groups.
+
+To show that each group reaches the logic it is meant for, the deliberate
+test bugs below were each applied to a copy of the RTL, never to the
+product, and the group was run on the copy with its own script.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - File
+     - Test bug
+     - Group
+     - First failure
+   * - ``shm_syn_flow_commit.sv``
+     - The commit stage ignores the row written by the item one ahead
+       (``row[t] = i_row[t]``)
+     - syn_forward
+     - ``f_forward_rows``, 6 cycles
+   * - ``shm_syn_flow_commit.sv``
+     - An insert never reuses the flow's own expired way
+       (``insert_ways = choice_ways``)
+     - syn_flows
+     - ``f_flows_once``, 6 cycles
+   * - ``shm_syn_flow_commit.sv``
+     - A replaced entry gets no release record
+       (``candidate_valid[RELEASE] = release_hit``)
+     - syn_records
+     - ``f_records_pair``, 6 cycles
+   * - ``shm_syn_flow_commit.sv``
+     - A scan op releases only during a clear pass
+       (``(i_ctx.clear)`` for ``(i_ctx.clear || !live[t][w])``)
+     - syn_scan
+     - ``f_scan_clears``, 6 cycles
+
+The groups leave these open:
+
+* Every group is bounded and none is proved for all depths. The figure
+  checks of syn_expiry do not reach writes four or five items ahead,
+  although syn_forward checks the rows there and the unit testbench of the
+  flow table counts every distance from 1 to 6.
+* syn_flows, syn_records and syn_scan assume the rows and figures that
+  syn_forward and syn_expiry prove, to depths of 11 and 9 cycles, while they
+  run to 12 cycles.
+* The event FIFO is cut, so records are paired as they leave S21, not at
+  the event port. At the port the pairing is checked in simulation only
+  (``tb_syn_records``).
+* The release bound holds as the composition above. syn_schedule reaches
+  one visit gap at an interval of 4 only, and the end-to-end check runs in
+  simulation at the formal size only.
+* No group keeps ``shm_syn_class`` or ``shm_syn_sip``. The flow groups also
+  cut the pipeline in front of S17, so the relations between items that it
+  gives are assumed, not proved, except the delay from S0 to S20 in
+  syn_schedule.
+
 Limits
 ------
 

@@ -455,13 +455,6 @@ module shm_syn_formal
   assume property (@(posedge i_clk) !(i_rst_n && s20_valid) || forward_assumed);
 `endif
 
-`ifdef CHECK_SMOKE
-  // the flow table takes every item that the pipeline carries to s17
-  f_flow_valid :
-  assert property (@(posedge i_clk)
-    !i_rst_n || (u_dut.u_flow.s20_valid_r == u_dut.valid_r[STAGE_COMMIT]));
-`endif
-
 `ifdef CHECK_FORWARD
   // the rows, matches and figures that the commit stage works from are those of the sequential
   // table, with the write of the item one ahead applied
@@ -531,14 +524,6 @@ module shm_syn_formal
   f_hit_entry :
   assert property (@(posedge i_clk)
     !(i_rst_n && s20_lookup && ref_hit) || (u_dut.u_flow.u_commit.hit_entry == ref_hit_entry));
-`endif
-
-`ifdef CHECK_RELEASE
-  f_release_bound :
-  assert property (@(posedge i_clk) !i_rst_n || !release_late);
-
-  f_release_lag :
-  assert property (@(posedge i_clk) !i_rst_n || !release_lag);
 `endif
 
 `ifdef CHECK_SCHEDULE
