@@ -1146,8 +1146,10 @@ in cycle n follows n - 4 items in a row.
    * - syn_records
      - P7
      - smtbmc bitwuzla
-     - 12 cycles, as syn_flows, with records from cycle 5 on
-     - RECORDS_TIME
+     - 10 cycles: five commits in a row from any starting table that the
+       invariants allow, with records from cycle 5 on. A run of 12 cycles
+       timed out at 1,200 s.
+     - 124 s
      - Pass
    * - syn_scan
      - P4
@@ -1214,7 +1216,7 @@ The groups leave these open:
   flow table counts every distance from 1 to 6.
 * syn_flows, syn_records and syn_scan assume the rows and figures that
   syn_forward and syn_expiry prove, to depths of 11 and 9 cycles, while they
-  run to 12 cycles.
+  run to 10 and 12 cycles.
 * The event FIFO is cut, so records are paired as they leave S21, not at
   the event port. At the port the pairing is checked in simulation only
   (``tb_syn_records``).

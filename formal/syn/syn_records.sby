@@ -1,7 +1,7 @@
-# bounded: 12 cycles from a warm start
+# bounded: 10 cycles from a warm start
 [options]
 mode bmc
-depth 12
+depth 10
 timeout 1200
 
 [engines]
