@@ -4,3 +4,5 @@ dv/tb/tb_top.sv
 dv/tb/tb_stream.sv
 dv/syn/tb/tb_syn_bind.sv
 dv/syn/tb/tb_syn_records.sv
+formal/syn/shm_syn_shadow.sv
+formal/syn/shm_syn_props.sv
