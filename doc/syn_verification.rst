@@ -928,7 +928,7 @@ every proxy scenario through ``dv/syn/tb/tb.f``.
 Starting state
 ~~~~~~~~~~~~~~
 
-Every group starts warm. Reset is asserted in the first cycle only, so every
+The groups below start warm. Reset is asserted in the first cycle only, so every
 control register and valid bit starts in its reset state. The scripts cut
 the initialization counter and its done flag, which the harness holds at
 their final values, so no initialization item runs and the table keeps
@@ -959,7 +959,8 @@ checked against it.
 
    * - Groups
      - Signals cut
-   * - every group
+   * - syn_forward, syn_expiry, syn_flows, syn_records, syn_scan,
+       syn_schedule
      - The configuration outputs of ``shm_syn_cfg`` (both banks, active
        bank, key, slot length, grace start and length, clear request,
        software command and pending flag, scan interval) and the
