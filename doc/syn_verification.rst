@@ -1125,7 +1125,7 @@ in cycle n follows n - 4 items in a row.
      - 11 cycles. The item at S20 in cycle 9 follows five items in a row,
        so the rows are checked at every forwarding distance (1 to 4) and at
        the first distance served by the table (5).
-     - 126 s
+     - 145 s
      - Pass
    * - syn_expiry
      - P1, P4
@@ -1133,7 +1133,7 @@ in cycle n follows n - 4 items in a row.
      - 9 cycles. The item at S20 in cycle 7 follows three items, so the
        figures are checked behind writes at distances 1 to 3. Distances 4
        and 5 are not reached (see below).
-     - 202 s
+     - 252 s
      - Pass
    * - syn_flows
      - P3
@@ -1142,7 +1142,7 @@ in cycle n follows n - 4 items in a row.
        invariants allow. The commit works from the reference rows, so one
        commit of each kind already meets every table that the invariants
        allow.
-     - 91 s
+     - 90 s
      - Pass
    * - syn_records
      - P7
@@ -1150,14 +1150,14 @@ in cycle n follows n - 4 items in a row.
      - 10 cycles: five commits in a row from any starting table that the
        invariants allow, with records from cycle 5 on. A run of 12 cycles
        timed out at 1,200 s.
-     - 124 s
+     - 101 s
      - Pass
    * - syn_scan
      - P4
      - smtbmc bitwuzla
      - 12 cycles, as syn_flows. One scan op at S20 meets every starting
        table.
-     - 17 s
+     - 20 s
      - Pass
    * - syn_schedule
      - P4
@@ -1166,15 +1166,15 @@ in cycle n follows n - 4 items in a row.
        check reaches the first visit of every sub-table after reset and the
        following one of the first sub-tables. Longer intervals are not
        reached. Items accepted in cycles 1 and 2 reach S20 in the depth.
-     - 45 s
+     - 52 s
      - Pass
 
-Each processor time is that of one group, run by ``make syn-formal`` at up
-to three groups at a time on a shared host with a load average of 30 to 40
-on 8 cores. syn_expiry at 9 cycles took 859 s of wall time. With all P1
-checks in one group, smtbmc bitwuzla reached 10 of 11 cycles and abc bmc3
-fewer before the time-out of 1,200 s, so the rows and the figures run as two
-groups.
+Each processor time is that of one group in one run of ``make syn-formal``
+with three groups at a time on a shared host with a load average of about 30
+on 8 cores. The run reported six groups passed and none failed, in 379 s of
+wall time for the longest group (syn_expiry). With all P1 checks in one
+group, smtbmc bitwuzla reached 10 of 11 cycles and abc bmc3 fewer before the
+time-out of 1,200 s, so the rows and the figures run as two groups.
 
 To show that each group reaches the logic it is meant for, the deliberate
 test bugs below were each applied to a copy of the RTL, never to the
