@@ -1170,7 +1170,7 @@ in cycle n follows n - 4 items in a row.
      - Pass
 
 Each processor time is that of one group in one run of ``make syn-formal``
-with three groups at a time on a shared host with a load average of about 30
+with three groups at a time on a shared host with a load average of 11 to 20
 on 8 cores. The run reported six groups passed and none failed, in 379 s of
 wall time for the longest group (syn_expiry). With all P1 checks in one
 group, smtbmc bitwuzla reached 10 of 11 cycles and abc bmc3 fewer before the
