@@ -6,3 +6,5 @@ dv/syn/tb/tb_syn_bind.sv
 dv/syn/tb/tb_syn_records.sv
 dv/syn/tb/tb_syn_power.sv
 formal/syn/shm_syn_phase_props.sv
+formal/syn/shm_syn_shadow.sv
+formal/syn/shm_syn_props.sv
