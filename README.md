@@ -476,10 +476,30 @@ and corner are in `doc/synthesis.rst`.
   bound is passed, and one in the last such cycles before a reset in
   mid-scenario is not reported. At the formal size every set is visited in
   every cycle and the report is on time.
-- The SYN-cookie proxy has no formal proofs, no coverage measurement, no
-  mutant table, no synthesis of the whole block and no layout yet. Its units
-  were synthesized alone (`make syn-unit-synth`). Its checks in `make ci` are
-  lint, elab and `syn-test`.
+- The proxy's proof groups on the table are bounded (9 to 24 cycles) and
+  keep narrow data (3-bit fingerprints, times below 64 ms). The figure
+  checks of the forwarding group reach writes up to three items ahead, and
+  the flow groups cut the flow unit's inputs, the classification, the
+  SipHash engine, the configuration and the event FIFO, so what the front
+  of the pipeline guarantees is assumed there. The release bound is proved
+  as a composition of four groups, with the visit bound at a scan interval
+  of 4 only, and is checked end to end only in simulation at the formal
+  size. `syn_phase` assumes that no flow is stored twice (`a_one_match`),
+  which `syn_flows` proves and simulation checks. `p_cookie_reason`,
+  `p_synack_mac` and record pairing at the event port are checked in
+  simulation only. The cookie proof cuts the MAC, so the MAC message is
+  checked only by the SipHash unit testbench and the scenarios.
+- The proxy's coverage excludes code of `shm_sweep` and `shm_time_base` that
+  its tie-offs make dead, and `scan_cause` of `shm_syn_flow_commit`, whose
+  `return` lines Verilator does not count (proxy coverage document,
+  Exclusions). A refused software insert and a replacement in the last
+  sub-table are reached at the formal size only.
+- Every row of the proxy's mutant table runs the top-level scenarios, because
+  a build of the flow table's unit testbench takes minutes per row, so no
+  row uses a unit testbench. The mutant runner does not run the scenarios on
+  the unmutated tree, so a scenario that failed on the design would count as
+  a kill. In `make ci` the coverage stage guards this, but `make syn-mutants`
+  alone does not.
 - The proxy's configuration unit and classification unit have no unit
   testbench. They are checked by the top-level scenarios only.
 - A late retransmission of a client's handshake ACK or first segment still
