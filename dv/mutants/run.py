@@ -120,6 +120,17 @@ def prepare(block, rows, base, work, stimulus, generate, jobs):
     return [problem for problem in jobserver.run_all(step, steps, jobs) if problem]
 
 
+# a judged row keeps only its logs, because its copy of the tree with the testbench builds takes
+# hundreds of megabytes and the rows of both blocks together fill the disk
+def prune(tree):
+    for path in sorted(tree.rglob("*"), reverse=True):
+        if path.is_dir() and not path.is_symlink():
+            if not any(path.iterdir()):
+                path.rmdir()
+        elif path.suffix != ".log":
+            path.unlink()
+
+
 def judge(row, block, work, stimulus, waived):
     tree = work / row["id"]
     if tree.exists():
@@ -238,6 +249,7 @@ def main():
     # waived rows and unit rows take longest, so they start first
     def job(row):
         outcome = judge(row, block, work, stimulus, row["id"] in waivers or row["id"] in known)
+        prune(work / row["id"])
         print(f"{row['id']} {outcome} after {time.time() - started:.0f} s", flush=True)
         return row["id"], outcome
     order = sorted(rows, key=lambda row: (row["id"] not in waivers and row["id"] not in known,
