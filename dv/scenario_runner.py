@@ -30,6 +30,7 @@ def parser(description, build_prefix, cases, out_folder, known_failures, jobs):
     out.add_argument("--generate-only", action="store_true")
     out.add_argument("--first-failure", action="store_true",
                      help="stop starting scenarios after the first failure")
+    out.add_argument("--first", nargs="*", default=[], help="with --first-failure, start these scenarios first")
     out.add_argument("--stimulus", help="folder of a --generate-only run to use instead of generating")
     out.add_argument("--profile", help="run only the cases of this size profile")
     out.add_argument("--unit-results", nargs="*", default=[])
@@ -160,14 +161,17 @@ def run_one(args, binaries, entry):
 
 
 def first_failure(args, ready, binaries, known, results):
-    """Runs the formal-size scenarios first, then the smallest stimulus first, until one fails."""
+    """Runs the scenarios named by --first, then the formal-size scenarios, then the smallest stimulus
+    first, until one fails."""
     if results:
         for name, _, detail in results:
             print(f"failed: {name}: {detail}")
         return 1
     # a formal-size run takes about a second, a full-size one a minute or more
-    ready = sorted(ready, key=lambda entry: (entry[0].get("profile", "full") != "formal", stimulus_size(entry[1])))
+    ready = sorted(ready, key=lambda entry: (entry[0]["name"] not in args.first,
+                                             entry[0].get("profile", "full") != "formal", stimulus_size(entry[1])))
     stop = threading.Event()
+    lock = threading.Lock()
 
     # scenarios still queued after a failure are not started
     def job(entry):
@@ -175,7 +179,10 @@ def first_failure(args, ready, binaries, known, results):
             return None
         outcome = run_one(args, binaries, entry)
         if not outcome[1] and not known_failure(outcome, known) and not timed_out(outcome):
-            stop.set()
+            with lock:
+                if not stop.is_set():
+                    stop.set()
+                    print(f"first failure: {outcome[0]}", flush=True)
         return outcome
 
     outcomes = [outcome for outcome in jobserver.run_all(job, ready, args.jobs) if outcome]

@@ -21,14 +21,16 @@ coverage:
 cov-prepare: $(COV_BINS) $(addprefix cov-unit-,$(UNIT_RUNS))
 	@rm -rf $(COV_DIR)/tests
 
+# the top-level builds are split by module as well, because the mutant rows repeat them with one
+# module changed
 $(COV_DIR)/tb/Vtb_top: $(TB_SOURCES) $(COV_BIND)
 	@mkdir -p $(COV_DIR)
-	$(TB_VERILATE) $(COV_FLAGS) $(COV_BIND) -Mdir $(COV_DIR)/tb -o Vtb_top > $(COV_DIR)/tb.log 2>&1 \
+	$(TB_VERILATE) $(COV_FLAGS) $(VLT_SPLIT) $(COV_BIND) -Mdir $(COV_DIR)/tb -o Vtb_top > $(COV_DIR)/tb.log 2>&1 \
 	  || { tail -n 20 $(COV_DIR)/tb.log; exit 1; }
 
 $(COV_DIR)/tb_formal/Vtb_top: $(TB_SOURCES) $(COV_BIND)
 	@mkdir -p $(COV_DIR)
-	$(TB_VERILATE) $(COV_FLAGS) +define+SHM_SIZE_FORMAL $(COV_BIND) -Mdir $(COV_DIR)/tb_formal -o Vtb_top \
+	$(TB_VERILATE) $(COV_FLAGS) $(VLT_SPLIT) +define+SHM_SIZE_FORMAL $(COV_BIND) -Mdir $(COV_DIR)/tb_formal -o Vtb_top \
 	  > $(COV_DIR)/tb_formal.log 2>&1 || { tail -n 20 $(COV_DIR)/tb_formal.log; exit 1; }
 
 # a unit run records PASS or FAIL and leaves its coverage data in its own folder. the build is split by

@@ -4,6 +4,7 @@ import argparse
 import csv
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -17,7 +18,8 @@ import jobserver  # noqa: E402
 PARTS = ("rtl", "dv", "syn", "formal", "Makefile")
 
 # a lighter compile split by module, so that ccache reuses the objects of every module the row leaves
-# alone. the unit targets are the coverage builds, which the coverage stage has put in the cache.
+# alone. the scan detector and the meter take their coverage builds, top and unit, which are split
+# already and which the coverage stage has put in the cache.
 TB_FLAGS = ["TB_CFLAGS=-O1", "TB_VLT_JOBS=2", "VLT_FLAGS=$(VLT_SPLIT)"]
 
 # table, waivers, known survivors and work folder of each block, its scenario runner and testbench
@@ -27,9 +29,10 @@ BLOCKS = {
         "table": "dv/mutants/mutants.tsv",
         "waivers": "dv/mutants/waivers.txt",
         "known": "dv/mutants/known_survivors.txt",
+        "kills": "dv/mutants/kills.tsv",
         "work": "build/mutants",
         "runner": ["dv/run_tests.py", "--jobs", "2"],
-        "testbench": "tb",
+        "testbench": "cov/tb",
         "units": {name: [(f"cov-unit-{run}", f"build/cov/unit/{run}/result.txt") for run in runs]
                   for name, runs in {"ram": ["ram"], "sketch": ["sketch_full", "sketch_formal"],
                                      "bl": ["bl_full", "bl_formal"]}.items()},
@@ -38,9 +41,10 @@ BLOCKS = {
         "table": "dv/vol/mutants.tsv",
         "waivers": "dv/vol/mutant_waivers.txt",
         "known": "dv/vol/known_survivors.txt",
+        "kills": "dv/vol/mutant_kills.tsv",
         "work": "build/vol_mutants",
         "runner": ["dv/vol/run_tests.py", "--jobs", "1"],
-        "testbench": "vol_tb",
+        "testbench": "vol_cov/tb",
         "units": {name: [(f"vol-cov-unit-{run}", f"build/vol_cov/unit/{run}/result.txt") for run in runs]
                   for name, runs in {"vol_cms": ["vol_cms_full", "vol_cms_formal"],
                                      "vol_pol": ["vol_pol_full", "vol_pol_formal"]}.items()},
@@ -69,12 +73,50 @@ def apply(row, tree):
 
 
 # a command past its hour returns None, which is no kill
-def run(command, cwd, log):
+def run(command, cwd, log, env=None):
     with open(log, "w") as handle:
         try:
-            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=3600).returncode
+            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=3600,
+                                  env=env).returncode
         except subprocess.TimeoutExpired:
             return None
+
+
+# a row's scenarios run one at a time in the slot that the row holds, so that nothing runs past the
+# first kill. without the jobserver in MAKEFLAGS the runner takes no further slots.
+def serial_env():
+    env = dict(os.environ)
+    env["MAKEFLAGS"] = re.sub(r"--jobserver-(auth|fds)=\S+", "", env.get("MAKEFLAGS", ""))
+    return env
+
+
+def profile_of(stimulus, name):
+    try:
+        with open(stimulus / name / "stim.txt") as handle:
+            words = handle.readline().split()
+    except OSError:
+        return None
+    return words[2] if words[:2] == ["#", "profile"] and len(words) == 3 else None
+
+
+def killer(tree):
+    for log in ("tests_formal.log", "tests.log"):
+        path = tree / log
+        if path.exists():
+            for line in path.read_text(errors="replace").splitlines():
+                if line.startswith("first failure: "):
+                    return line.split()[2]
+    return None
+
+
+def load_kills(path):
+    kills = {}
+    if path and path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, scenario = line.split()
+                kills[name] = scenario
+    return kills
 
 
 def unit_run(tree, unit):
@@ -92,8 +134,14 @@ def unit_run(tree, unit):
     return "survived"
 
 
-def testbenches(block):
-    return f"build/{block['testbench']}_formal/Vtb_top", f"build/{block['testbench']}/Vtb_top"
+# absolute paths, because the coverage rules name their targets so. make then gets an absolute BUILD.
+def testbenches(block, tree):
+    return (str(tree / "build" / f"{block['testbench']}_formal" / "Vtb_top"),
+            str(tree / "build" / block["testbench"] / "Vtb_top"))
+
+
+def make_testbench(tree, target, log):
+    return run(["make", f"BUILD={tree / 'build'}", *TB_FLAGS, target], tree, log)
 
 
 # the unmutated tree generates the scenarios and builds every testbench that the rows use, which fills
@@ -102,7 +150,7 @@ def prepare(block, rows, base, work, stimulus, generate, jobs):
     steps = []
     if any(row["test"].startswith("top:") for row in rows):
         steps += [("generate", None)] if generate else []
-        steps += [("top", testbench) for testbench in testbenches(block)]
+        steps += [("top", testbench) for testbench in testbenches(block, base)]
     for name in sorted({row["test"].split(":")[1] for row in rows if row["test"].startswith("unit:")}):
         steps += [("unit", target) for target in block["units"][name]]
 
@@ -115,7 +163,7 @@ def prepare(block, rows, base, work, stimulus, generate, jobs):
         if kind == "unit":
             outcome = unit_run(base, item)
             return f"{item[0]} {outcome}" if outcome != "survived" else ""
-        code = run(["make", "BUILD=build", *TB_FLAGS, item], base, work / f"{pathlib.Path(item).parent.name}.log")
+        code = make_testbench(base, item, work / f"{pathlib.Path(item).parent.name}.log")
         return f"{item} exit {code}" if code != 0 else ""
     return [problem for problem in jobserver.run_all(step, steps, jobs) if problem]
 
@@ -131,7 +179,7 @@ def prune(tree):
             path.unlink()
 
 
-def judge(row, block, work, stimulus, waived):
+def judge(row, block, work, stimulus, waived, hint):
     tree = work / row["id"]
     if tree.exists():
         shutil.rmtree(tree)
@@ -153,32 +201,47 @@ def judge(row, block, work, stimulus, waived):
                 return outcome
         return "survived"
 
-    runner = block["runner"]
-    formal_tb, full_tb = testbenches(block)
+    formal_tb, full_tb = testbenches(block, tree)
+    runner = block["runner"] + ["--sim", full_tb, "--sim-formal", formal_tb]
 
     def build(target, log):
-        code = run(["make", "BUILD=build", *TB_FLAGS, target], tree, tree / log)
+        code = make_testbench(tree, target, tree / log)
         return {0: "", None: "timed out"}.get(code, "does not build")
 
-    def test(options, log):
-        code = run([sys.executable, *runner, *options, "--stimulus", str(stimulus)], tree, tree / log)
+    def test(options, log, env=None):
+        code = run([sys.executable, *runner, *options, "--stimulus", str(stimulus)], tree, tree / log, env)
         if "no stimulus" in (tree / log).read_text():
             return "not run"
         return {0: "survived", 3: "timed out", None: "timed out"}.get(code, "killed")
 
-    # the formal-size scenarios kill most rows within seconds, so the full-size testbench is built
-    # only for a row that they miss. a waived row is expected to survive, so it runs every scenario.
-    problem = build(formal_tb, "build_formal.log")
-    if problem:
-        return problem
-    if not waived:
-        outcome = test(["--first-failure", "--profile", "formal"], "tests_formal.log")
+    # a waived row is expected to survive, so it runs every scenario, side by side
+    if waived:
+        for target, log in ((formal_tb, "build_formal.log"), (full_tb, "build.log")):
+            problem = build(target, log)
+            if problem:
+                return problem
+        return test([], "tests.log")
+
+    # the scenario that killed the row last time runs first. then the formal-size scenarios, which kill
+    # most rows within seconds, so the full-size testbench is built only for a row that they miss.
+    passes = [("formal", formal_tb, "build_formal.log", "tests_formal.log"),
+              ("full", full_tb, "build.log", "tests.log")]
+    if hint and profile_of(stimulus, hint) == "full":
+        passes.reverse()
+    outcomes = []
+    for profile, target, build_log, test_log in passes:
+        problem = build(target, build_log)
+        if problem:
+            return problem
+        options = ["--first-failure", "--jobs", "1", "--profile", profile] + (["--first", hint] if hint else [])
+        outcome = test(options, test_log, serial_env())
         if outcome == "killed":
             return outcome
-    problem = build(full_tb, "build.log")
-    if problem:
-        return problem
-    return test([] if waived else ["--first-failure"], "tests.log")
+        outcomes.append(outcome)
+    for outcome in ("not run", "timed out"):
+        if outcome in outcomes:
+            return outcome
+    return "survived"
 
 
 def main():
@@ -195,6 +258,7 @@ def main():
     table, waiver_file, known_file, work = (ROOT / block[key] for key in ("table", "waivers", "known", "work"))
 
     rows = [row for row in load(pathlib.Path(args.table or table)) if not args.only or row["id"] in args.only]
+    kills = load_kills(ROOT / block["kills"] if "kills" in block else None)
     # every row runs in its own copy, so the work folder must not be relative to it
     work = pathlib.Path(args.work or work).resolve()
 
@@ -248,7 +312,7 @@ def main():
 
     # waived rows and unit rows take longest, so they start first
     def job(row):
-        outcome = judge(row, block, work, stimulus, row["id"] in waivers or row["id"] in known)
+        outcome = judge(row, block, work, stimulus, row["id"] in waivers or row["id"] in known, kills.get(row["id"]))
         prune(work / row["id"])
         print(f"{row['id']} {outcome} after {time.time() - started:.0f} s", flush=True)
         return row["id"], outcome
@@ -256,6 +320,13 @@ def main():
                                           not row["test"].startswith("unit:")))
     outcomes = dict(jobserver.run_all(job, order, args.jobs))
     outcomes = [outcomes[row["id"]] for row in rows]
+
+    # the scenario that killed each top-level row, for the block's table of first kills
+    with open(work / "kills.tsv", "w") as handle:
+        for row, outcome in zip(rows, outcomes):
+            scenario = killer(work / row["id"]) if outcome == "killed" else None
+            if scenario:
+                handle.write(f"{row['id']}\t{scenario}\n")
 
     killed = failed = dropped = survivors = 0
     with open(work / "results.tsv", "w") as handle:

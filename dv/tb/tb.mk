@@ -1,5 +1,5 @@
 TB_BUILD := $(or $(BUILD),build)
-TB_CFLAGS ?= -O2
+TB_CFLAGS ?= -O1
 TB_VLT_JOBS ?= 0
 VLT_FLAGS ?=
 
@@ -15,8 +15,9 @@ export CCACHE_DIR ?= $(abspath $(TB_BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-# one testbench serves both blocks, and the block's file list adds its package, its DUT and the
-# checkers bound into it. -CFLAGS comes after verilator's own -Os, so the C++ is built at -O2.
+# one testbench serves every block, and the block's file list adds its package, its DUT and the
+# checkers bound into it. -CFLAGS comes after verilator's own -Os, so the C++ is built at -O1. a
+# scenario runs for a few seconds of processor time at most, where -O2 adds minutes to every build.
 tb_verilate = verilator --binary --timing --assert -Wall --x-initial unique -O3 -CFLAGS $(TB_CFLAGS) \
 	--timescale 1ns/1ps -j $(TB_VLT_JOBS) $(VLT_FLAGS) --top-module tb_top $(1)
 tb_sources = $(wildcard rtl/*.sv rtl/models/*.sv) rtl/shm_models.f dv/tb/tb_pkg.sv dv/tb/tb_top.sv \

@@ -23,12 +23,12 @@ vol-cov-prepare: $(VOL_COV_BINS) $(addprefix vol-cov-unit-,$(VOL_COV_UNIT_RUNS))
 
 $(VOL_COV_DIR)/tb/Vtb_top: $(VOL_TB_SOURCES) $(VOL_COV_BIND)
 	@mkdir -p $(VOL_COV_DIR)
-	$(VOL_VERILATE) $(COV_FLAGS) $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb -o Vtb_top \
+	$(VOL_VERILATE) $(COV_FLAGS) $(VLT_SPLIT) $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb -o Vtb_top \
 	  > $(VOL_COV_DIR)/tb.log 2>&1 || { tail -n 20 $(VOL_COV_DIR)/tb.log; exit 1; }
 
 $(VOL_COV_DIR)/tb_formal/Vtb_top: $(VOL_TB_SOURCES) $(VOL_COV_BIND)
 	@mkdir -p $(VOL_COV_DIR)
-	$(VOL_VERILATE) $(COV_FLAGS) +define+SHM_VOL_SIZE_FORMAL $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb_formal \
+	$(VOL_VERILATE) $(COV_FLAGS) $(VLT_SPLIT) +define+SHM_VOL_SIZE_FORMAL $(VOL_COV_BIND) -Mdir $(VOL_COV_DIR)/tb_formal \
 	  -o Vtb_top > $(VOL_COV_DIR)/tb_formal.log 2>&1 || { tail -n 20 $(VOL_COV_DIR)/tb_formal.log; exit 1; }
 
 # the unit testbenches are rebuilt with coverage but without the cover points, which bind into the
