@@ -4,7 +4,9 @@ Coverage
 Code coverage is collected by Verilator on coverage builds of the top-level
 testbench at the full and the formal size. Both builds use the sources of the
 plain testbench build plus ``dv/cov/shm_cover.sv`` and add
-``--coverage-line --coverage-user``. Every top-level scenario of
+``--coverage-line --coverage-user``. They are split by module (``VLT_SPLIT``
+in ``dv/tb/tb.mk``), because the top-level mutant rows rebuild them with one
+module changed and take every other object from ccache. Every top-level scenario of
 ``dv/tests/cases`` runs on them through ``dv/run_tests.py``, and every unit
 run of ``dv/unit/unit.mk`` is rebuilt with the same options and run once.
 Each run writes its own ``coverage.dat``. ``dv/cov/report.py`` merges them with

@@ -404,9 +404,9 @@ chosen so that every group sees every distance behind a full run:
      - Pass, 158 s (run on its own)
    * - release
      - reset
-     - smtbmc (yices)
+     - smtbmc (bitwuzla)
      - 42 cycles
-     - Pass, 432 s (run on its own)
+     - Pass, 595 s (run on its own)
    * - commit
      - reset
      - abc pdr
@@ -475,10 +475,12 @@ reached it, while smtbmc with yices finished the same depth in 432 s. On a
 shared host with a load average of 17 to 19 on 8 cores, each engine was then
 run alone, pinned to one processor. smtbmc with yices passed in 577 s of
 processor time (1,100 s of wall time), and abc bmc3 reached the 1,500 s
-time-out in frame 41, after frame 40 had ended at 271 s. The group runs
-smtbmc with yices only, because a race of both engines costs the processor
-time of both until the first one ends. The bound at every interval and at the full
-size is checked by ``p_release_bound`` and ``p_release_lag`` in simulation,
+time-out in frame 41, after frame 40 had ended at 271 s. Later, on a host
+with a load average of 30 to 40, smtbmc with bitwuzla passed in 211 s of
+processor time and smtbmc with yices in 518 s, within the same hour on the
+same two processors. The group now runs smtbmc with bitwuzla only, because
+a race of engines costs the processor time of all of them until the first
+one ends. The bound at every interval and at the full size is checked by ``p_release_bound`` and ``p_release_lag`` in simulation,
 in every scenario and in particular in the release scenarios of the
 verification document.
 

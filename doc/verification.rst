@@ -259,13 +259,14 @@ the models and the case files are the same for either build.
 A new checker of a block is added to that block's file list, with its
 ``bind`` statement in the checker's own file. Both blocks are built by the
 same Verilator command (``tb_verilate`` in ``dv/tb/tb.mk``) with
-``--assert`` and ``-Wall``. ``TB_CFLAGS`` sets the C++ optimization (``-O2``
-unless given), ``TB_VLT_JOBS`` the compile jobs (``0``, every core, unless
-given) and ``VLT_FLAGS`` further Verilator options, which the mutant builds
-use. Every Verilator build compiles through ccache when it is installed,
-with its cache in ``build/ccache``. The gate-level run builds ``tb_top`` on
-the netlist with the scan detector's header and without the bound checkers,
-because they read internal signals of the RTL.
+``--assert`` and ``-Wall``. ``TB_CFLAGS`` sets the C++ optimization (``-O1``
+unless given, because a scenario takes a few seconds of processor time and
+a build of the testbench far longer), ``TB_VLT_JOBS`` the compile jobs (``0``,
+every core, unless given) and ``VLT_FLAGS`` further Verilator options, which
+the mutant builds use. Every Verilator build compiles through ccache when it
+is installed, with its cache in ``build/ccache``. The gate-level run builds
+``tb_top`` on the netlist with the scan detector's header and without the
+bound checkers, because they read internal signals of the RTL.
 
 Running
 -------
@@ -916,25 +917,33 @@ The runner first prepares the unmutated tree. It generates the scenarios
 once into ``build/mutants/stimulus``, or takes them from ``--stimulus``,
 builds both testbenches that the top-level rows use, and runs every unit
 test that the unit rows use. A unit run that fails without a fault stops the
-target, because no row could then be judged by it. The mutant builds are
-split by module (``VLT_SPLIT`` in ``dv/tb/tb.mk``, which turns off module
-inlining and the DFG pass and writes one C++ file per module and function
-group), so a row recompiles only the files of the module it changes and
-takes every other object from ccache. A unit row builds its testbench with
-the coverage target of that run (``cov-unit-sketch_full`` for example),
-whose build is split the same way, so that in ``make ci`` the objects come
-from the coverage stage.
+target, because no row could then be judged by it. The mutant builds are the
+coverage builds: ``build/cov/tb`` and ``build/cov/tb_formal`` for a
+top-level row, and the coverage target of its unit run
+(``cov-unit-sketch_full`` for example) for a unit row. They are split by
+module (``VLT_SPLIT`` in ``dv/tb/tb.mk``, which turns off module inlining and
+the DFG pass and writes one C++ file per module and function group), so a
+row recompiles only the files of the module it changes and takes every
+other object from ccache. In ``make ci`` the builds of the unmutated tree
+take their objects from the coverage stage.
 
 A mutant of a top-level test stops at its first failing scenario
-(``run_tests.py --first-failure``), because one failure kills it. The
-formal-size testbench is built and run first, because each of its scenarios
-takes about a second where a full-size one takes a minute or more. Only a
-row that it does not kill gets the full-size build, and then runs every
-scenario, smallest stimulus first after the formal-size ones. A waived row
-is expected to survive, so it runs every scenario, largest first, and it
-starts before the other rows together with the unit rows. The top-level
-mutant builds use ``-O1`` instead of ``-O2``. Rows run in parallel, each in
-its own copy, within the job slots of make.
+(``run_tests.py --first-failure``), because one failure kills it. Its
+scenarios run one at a time in the job slot of the row, so that nothing runs
+on after the kill. The scenario that killed the row before runs first. These
+first kills are listed in ``dv/mutants/kills.tsv``, which is generated: the
+runner writes the table to ``build/mutants/kills.tsv`` after every run, and
+a stale entry changes only the order. Then come the formal-size scenarios,
+smallest stimulus first, and only a row that they do not kill gets the
+full-size build and the full-size scenarios. When the listed scenario is a
+full-size one, the full-size testbench is built and run first. A waived row
+is expected to survive, so it builds both sizes and runs every scenario,
+largest first and side by side, and it starts before the other rows together
+with the unit rows. Rows run in parallel, each in its own copy, within the
+job slots of make. Once a row is judged, its copy of the tree and its builds
+are deleted and only its logs stay. With two rows at a time, ``make mutants
+MUTANT_ARGS="--jobs 2 --only <the 37 top-level rows>"`` kept at most 946 MB
+in ``build/mutants``, of which 376 MB were the builds of the unmutated tree.
 
 After the scan schedule, sweep and verdict output became shared modules,
 the table was committed and then run with ``run.py --only`` in two parts on
@@ -1024,8 +1033,8 @@ of that make. The stages are the targets listed in six Makefile variables.
 testbenches once, with coverage and assertions on, and runs every scenario
 and unit run of ``make test`` on them. Its pass count is the test result of
 the run, so ``CI_TEST`` is empty and no scenario is generated or run twice
-for the same testbench. Mutants are built on their own copies, and the
-formal groups build their own models.
+for the same testbench. The mutant rows rebuild the coverage testbenches on
+their own copies, and the formal groups build their own models.
 
 Each stage writes its output to ``build/ci/<stage>.log`` and prints one line
 when it ends, with its status, wall time and processor time. A failed stage

@@ -5,7 +5,8 @@ Code coverage of the meter is collected by Verilator on coverage builds of
 the testbench (``tb_top`` built with the meter's file list) at the full and
 the formal size. Both builds use the sources of the plain testbench build, add
 ``--coverage-line --coverage-user`` and bind the cover points of
-``dv/vol/cov/shm_vol_cover.sv`` into the meter. Every scenario of
+``dv/vol/cov/shm_vol_cover.sv`` into the meter. They are split by module
+like the scan detector's coverage builds, for the same reason. Every scenario of
 ``dv/tests/cases/vol`` runs on them through ``dv/vol/run_tests.py``, with
 assertions on and the random initial state of the plain runs. The unit
 testbenches of ``shm_vol_cms`` and ``shm_vol_pol`` are rebuilt with the same

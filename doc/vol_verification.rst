@@ -787,12 +787,15 @@ policer unit testbench, each at the full size and then at the formal size
 register and top units run the top-level scenarios (``top:vol``). ``make
 vol-mutants`` (``dv/mutants/run.py --block meter``) copies the committed
 tree once per row into ``build/vol_mutants``, applies the fault and runs the
-test. A top-level row builds the formal-size testbench with ``-O1`` and runs
-the formal-size scenarios from stimulus generated once for all rows,
-smallest first, up to the first failure. Only a row that survives them gets
-the full-size build and scenarios. A unit row builds its testbench with the
-coverage target of that run, as the scan detector's unit rows do. A row is killed by any failure of its
-test, including an assertion or the cycle watchdog. A build error or a
+test. The rows are built and run as the scan detector's rows are. A
+top-level row rebuilds the meter's formal-size coverage testbench
+(``build/vol_cov/tb_formal``) and runs the formal-size scenarios from
+stimulus generated once for all rows, one at a time and smallest first, up
+to the first failure. Only a row that survives them gets the full-size build
+and scenarios. A row whose first kill is listed in
+``dv/vol/mutant_kills.tsv`` runs that scenario first. A unit row builds its
+testbench with the coverage target of that run. A row is killed by any
+failure of its test, including an assertion or the cycle watchdog. A build error or a
 wall-clock time-out is no kill. ``dv/vol/mutant_waivers.txt`` holds at most
 two rows shown to be equivalent, and ``VOL_MUTANT_ARGS="--only V01 V02"``
 runs part of the table. ``make ci`` runs the target in its mutants stage.

@@ -1,13 +1,14 @@
 # bounded to 42 cycles from reset: abc pdr did not converge, and each frame from 40 on takes minutes.
-# smtbmc with yices alone: on one loaded host it passed in 577 s of processor time, where abc bmc3
-# alone reached the time-out in frame 41. a race of the two engines costs the processor time of both.
+# smtbmc with bitwuzla alone: on one loaded host it passed in 211 s of processor time, where yices
+# took 518 s in the same hour and abc bmc3 reached the time-out in frame 41 on another day. a race
+# of engines costs the processor time of all of them.
 [options]
 mode bmc
 depth 42
 timeout 1500
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D SHM_SIZE_FORMAL -D CHECK_RELEASE --top shm_formal shm_pkg.sv shm_hash_pkg.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_remainder.sv shm_key.sv shm_hash.sv shm_bl.sv shm_sketch.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_age.sv shm_axil_slave.sv shm_bank_commit.sv shm_cfg_bus.sv shm_cfg.sv shm_evt.sv shm_top.sv shm_shadow.sv shm_formal.sv

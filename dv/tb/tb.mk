@@ -16,8 +16,8 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 # one testbench serves every block, and the block's file list adds its package, its DUT and the
-# checkers bound into it. -CFLAGS comes after verilator's own -Os, so the C++ is built at -O1. a
-# scenario runs for a few seconds of processor time at most, where -O2 adds minutes to every build.
+# checkers bound into it. -CFLAGS comes after verilator's own -Os, so the C++ is built at -O1,
+# because a scenario takes a few seconds of processor time and a build far longer.
 tb_verilate = verilator --binary --timing --assert -Wall --x-initial unique -O3 -CFLAGS $(TB_CFLAGS) \
 	--timescale 1ns/1ps -j $(TB_VLT_JOBS) $(VLT_FLAGS) --top-module tb_top $(1)
 tb_sources = $(wildcard rtl/*.sv rtl/models/*.sv) rtl/shm_models.f dv/tb/tb_pkg.sv dv/tb/tb_top.sv \
