@@ -384,9 +384,9 @@ chosen so that every group sees every distance behind a full run:
      - Result
    * - forward
      - warm
-     - abc bmc3
+     - smtbmc (bitwuzla)
      - 16 cycles
-     - Pass, 608 s
+     - Pass, 246 s (run on its own)
    * - verdict
      - warm
      - abc bmc3
@@ -394,9 +394,9 @@ chosen so that every group sees every distance behind a full run:
      - Pass, 355 s
    * - blkey
      - warm
-     - abc bmc3
+     - smtbmc (bitwuzla)
      - 19 cycles
-     - Pass, 512 s
+     - Pass, 277 s (run on its own)
    * - expiry
      - warm
      - abc bmc3
@@ -414,9 +414,17 @@ chosen so that every group sees every distance behind a full run:
      - Proved, 54 s
 
 The run times are wall times of one ``make -j3 formal`` run on a shared host
-with a load average of about 15 on 8 cores. In that run the expiry group,
-then at 20 cycles and with ``f_skip_listed``, reached its 1,200 s timeout at
-frame 17. It was run again on its own at 20 cycles without that assertion.
+with a load average of about 15 on 8 cores, except where a group was run on
+its own. In that run the expiry group, then at 20 cycles and with
+``f_skip_listed``, reached its 1,200 s timeout at frame 17. It was run again
+on its own at 20 cycles without that assertion.
+
+forward, blkey and release run smtbmc with bitwuzla, the engine that reached
+the same depth in the least processor time. Each engine was run alone with
+``sby`` on a host with a load average of 30 to 40, two groups at a time on
+two processors. forward took 143 s of processor time with bitwuzla and 301 s
+with abc bmc3, blkey 159 s and 241 s, and release 211 s with bitwuzla and
+518 s with yices. The table gives the wall times of the bitwuzla runs.
 
 The checks leave out the following:
 

@@ -1,11 +1,13 @@
 # bounded: 16 cycles from a warm start
+# smtbmc with bitwuzla, which passed in 143 s of processor time on one loaded host, where abc
+# bmc3 took 301 s
 [options]
 mode bmc
 depth 16
 timeout 1200
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D SHM_SIZE_FORMAL -D CHECK_FORWARD -D WARM_START -D NARROW_DATA --top shm_formal shm_pkg.sv shm_hash_pkg.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_remainder.sv shm_key.sv shm_hash.sv shm_bl.sv shm_sketch.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_age.sv shm_axil_slave.sv shm_bank_commit.sv shm_cfg_bus.sv shm_cfg.sv shm_evt.sv shm_top.sv shm_shadow.sv shm_formal.sv
