@@ -535,9 +535,9 @@ chosen so that every group sees every distance behind a full run:
      - Pass, 314 s
    * - vol_cms_rule
      - warm
-     - abc bmc3
+     - smtbmc bitwuzla
      - 12 cycles
-     - Pass, 554 s
+     - Pass, 44 s (run on its own)
    * - vol_pol
      - warm
      - abc bmc3
@@ -588,7 +588,11 @@ Each run time is the wall time of one group, run by ``make vol-formal`` with
 at most three groups at a time on a shared host with a load average of 35 to
 43 on 8 cores, where a group got about a fifth of a processor. vol_keys,
 for example, took 860 s of wall time and 168 s of processor time. The final
-``make vol-formal`` reports 11 groups passed and none failed.
+``make vol-formal`` reports 11 groups passed and none failed. vol_cms_rule
+was later moved from abc bmc3 to smtbmc with bitwuzla. Run alone with
+``sby`` on a host with a load average of 30 to 40, it passed at the same
+depth in 25 s of processor time with bitwuzla and 81 s with abc bmc3, and
+the table gives the wall time of the bitwuzla run.
 
 A bounded pass says nothing about behaviour that the assumptions rule out.
 To show that the new checks reach the logic they are meant for, the
