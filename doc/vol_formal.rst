@@ -550,9 +550,9 @@ chosen so that every group sees every distance behind a full run:
      - Pass, 520 s
    * - vol_keys
      - warm
-     - smtbmc yices
+     - smtbmc bitwuzla
      - unbounded (k-induction of length 3)
-     - Proved, 860 s
+     - Proved, 107 s (run on its own)
    * - vol_expiry
      - warm
      - abc bmc3
@@ -588,11 +588,15 @@ Each run time is the wall time of one group, run by ``make vol-formal`` with
 at most three groups at a time on a shared host with a load average of 35 to
 43 on 8 cores, where a group got about a fifth of a processor. vol_keys,
 for example, took 860 s of wall time and 168 s of processor time. The final
-``make vol-formal`` reports 11 groups passed and none failed. vol_cms_rule
-was later moved from abc bmc3 to smtbmc with bitwuzla. Run alone with
-``sby`` on a host with a load average of 30 to 40, it passed at the same
-depth in 25 s of processor time with bitwuzla and 81 s with abc bmc3, and
-the table gives the wall time of the bitwuzla run.
+``make vol-formal`` reports 11 groups passed and none failed.
+
+vol_cms_rule and vol_keys were later moved to smtbmc with bitwuzla, the
+engine that reached the same result in the least processor time. Each
+engine was run alone with ``sby`` on a host with a load average of 30 to
+40. vol_cms_rule passed its 12 cycles in 25 s of processor time with
+bitwuzla and 81 s with abc bmc3, and vol_keys was proved in 62 s with
+bitwuzla and 170 s with yices. The table gives the wall times of the
+bitwuzla runs.
 
 A bounded pass says nothing about behaviour that the assumptions rule out.
 To show that the new checks reach the logic they are meant for, the

@@ -1,11 +1,13 @@
 # unbounded from a warm start: k-induction of length 3
+# smtbmc with bitwuzla, which proved it in 62 s of processor time on one loaded host, where
+# yices took 170 s
 [options]
 mode prove
 depth 3
 timeout 1200
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D SHM_VOL_SIZE_FORMAL -D CHECK_KEYS -D WARM_START -D CUT_CONFIG -D CUT_TIME -D NARROW_DATA -D ASSUME_POL_ROW --top shm_vol_formal shm_remainder.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_axil_slave.sv shm_bank_commit.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_evt.sv shm_vol_pkg.sv shm_vol_hash_pkg.sv shm_vol_key.sv shm_vol_hash.sv shm_vol_cost.sv shm_vol_cms.sv shm_vol_pol_decide.sv shm_vol_pol.sv shm_vol_age.sv shm_vol_cfg_regs.sv shm_vol_cfg.sv shm_vol_top.sv shm_vol_shadow.sv shm_vol_formal.sv
