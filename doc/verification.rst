@@ -941,9 +941,11 @@ is expected to survive, so it builds both sizes and runs every scenario,
 largest first and side by side, and it starts before the other rows together
 with the unit rows. Rows run in parallel, each in its own copy, within the
 job slots of make. Once a row is judged, its copy of the tree and its builds
-are deleted and only its logs stay. With two rows at a time, ``make mutants
-MUTANT_ARGS="--jobs 2 --only <the 37 top-level rows>"`` kept at most 946 MB
-in ``build/mutants``, of which 376 MB were the builds of the unmutated tree.
+are deleted and only its logs stay. A run of the 37 top-level rows, two at a
+time (``make mutants MUTANT_ARGS="--jobs 2 --only ..."`` with their ids),
+kept at most 946 MB in ``build/mutants``, of which 376 MB were the builds of
+the unmutated tree. It killed 36 rows, each with a formal-size scenario, and
+M04 survived as waived.
 
 After the scan schedule, sweep and verdict output became shared modules,
 the table was committed and then run with ``run.py --only`` in two parts on
