@@ -384,9 +384,9 @@ chosen so that every group sees every distance behind a full run:
      - Result
    * - forward
      - warm
-     - abc bmc3
+     - smtbmc (bitwuzla)
      - 16 cycles
-     - Pass, 608 s
+     - Pass, 246 s (run on its own)
    * - verdict
      - warm
      - abc bmc3
@@ -394,9 +394,9 @@ chosen so that every group sees every distance behind a full run:
      - Pass, 355 s
    * - blkey
      - warm
-     - abc bmc3
+     - smtbmc (bitwuzla)
      - 19 cycles
-     - Pass, 512 s
+     - Pass, 277 s (run on its own)
    * - expiry
      - warm
      - abc bmc3
@@ -404,9 +404,9 @@ chosen so that every group sees every distance behind a full run:
      - Pass, 158 s (run on its own)
    * - release
      - reset
-     - smtbmc (yices)
+     - smtbmc (bitwuzla)
      - 42 cycles
-     - Pass, 432 s (run on its own)
+     - Pass, 595 s (run on its own)
    * - commit
      - reset
      - abc pdr
@@ -414,9 +414,17 @@ chosen so that every group sees every distance behind a full run:
      - Proved, 54 s
 
 The run times are wall times of one ``make -j3 formal`` run on a shared host
-with a load average of about 15 on 8 cores. In that run the expiry group,
-then at 20 cycles and with ``f_skip_listed``, reached its 1,200 s timeout at
-frame 17. It was run again on its own at 20 cycles without that assertion.
+with a load average of about 15 on 8 cores, except where a group was run on
+its own. In that run the expiry group, then at 20 cycles and with
+``f_skip_listed``, reached its 1,200 s timeout at frame 17. It was run again
+on its own at 20 cycles without that assertion.
+
+forward, blkey and release run smtbmc with bitwuzla, the engine that reached
+the same depth in the least processor time. Each engine was run alone with
+``sby`` on a host with a load average of 30 to 40, two groups at a time on
+two processors. forward took 143 s of processor time with bitwuzla and 301 s
+with abc bmc3, blkey 159 s and 241 s, and release 211 s with bitwuzla and
+518 s with yices. The table gives the wall times of the bitwuzla runs.
 
 The checks leave out the following:
 
@@ -475,10 +483,12 @@ reached it, while smtbmc with yices finished the same depth in 432 s. On a
 shared host with a load average of 17 to 19 on 8 cores, each engine was then
 run alone, pinned to one processor. smtbmc with yices passed in 577 s of
 processor time (1,100 s of wall time), and abc bmc3 reached the 1,500 s
-time-out in frame 41, after frame 40 had ended at 271 s. The group runs
-smtbmc with yices only, because a race of both engines costs the processor
-time of both until the first one ends. The bound at every interval and at the full
-size is checked by ``p_release_bound`` and ``p_release_lag`` in simulation,
+time-out in frame 41, after frame 40 had ended at 271 s. Later, on a host
+with a load average of 30 to 40, smtbmc with bitwuzla passed in 211 s of
+processor time and smtbmc with yices in 518 s, within the same hour on the
+same two processors. The group now runs smtbmc with bitwuzla only, because
+a race of engines costs the processor time of all of them until the first
+one ends. The bound at every interval and at the full size is checked by ``p_release_bound`` and ``p_release_lag`` in simulation,
 in every scenario and in particular in the release scenarios of the
 verification document.
 
