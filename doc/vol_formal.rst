@@ -387,10 +387,10 @@ Further cuts per group remove logic that the properties do not depend on:
    * - every warm group
      - The configuration outputs of ``shm_vol_cfg`` (both banks, software
        command and pending flag, policer salt generation, window salt
-       select, mode flip), the event FIFO count seen by the room rule, the
-       policer occupancy, the millisecond clock, epoch, tick, window end and
-       step of the time base, the monotonic nanosecond clock, and the
-       initialization counter and done flag.
+       select, armed key or metric change), the event FIFO count seen by
+       the room rule, the policer occupancy, the millisecond clock, epoch,
+       tick, window end and step of the time base, the monotonic nanosecond
+       clock, and the initialization counter and done flag.
    * - vol_cms, vol_cms_rule
      - The same, plus the early lookup at S4 and the listed outcome at S8,
        so every header can read the sketch or skip it and can be listed or

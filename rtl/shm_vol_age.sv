@@ -7,7 +7,7 @@ module shm_vol_age
     input  logic                               i_hdr_accept,
     input  logic      [    WINDOW_MS_BITS-1:0] i_window_ms,
     input  logic      [SCAN_INTERVAL_BITS-1:0] i_scan_interval,
-    input  logic                               i_mode_flip,
+    input  logic                               i_mode_armed,
     input  logic                               i_sw_pending,
     input  logic      [       EVT_COUNT_W-1:0] i_evt_count,
     output logic                               o_init_done,
@@ -42,6 +42,7 @@ module shm_vol_age
 
   logic time_step;
   logic ms_tick;
+  logic mode_flip;
   logic window_end;
   logic [MS_BITS-1:0] ms;
   logic [EPOCH_BITS-1:0] epoch;
@@ -78,6 +79,8 @@ module shm_vol_age
   end
 
   // millisecond clock, window and epoch
+  assign mode_flip = i_mode_armed && ms_tick;
+
   shm_time_base #(
       .TIME_W       (TIME_BITS),
       .MS_W         (MS_BITS),
@@ -90,7 +93,7 @@ module shm_vol_age
       .i_rst_n     (i_rst_n),
       .i_time_ns   (i_time_ns),
       .i_window_ms (i_window_ms),
-      .i_mode_flip (i_mode_flip),
+      .i_mode_flip (mode_flip),
       .o_ms_tick   (ms_tick),
       .o_time_step (time_step),
       .o_window_end(window_end),
@@ -221,15 +224,13 @@ module shm_vol_age
 
   // arbitration
   a_controls_known :
-  assert property (!$isunknown({i_hdr_accept, i_sw_pending, i_mode_flip, i_time_ns}));
+  assert property (!$isunknown({i_hdr_accept, i_sw_pending, i_mode_armed, i_time_ns}));
   a_no_inject_on_header :
   assert property (!(o_inject && i_hdr_accept));
   a_no_header_before_init :
   assert property (!(i_hdr_accept && !init_done_r));
   a_one_maint_kind :
   assert property ($onehot0({init_inject, sw_inject, scan_inject}));
-  a_mode_flip_on_tick :
-  assert property (i_mode_flip |-> ms_tick);
 
   // time base
   a_window_in_tick :

@@ -28,7 +28,7 @@ module shm_vol_cfg
     output logic                                      o_bank,
     input  logic      [    CFG_BANKS-1:0]             i_bank_inflight,
     input  logic                                      i_ms_tick,
-    output logic                                      o_mode_flip,
+    output logic                                      o_mode_armed,
     input  logic                                      i_window_end,
     output logic      [       WSALTS-1:0][SALT_W-1:0] o_wsalt,
     output logic                                      o_wsalt_sel,
@@ -364,7 +364,10 @@ module shm_vol_cfg
   assign active = bank_cfg[bank];
   assign o_bank_cfg = bank_cfg;
   assign o_bank = bank;
-  assign o_mode_flip = commit_apply && commit_mode_change;
+
+  // the age unit ends the window where this flag meets its own tick, which keeps the tick from
+  // passing through this unit and back within a cycle. the flag is the apply condition less the tick
+  assign o_mode_armed = commit_pending && commit_mode_change && !i_bank_inflight[!bank];
 
   // window salt
   assign wsalt_write = write_ctrl && wdata[1];
@@ -559,8 +562,8 @@ module shm_vol_cfg
   end
   a_no_flip_in_flight :
   assert property (i_bank_inflight[!o_bank] |=> $stable(o_bank));
-  a_mode_flip_on_tick :
-  assert property (o_mode_flip |-> i_ms_tick);
+  a_flip_with_armed_tick :
+  assert property ((commit_apply && commit_mode_change) == (o_mode_armed && i_ms_tick));
   a_flip_needs_commit :
   assert property (!commit_pending |=> $stable(o_bank));
   a_commit_write_not_pending :

@@ -46,7 +46,7 @@ module shm_vol_top
   cfg_bank_t    [    CFG_BANKS-1:0]             bank_cfg;
   logic                                         active_bank;
   logic         [    CFG_BANKS-1:0]             bank_inflight;
-  logic                                         mode_flip;
+  logic                                         mode_armed;
   logic         [       WSALTS-1:0][SALT_W-1:0] wsalt;
   logic                                         wsalt_sel;
   logic         [       SALT_W-1:0]             psalt;
@@ -427,7 +427,7 @@ module shm_vol_top
       .i_hdr_accept   (hdr_accept),
       .i_window_ms    (bank_cfg[active_bank].window_ms),
       .i_scan_interval(bank_cfg[active_bank].scan_interval),
-      .i_mode_flip    (mode_flip),
+      .i_mode_armed   (mode_armed),
       .i_sw_pending   (sw_pending),
       .i_evt_count    (evt_count),
       .o_init_done    (init_done),
@@ -470,7 +470,7 @@ module shm_vol_top
       .o_bank             (active_bank),
       .i_bank_inflight    (bank_inflight),
       .i_ms_tick          (ms_tick),
-      .o_mode_flip        (mode_flip),
+      .o_mode_armed       (mode_armed),
       .i_window_end       (window_end),
       .o_wsalt            (wsalt),
       .o_wsalt_sel        (wsalt_sel),

@@ -10,7 +10,7 @@ abc bmc3
 [script]
 read_slang -D SYNTHESIS -D SHM_VOL_SIZE_FORMAL -D CHECK_EXPIRY -D WARM_START -D CUT_CONFIG -D CUT_TIME -D NARROW_DATA -D ASSUME_POL_ROW --top shm_vol_formal shm_remainder.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_axil_slave.sv shm_bank_commit.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_evt.sv shm_vol_pkg.sv shm_vol_hash_pkg.sv shm_vol_key.sv shm_vol_hash.sv shm_vol_cost.sv shm_vol_cms.sv shm_vol_pol_decide.sv shm_vol_pol.sv shm_vol_age.sv shm_vol_cfg_regs.sv shm_vol_cfg.sv shm_vol_top.sv shm_vol_shadow.sv shm_vol_formal.sv
 cutpoint w:u_dut.key_out w:u_dut.incr_out w:u_dut.len_out w:u_dut.hash_out w:u_dut.s8_costs
-cutpoint w:u_dut.bank_cfg w:u_dut.sw_cmd w:u_dut.sw_pending w:u_dut.psalt_gen w:u_dut.wsalt_sel w:u_dut.mode_flip
+cutpoint w:u_dut.bank_cfg w:u_dut.sw_cmd w:u_dut.sw_pending w:u_dut.psalt_gen w:u_dut.wsalt_sel w:u_dut.mode_armed
 cutpoint w:u_dut.evt_count w:u_dut.pol_occupancy
 cutpoint w:u_dut.u_age.ms w:u_dut.u_age.epoch w:u_dut.u_age.ms_tick w:u_dut.u_age.window_end w:u_dut.u_age.time_step w:u_dut.u_age.now_r
 cutpoint w:u_dut.u_age.init_count_r w:u_dut.u_age.init_done_r

@@ -245,7 +245,7 @@ bind shm_vol_top shm_vol_cover u_cover (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_lost         (evt_lost),
-    .i_mode_flip    (mode_flip),
+    .i_mode_flip    (mode_armed && ms_tick),
     .i_verdict_stall(o_m_axis_verdict_tvalid && !i_m_axis_verdict_tready),
     .i_hold         (u_verdict.hold_r),
     .i_desc_valid   (i_s_axis_desc_tvalid)
