@@ -96,70 +96,72 @@ proc shm_port_budgets {block unit} {
     }
     vol/shm_evt {
       return {
-        in  i_rec                    1870
-        in  i_rec_valid               960
-        out o_count                  2210
-        out o_lost                   1440
+        in  i_rec                    1970
+        in  i_rec_valid               950
+        out o_count                  2220
+        out o_lost                   1400
       }
     }
     vol/shm_vol_age {
       return {
-        in  i_evt_count               740
-        in  i_hdr_accept             1260
-        in  i_mode_flip              2150
-        in  i_sw_pending             1000
-        out o_ctx                    1000
-        out o_init_done              2180
-        out o_inject                 1110
-        out o_ms_tick                 990
-        out o_scan_wait              1290
-        out o_sw_take                1050
-        out o_time_step               920
-        out o_window_end              510
+        in  i_evt_count               730
+        in  i_hdr_accept             1430
+        in  i_mode_armed             1590
+        in  i_sw_pending             1020
+        out o_ctx                     830
+        out o_init_done              2210
+        out o_inject                  920
+        out o_scan_wait              1120
+        out o_sw_take                 880
+        out o_time_step               890
+        out o_window_end              730
       }
     }
     vol/shm_vol_cfg {
       return {
-        in  i_bank_inflight          1250
-        in  i_evt_lost               1510
-        in  i_hdr_accept             1440
-        in  i_init_done               770
-        in  i_ms_tick                1960
-        in  i_rec                    1870
-        in  i_rec_valid               960
-        in  i_scan_wait              1660
-        in  i_sw_take                1900
-        in  i_time_step              2030
-        in  i_verdict_action         1440
-        in  i_window_end             2440
-        out o_mode_flip               800
-        out o_sw_pending             1950
+        in  i_bank_inflight          1190
+        in  i_evt_lost               1550
+        in  i_hdr_accept             1660
+        in  i_init_done               740
+        in  i_rec                    1970
+        in  i_rec_valid               950
+        in  i_scan_wait              1830
+        in  i_sw_take                2070
+        in  i_time_step              2060
+        in  i_verdict_action         1410
+        in  i_window_end             2220
+        out o_bank_cfg               2460
+        out o_mode_armed             1360
+        out o_sw_pending             1930
       }
     }
     vol/shm_vol_cms {
       return {
-        in  i_s8                      550
-        in  i_s8_listed              2340
-        out o_s8_cross               1690
-        out o_s9_estimate            1280
+        in  i_s7_threshold           1140
+        in  i_s8                      610
+        in  i_s8_listed              2440
+        out o_s8_cross               1550
+        out o_s9_estimate            1190
       }
     }
     vol/shm_vol_cost {
       return {
-        in  i_s2_profiles            1630
+        in  i_s6_profiles             830
+        in  i_s7_profiles             880
       }
     }
     vol/shm_vol_pol {
       return {
         in  i_s8                      240
-        in  i_s8_cross               1260
-        in  i_s8_detect_profile      1160
-        in  i_s9_estimate            1670
-        out o_s8_exceed               260
-        out o_s8_listed               610
-        out o_s8_outcome              260
-        out o_s9_rec                 1080
-        out o_s9_rec_valid           1990
+        in  i_s8_cross               1400
+        in  i_s8_detect_profile      1080
+        in  i_s8_hold_ms              640
+        in  i_s9_estimate            1760
+        out o_s8_exceed               220
+        out o_s8_listed               510
+        out o_s8_outcome              230
+        out o_s9_rec                  980
+        out o_s9_rec_valid           2000
       }
     }
     default {
