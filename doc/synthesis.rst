@@ -1209,371 +1209,435 @@ counted with the glue and its ports keep the defaults.
    * - glue
      - ``shm_vol_pol`` ``i_s8``
      - 0.0
-     - 101.8
-     - 1,966.9
-     - 881.4
+     - 100.8
+     - 1,956.9
+     - 892.3
      - 
      - 240
    * - ``shm_vol_pol`` ``o_s8_outcome``
      - glue
-     - 1,917.9
+     - 1,959.5
      - 0.0
-     - 77.1
-     - 960.3
-     - 260
+     - 82.2
+     - 922.8
+     - 230
      - 
    * - ``shm_vol_pol`` ``o_s8_exceed``
      - glue
-     - 1,917.0
+     - 1,955.7
      - 0.0
-     - 71.8
-     - 961.2
-     - 260
+     - 69.4
+     - 925.0
+     - 220
      - 
    * - ``shm_vol_age`` ``o_time_step``
      - ``shm_vol_cfg`` ``i_time_step``
-     - 1,487.7
+     - 1,518.9
      - 0.0
-     - 533.1
-     - 990.1
-     - 920
-     - 2,030
-   * - ``shm_vol_age`` ``o_ms_tick``
-     - ``shm_vol_cfg`` ``i_ms_tick``
-     - 1,453.4
-     - 0.0
-     - 481.7
-     - 1,014.9
-     - 990
-     - 1,960
-   * - ``shm_vol_cfg`` ``o_mode_flip``
-     - ``shm_vol_age`` ``i_mode_flip``
-     - 1,502.7
-     - 0.0
-     - 432.4
-     - 1,014.9
-     - 800
-     - 2,150
-   * - ``shm_vol_age`` ``o_window_end``
-     - ``shm_vol_cfg`` ``i_window_end``
-     - 1,633.1
-     - 0.0
-     - 247.4
-     - 1,069.5
-     - 510
-     - 2,440
-   * - ``shm_vol_cfg`` ``o_bank_cfg``
-     - ``shm_vol_pol`` ``i_s8_hold_ms``
-     - 90.7
-     - 78.9
-     - 1,538.1
-     - 1,242.3
-     - default
-     - default
+     - 520.9
+     - 970.4
+     - 890
+     - 2,060
    * - ``shm_vol_pol`` ``o_s8_store``
      - ``shm_vol_cfg`` ``i_pol_store``
-     - 1,424.9
+     - 1,543.5
      - 0.0
-     - 283.4
-     - 1,242.9
+     - 297.4
+     - 1,109.1
      - default
      - default
    * - ``shm_vol_cms`` ``o_s8_cross``
      - ``shm_vol_pol`` ``i_s8_cross``
-     - 700.4
+     - 811.7
      - 0.0
-     - 1,026.9
-     - 1,244.1
-     - 1,690
-     - 1,260
+     - 930.9
+     - 1,207.5
+     - 1,550
+     - 1,400
+   * - ``shm_vol_age`` ``o_window_end``
+     - ``shm_vol_cfg`` ``i_window_end``
+     - 1,478.8
+     - 0.0
+     - 245.9
+     - 1,225.3
+     - 730
+     - 2,220
+   * - ``shm_vol_age`` ``o_ms_tick``
+     - ``shm_vol_cfg`` ``i_ms_tick``
+     - 1,418.8
+     - 0.0
+     - 278.0
+     - 1,253.2
+     - default
+     - default
    * - ``shm_vol_pol`` ``o_s8_listed``
      - ``shm_vol_cms`` ``i_s8_listed``
-     - 1,446.9
+     - 1,571.4
      - 0.0
-     - 134.4
-     - 1,368.6
-     - 610
-     - 2,340
+     - 119.3
+     - 1,259.3
+     - 510
+     - 2,440
+   * - glue
+     - ``shm_vol_pol`` ``i_s8_hold_ms``
+     - 0.0
+     - 219.2
+     - 1,470.4
+     - 1,260.4
+     - 
+     - 640
+   * - ``shm_vol_cfg`` ``o_bank_cfg``
+     - ``shm_vol_pol`` ``i_s8_hold_ms``
+     - 90.6
+     - 59.9
+     - 1,476.6
+     - 1,322.9
+     - 2,460
+     - 640
    * - ``shm_vol_cfg`` ``o_sw_cmd``
      - ``shm_vol_pol`` ``i_sw_cmd``
-     - 106.3
+     - 105.6
      - 0.0
-     - 1,458.3
-     - 1,385.4
+     - 1,517.6
+     - 1,326.8
      - default
      - default
+   * - glue
+     - ``shm_vol_cost`` ``i_s6_profiles``
+     - 0.0
+     - 312.8
+     - 1,275.8
+     - 1,361.4
+     - 
+     - 830
+   * - glue
+     - ``shm_vol_cost`` ``i_s7_profiles``
+     - 0.0
+     - 341.3
+     - 1,236.9
+     - 1,380.9
+     - 
+     - 880
    * - ``shm_vol_age`` ``o_scan_wait``
      - ``shm_vol_cfg`` ``i_scan_wait``
-     - 1,030.9
+     - 988.3
      - 0.0
-     - 514.1
-     - 1,405.0
-     - 1,290
-     - 1,660
+     - 537.0
+     - 1,429.8
+     - 1,120
+     - 1,830
+   * - ``shm_vol_cfg`` ``o_bank_cfg``
+     - ``shm_vol_cost`` ``i_s6_profiles``
+     - 101.6
+     - 67.3
+     - 1,285.6
+     - 1,509.9
+     - 2,460
+     - 830
    * - glue
      - ``shm_vol_cms`` ``i_s8``
      - 0.0
-     - 113.4
-     - 1,423.1
-     - 1,426.7
+     - 105.4
+     - 1,304.2
+     - 1,540.4
      - 
-     - 550
-   * - ``shm_vol_cfg`` ``o_psalt_gen``
-     - ``shm_vol_pol`` ``i_psalt_gen``
-     - 108.2
+     - 610
+   * - ``shm_vol_cfg`` ``o_bank_cfg``
+     - ``shm_vol_cost`` ``i_s7_profiles``
+     - 102.5
+     - 75.3
+     - 1,236.2
+     - 1,548.0
+     - 2,460
+     - 880
+   * - glue
+     - ``shm_vol_age`` ``i_hdr_accept``
      - 0.0
-     - 1,147.2
-     - 1,694.5
-     - default
-     - default
+     - 772.8
+     - 612.7
+     - 1,564.5
+     - 
+     - 1,430
    * - ``shm_vol_pol`` ``o_s9_rec``
      - ``shm_evt`` ``i_rec``
-     - 999.7
+     - 1,111.1
      - 0.0
-     - 239.5
-     - 1,711.2
-     - 1,080
-     - 1,870
+     - 273.7
+     - 1,573.9
+     - 980
+     - 1,970
    * - ``shm_vol_cms`` ``o_s9_estimate``
      - ``shm_vol_pol`` ``i_s9_estimate``
-     - 933.3
+     - 1,043.0
      - 0.0
-     - 305.4
-     - 1,711.2
-     - 1,280
-     - 1,670
-   * - ``shm_vol_age`` ``o_inject``
-     - glue
-     - 1,030.2
+     - 337.2
+     - 1,573.9
+     - 1,190
+     - 1,760
+   * - glue
+     - ``shm_vol_cfg`` ``i_hdr_accept``
      - 0.0
-     - 221.7
-     - 1,711.4
-     - 1,110
+     - 772.8
+     - 496.9
+     - 1,680.3
      - 
+     - 1,660
    * - ``shm_evt`` ``o_count``
      - ``shm_vol_age`` ``i_evt_count``
-     - 103.2
+     - 110.7
      - 0.0
-     - 1,122.7
-     - 1,724.1
-     - 2,210
-     - 740
-   * - ``shm_vol_age`` ``o_ctx``
-     - glue
-     - 1,136.2
-     - 0.0
-     - 189.3
-     - 1,747.0
-     - 1,000
-     - 
+     - 1,129.9
+     - 1,709.4
+     - 2,220
+     - 730
+   * - ``shm_vol_cfg`` ``o_bank``
+     - ``shm_vol_age`` ``i_window_ms``
+     - 107.6
+     - 110.5
+     - 1,020.7
+     - 1,711.1
+     - default
+     - default
    * - ``shm_vol_cost`` ``o_s8_cost``
      - ``shm_vol_pol`` ``i_s8_costs``
-     - 89.9
+     - 100.6
      - 0.0
-     - 1,088.9
-     - 1,771.2
+     - 1,130.1
+     - 1,719.2
+     - default
+     - default
+   * - ``shm_vol_cfg`` ``o_psalt_gen``
+     - ``shm_vol_pol`` ``i_psalt_gen``
+     - 106.2
+     - 0.0
+     - 1,082.9
+     - 1,760.9
+     - default
+     - default
+   * - glue
+     - ``shm_vol_cms`` ``i_s7_threshold``
+     - 0.0
+     - 336.8
+     - 841.9
+     - 1,771.4
+     - 
+     - 1,140
+   * - ``shm_vol_cfg`` ``o_bank``
+     - ``shm_vol_age`` ``i_scan_interval``
+     - 107.6
+     - 110.5
+     - 943.8
+     - 1,788.0
      - default
      - default
    * - ``shm_vol_age`` ``o_init_done``
      - ``shm_vol_age`` ``i_hdr_accept``
-     - 109.7
-     - 317.3
-     - 688.0
-     - 1,835.1
-     - 2,180
-     - 1,260
-   * - ``shm_vol_cfg`` ``o_bank``
-     - ``shm_vol_age`` ``i_window_ms``
-     - 107.7
-     - 121.8
-     - 859.0
-     - 1,861.5
-     - default
-     - default
-   * - ``shm_vol_age`` ``o_sw_take``
-     - ``shm_vol_cfg`` ``i_sw_take``
-     - 960.9
+     - 106.7
+     - 320.6
+     - 730.7
+     - 1,792.0
+     - 2,210
+     - 1,430
+   * - ``shm_vol_age`` ``o_inject``
+     - glue
+     - 946.9
      - 0.0
-     - 87.7
-     - 1,907.2
-     - 1,050
-     - 1,900
+     - 212.0
+     - 1,792.5
+     - 920
+     - 
    * - ``shm_vol_cms`` ``o_s9_sw_resp``
      - ``shm_vol_cfg`` ``i_cms_sw_resp``
-     - 970.0
+     - 1,072.1
      - 0.0
      - 72.2
-     - 1,908.4
+     - 1,806.5
+     - default
+     - default
+   * - ``shm_vol_age`` ``o_ctx``
+     - glue
+     - 1,071.9
+     - 0.0
+     - 188.4
+     - 1,809.7
+     - 830
+     - 
+   * - glue
+     - ``shm_vol_cfg`` ``i_bank_inflight``
+     - 0.0
+     - 385.7
+     - 724.6
+     - 1,839.7
+     - 
+     - 1,190
+   * - ``shm_vol_cfg`` ``o_mode_armed``
+     - ``shm_vol_age`` ``i_mode_armed``
+     - 595.8
+     - 0.0
+     - 514.5
+     - 1,839.7
+     - 1,360
+     - 1,590
+   * - ``shm_vol_age`` ``o_sw_take``
+     - ``shm_vol_cfg`` ``i_sw_take``
+     - 901.6
+     - 0.0
+     - 87.6
+     - 1,960.7
+     - 880
+     - 2,070
+   * - glue
+     - ``shm_vol_pol`` ``i_s8_detect_profile``
+     - 0.0
+     - 206.8
+     - 734.9
+     - 2,008.4
+     - 
+     - 1,080
+   * - ``shm_vol_cfg`` ``o_wsalt``
+     - ``shm_vol_hash`` ``i_wsalt``
+     - 100.5
+     - 76.6
+     - 771.5
+     - 2,009.0
      - default
      - default
    * - ``shm_vol_age`` ``o_init_done``
      - ``shm_vol_cfg`` ``i_hdr_accept``
-     - 109.7
-     - 317.3
-     - 523.5
-     - 1,999.6
-     - 2,180
-     - 1,440
-   * - ``shm_vol_cfg`` ``o_wsalt``
-     - ``shm_vol_hash`` ``i_wsalt``
-     - 100.5
-     - 53.3
-     - 782.0
-     - 2,014.1
-     - default
-     - default
-   * - glue
-     - ``shm_vol_pol`` ``i_s8_detect_profile``
-     - 0.0
-     - 254.7
-     - 680.0
-     - 2,015.4
-     - 
-     - 1,160
-   * - ``shm_vol_cfg`` ``o_bank``
-     - ``shm_vol_age`` ``i_scan_interval``
-     - 107.7
-     - 109.8
-     - 713.4
-     - 2,019.2
-     - default
-     - default
-   * - glue
-     - ``shm_vol_cfg`` ``i_bank_inflight``
-     - 0.0
-     - 352.6
-     - 577.0
-     - 2,020.5
-     - 
-     - 1,250
+     - 106.7
+     - 320.6
+     - 496.9
+     - 2,025.8
+     - 2,210
+     - 1,660
    * - ``shm_evt`` ``o_lost``
      - ``shm_vol_cfg`` ``i_evt_lost``
-     - 446.2
+     - 468.5
      - 0.0
-     - 474.5
-     - 2,036.0
-     - 1,440
-     - 1,510
+     - 447.0
+     - 2,075.2
+     - 1,400
+     - 1,550
    * - ``shm_vol_pol`` ``o_s9_rec_valid``
      - ``shm_evt`` ``i_rec_valid``
-     - 110.4
+     - 103.0
      - 0.0
-     - 803.2
-     - 2,036.4
-     - 1,990
-     - 960
+     - 781.0
+     - 2,077.2
+     - 2,000
+     - 950
    * - ``shm_vol_cfg`` ``o_psalt``
      - ``shm_vol_hash`` ``i_psalt``
-     - 101.6
+     - 105.6
      - 0.0
-     - 789.7
-     - 2,058.7
+     - 753.7
+     - 2,090.7
      - default
      - default
-   * - ``shm_vol_cfg`` ``o_sw_pending``
-     - ``shm_vol_age`` ``i_sw_pending``
-     - 100.8
-     - 0.0
-     - 732.9
-     - 2,116.3
-     - 1,950
-     - 1,000
    * - glue
      - ``shm_vol_cfg`` ``i_verdict_action``
      - 0.0
-     - 373.3
-     - 429.9
-     - 2,146.9
+     - 374.6
+     - 476.4
+     - 2,105.5
      - 
-     - 1,440
+     - 1,410
+   * - ``shm_vol_cfg`` ``o_sw_pending``
+     - ``shm_vol_age`` ``i_sw_pending``
+     - 100.7
+     - 0.0
+     - 706.8
+     - 2,142.5
+     - 1,930
+     - 1,020
    * - ``shm_vol_pol`` ``o_occupancy``
      - ``shm_vol_cfg`` ``i_occupancy``
      - 95.5
      - 0.0
-     - 520.2
-     - 2,334.3
+     - 546.3
+     - 2,308.2
+     - default
+     - default
+   * - ``shm_vol_pol`` ``o_s9_refuse``
+     - ``shm_vol_cfg`` ``i_refuse``
+     - 106.2
+     - 0.0
+     - 480.8
+     - 2,363.1
      - default
      - default
    * - ``shm_vol_pol`` ``o_s9_rec``
      - ``shm_vol_cfg`` ``i_rec``
-     - 133.5
+     - 131.0
      - 0.0
-     - 482.1
-     - 2,334.4
-     - 1,080
-     - 1,870
-   * - ``shm_vol_pol`` ``o_s9_refuse``
-     - ``shm_vol_cfg`` ``i_refuse``
-     - 105.0
-     - 0.0
-     - 485.9
-     - 2,359.1
-     - default
-     - default
+     - 458.8
+     - 2,366.0
+     - 980
+     - 1,970
    * - ``shm_vol_pol`` ``o_s9_rec_valid``
      - ``shm_vol_cfg`` ``i_rec_valid``
-     - 111.1
+     - 103.4
      - 0.0
-     - 479.0
-     - 2,360.7
-     - 1,990
-     - 960
-   * - ``shm_vol_age`` ``o_init_done``
-     - glue
-     - 109.7
-     - 0.0
-     - 375.9
-     - 2,464.4
-     - 2,180
-     - 
+     - 437.8
+     - 2,408.7
+     - 2,000
+     - 950
    * - ``shm_vol_age`` ``o_epoch``
      - ``shm_vol_cfg`` ``i_epoch``
-     - 126.3
+     - 123.3
      - 0.0
-     - 293.7
-     - 2,532.7
+     - 395.6
+     - 2,433.8
      - default
      - default
+   * - ``shm_vol_cfg`` ``o_sw_cmd``
+     - ``shm_vol_cms`` ``i_sw_cmd``
+     - 107.1
+     - 0.0
+     - 400.7
+     - 2,442.2
+     - default
+     - default
+   * - ``shm_vol_age`` ``o_init_done``
+     - glue
+     - 106.7
+     - 0.0
+     - 382.5
+     - 2,460.8
+     - 2,210
+     - 
    * - ``shm_vol_age`` ``o_overdue``
      - ``shm_vol_cfg`` ``i_overdue``
-     - 329.7
+     - 328.7
      - 0.0
-     - 43.4
-     - 2,576.9
+     - 68.0
+     - 2,553.3
      - default
      - default
-   * - glue
-     - ``shm_vol_cost`` ``i_s2_profiles``
+   * - ``shm_vol_age`` ``o_init_done``
+     - ``shm_vol_cfg`` ``i_init_done``
+     - 94.8
      - 0.0
-     - 303.8
-     - 68.5
-     - 2,577.7
-     - 
-     - 1,630
+     - 280.6
+     - 2,574.6
+     - 2,210
+     - 740
    * - ``shm_vol_cms`` ``o_s9_sw_done``
      - ``shm_vol_cfg`` ``i_cms_sw_done``
      - 99.3
      - 0.0
-     - 275.0
-     - 2,586.1
+     - 274.0
+     - 2,587.1
      - default
      - default
    * - ``shm_vol_pol`` ``o_s9_sw_done``
      - ``shm_vol_cfg`` ``i_pol_sw_done``
      - 106.9
      - 0.0
-     - 229.7
-     - 2,625.3
+     - 230.7
+     - 2,624.3
      - default
      - default
-   * - ``shm_vol_age`` ``o_init_done``
-     - ``shm_vol_cfg`` ``i_init_done``
-     - 97.2
-     - 0.0
-     - 215.8
-     - 2,637.0
-     - 2,180
-     - 770
    * - ``shm_vol_pol`` ``o_s9_sw_resp``
      - ``shm_vol_cfg`` ``i_pol_sw_resp``
      - 100.7
@@ -1584,7 +1648,7 @@ counted with the glue and its ports keep the defaults.
      - default
 
 The S8 decision of ``shm_vol_pol`` runs from the S8 pipeline register
-through the unit into the outcome and exceed flags of the top, 1,918 ps
+through the unit into the outcome and exceed flags of the top, 1,960 ps
 before placement, so its ports are budgeted even though the glue on either
 side is short. Without budgets the defaults would leave the unit 1,700 ps.
 
@@ -1736,6 +1800,12 @@ in the same form.
      - not recorded
      - no clock
 
+The ``shm_vol_age`` row was measured before the mode change was armed in
+``shm_vol_cfg`` and gated in ``shm_vol_age``, and before the meter's budgets
+were derived again, so it does not describe the present RTL of that unit.
+``shm_vol_key`` and ``shm_vol_hash`` have not changed since their layouts
+and have no budgets.
+
 Layouts that were stopped before the end are listed below with the figures
 of the last step that reported timing. After global route the flow times the
 design with parasitics estimated from the route guides, and it gives the
@@ -1822,11 +1892,34 @@ of ``shm_age`` into ``shm_cfg``, ``o_mode_flip`` back into ``shm_age`` and
 removed in the RTL, for example by registering ``o_mode_flip`` in
 ``shm_cfg``, which delays the mode change by one cycle.
 
-``shm_vol_cfg`` has the same feed-through from ``i_ms_tick`` to
-``o_mode_flip`` in its bank commit. Its budgets leave it 140 ps at WC (1,960
-ps before and 800 ps after, each with the 50 ps skew), and it missed setup by
-56.1 ps after detailed placement and by 27.7 ps after clock tree synthesis
-and repair.
+``shm_vol_cfg`` had the same feed-through from ``i_ms_tick`` to
+``o_mode_flip`` in its bank commit. Its budgets left it 140 ps at WC (1,960
+ps before and 800 ps after, each with the 50 ps skew), and the first attempt
+missed setup by 56.1 ps after detailed placement and by 27.7 ps after clock
+tree synthesis and repair.
+
+The feed-through has been removed in the RTL of the meter. ``shm_vol_cfg``
+now drives ``o_mode_armed``, which is the apply condition of a commit that
+changes the key mode or metric without the tick: a commit is pending, it
+changes the mode, and no item of the inactive bank is in flight.
+``shm_vol_age`` ends the window in the cycle in which the flag meets its own
+tick, which is the cycle in which the commit applies, so the bank flips, the
+window ends and the epoch steps exactly as before. The assertion
+``a_flip_with_armed_tick`` of ``shm_vol_cfg`` checks that the commit of a
+mode change applies in exactly the cycles in which the flag and the tick are
+both asserted. ``i_ms_tick`` now reaches only flops of ``shm_vol_cfg``, and
+its crossing needs no budget (1,253.2 ps of slack before placement). The
+flag is the new crossing. It is driven from ``i_bank_inflight`` and the
+commit registers, so ``shm_vol_cfg`` still has a feed-through, but its
+budgets leave it 350 ps at WC (1,190 ps before and 1,360 ps after, each with
+the 50 ps skew).
+
+The change was checked with ``make vol-lint``, ``make vol-elab`` and ``make
+vol-test`` (51 passed, none failed), with the formal groups vol_commit
+(unbounded, passed) and vol_skip (15 cycles, passed), and with the twelve
+mutant rows in ``shm_vol_cfg.sv`` and ``shm_vol_age.sv`` (11 killed, V17
+survived as waived). The other formal groups of ``make vol-formal`` cut the
+flag in the same way as vol_skip and were not run again.
 
 Known misses
 ~~~~~~~~~~~~
