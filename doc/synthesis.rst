@@ -1803,8 +1803,8 @@ in the same form.
 The ``shm_vol_age`` row was measured before the mode change was armed in
 ``shm_vol_cfg`` and gated in ``shm_vol_age``, and before the meter's budgets
 were derived again, so it does not describe the present RTL of that unit.
-``shm_vol_key`` and ``shm_vol_hash`` have not changed since their layouts
-and have no budgets.
+Neither change touches ``shm_vol_key`` or ``shm_vol_hash``, which have no
+budgets.
 
 Layouts that were stopped before the end are listed below with the figures
 of the last step that reported timing. After global route the flow times the
