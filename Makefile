@@ -91,6 +91,7 @@ include dv/unit/unit.mk
 include dv/cov/cov.mk
 include syn/synth.mk
 include syn/syn_unit.mk
+include syn/syn_synth.mk
 include syn/gls.mk
 include syn/pnr.mk
 include formal/formal.mk

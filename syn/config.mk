@@ -10,10 +10,19 @@ export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
 # sources of the block
-# The scan detector is laid out at its layout size. The meter is laid out at full size.
+# The scan detector is laid out at its layout size. The meter is laid out at full size, and so is
+# the proxy apart from the units that hold its flow table, which do not fit one layout at full size.
+SYN_LAYOUT_SIZE_UNITS = shm_syn_flow shm_syn_flow_commit shm_syn_top
+
 ifeq ($(BLOCK),vol)
 SHM_FILE_LIST = rtl/shm_vol.f
 SHM_PKG = shm_vol_pkg
+else ifeq ($(BLOCK),syn)
+SHM_FILE_LIST = rtl/shm_syn.f
+SHM_PKG = shm_syn_pkg
+ifneq ($(filter $(UNIT),$(SYN_LAYOUT_SIZE_UNITS)),)
+export VERILOG_DEFINES = -D SHM_SYN_SIZE_LAYOUT
+endif
 else
 SHM_FILE_LIST = rtl/shm.f
 SHM_PKG = shm_pkg
@@ -30,7 +39,7 @@ export ADDER_MAP_FILE =
 # The event FIFO takes the parameters that its block's top gives it.
 ifeq ($(UNIT),shm_evt)
 export VERILOG_TOP_PARAMS = WIDTH $(SHM_PKG)::EVENT_W DEPTH $(SHM_PKG)::EFIFO_DEPTH \
-  LANES $(SHM_PKG)::RECS_PER_ITEM
+  LANES $(SHM_PKG)::RECS_PER_ITEM $(if $(filter syn,$(BLOCK)),USE_RAM 1)
 endif
 
 # memory macros
@@ -70,7 +79,13 @@ DIE_shm_vol_hash = 60 60
 DIE_shm_vol_age  = 60 60
 DIE_shm_vol_key  = 50 50
 
-SHM_DIE := $(DIE_$(UNIT))
+DIE_shm_syn_age    = 60 60
+DIE_shm_syn_decide = 40 40
+
+# the proxy's event FIFO holds its entries in macros and takes its own die
+DIE_syn_shm_evt = 160 160
+
+SHM_DIE := $(or $(DIE_$(BLOCK)_$(UNIT)),$(DIE_$(UNIT)))
 export DIE_AREA = 0 0 $(SHM_DIE)
 export CORE_AREA = 2 2 $(foreach size,$(SHM_DIE),$(shell echo $$(( $(size) - 2 ))))
 export PLACE_DENSITY ?= 0.60

@@ -1,0 +1,37 @@
+# the proxy as a whole block, and its layout unit by unit
+SYN_SYN_OUT     := $(BUILD)/syn_synth
+SYN_SYN_MACROS  := fakeram7_256x256 fakeregfile_64x64
+SYN_SYN_DEFINES ?=
+SYN_SYN_ENV     := TMPDIR=/tmp SHM_SYN_LIB=$(SYN_SYN_OUT)/lib SHM_SYN_OUT=$(SYN_SYN_OUT) \
+                   SHM_SYN_MACROS="$(SYN_SYN_MACROS)" SHM_SYN_TOP=shm_syn_top \
+                   SHM_SYN_FILES=rtl/shm_syn.f SHM_SYN_DEFINES="$(SYN_SYN_DEFINES)"
+
+SYN_PNR_UNITS     := shm_syn_age shm_syn_decide shm_syn_cfg shm_syn_class shm_evt shm_syn_flow \
+                     shm_syn_sip
+SYN_PNR_OUT       := $(abspath $(BUILD))/syn_pnr
+SYN_PNR_INSTANCES := u_class u_sip u_flow u_evt u_age u_cfg
+SYN_PNR_NAMED     :=
+SYN_PNR_LIST       = $(or $(UNIT),$(SYN_PNR_UNITS))
+
+.PHONY: syn-synth syn-pnr syn-pnr-check syn-pnr-cells syn-pnr-paths
+
+syn-synth:
+	rm -rf $(SYN_SYN_OUT)
+	$(call syn_libs,$(SYN_SYN_OUT)/lib,$(SYN_SYN_MACROS))
+	$(SYN_SYN_ENV) yosys -q -l $(SYN_SYN_OUT)/yosys.log -c syn/synth.tcl
+	set -o pipefail; $(SYN_SYN_ENV) sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(SYN_SYN_OUT)/sta.log
+	@grep -q '^PASS:' $(SYN_SYN_OUT)/sta.log
+
+syn-pnr:
+	$(call pnr_run,syn,$(SYN_PNR_OUT),$(SYN_PNR_LIST))
+	$(MAKE) --no-print-directory syn-pnr-check
+
+syn-pnr-check:
+	python3 syn/pnr_check.py $(SYN_PNR_OUT) $(SYN_PNR_LIST)
+
+# the whole block only when no unit is named
+syn-pnr-cells:
+	$(call pnr_cells,syn,$(SYN_PNR_OUT),$(if $(UNIT),,shm_syn_top),$(SYN_PNR_LIST))
+
+syn-pnr-paths:
+	$(call pnr_paths,syn,$(SYN_PNR_OUT)/paths,shm_syn_top,$(SYN_PNR_NAMED),$(SYN_PNR_INSTANCES))
