@@ -79,6 +79,7 @@ DIE_shm_vol_hash = 60 60
 DIE_shm_vol_age  = 60 60
 DIE_shm_vol_key  = 50 50
 
+DIE_shm_syn_class  = 130 130
 DIE_shm_syn_age    = 60 60
 DIE_shm_syn_decide = 40 40
 

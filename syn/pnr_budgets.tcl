@@ -3,8 +3,9 @@
 # An input's figure is the time allotted before it, from the launching register through the
 # driving unit and any glue, and an output's figure is the time allotted after it, through any
 # glue and the receiving unit to its register. The two figures of a port pair add up to the
-# period less the skew between the units. The entries are written by make pnr-paths and
-# make vol-pnr-paths (syn/pnr_paths.tcl) from the flow's synthesis of each block.
+# period less the skew between the units. The entries are written by make pnr-paths,
+# make vol-pnr-paths and make syn-pnr-paths (syn/pnr_paths.tcl) from the flow's synthesis of
+# each block.
 proc shm_port_budgets {block unit} {
   switch -- $block/$unit {
     shm/shm_age {
@@ -160,6 +161,65 @@ proc shm_port_budgets {block unit} {
         out o_s8_outcome              260
         out o_s9_rec                 1080
         out o_s9_rec_valid           1990
+      }
+    }
+    syn/shm_evt {
+      return {
+        in  i_rec                    1650
+        in  i_rec_valid               780
+        out o_count                  2540
+        out o_lost                   1560
+      }
+    }
+    syn/shm_syn_age {
+      return {
+        in  i_desc_ready             1300
+        in  i_evt_count               410
+        in  i_grace_start            1930
+        in  i_scan_interval          1250
+        in  i_slot_sec               1450
+        in  i_sw_pending              850
+        out o_ctx                     620
+        out o_hdr_accept             1280
+        out o_init_done              2280
+        out o_item_valid              790
+        out o_scan_wait              1090
+        out o_sw_taken                770
+        out o_time_step              1070
+      }
+    }
+    syn/shm_syn_cfg {
+      return {
+        in  i_bank_inflight          1330
+        in  i_evt_lost               1390
+        in  i_hdr_accept             1670
+        in  i_init_done               670
+        in  i_rec_valid               780
+        in  i_scan_wait              1860
+        in  i_sw_taken               2180
+        in  i_time_step              1880
+        in  i_verdict_valid          1240
+        out o_banks                  2590
+        out o_grace_start            1020
+        out o_scan_interval          1700
+        out o_slot_sec               1500
+        out o_sw_pending             2100
+      }
+    }
+    syn/shm_syn_class {
+      return {
+        in  i_mss_table              1280
+        in  i_port_inside            1040
+        in  i_services                880
+      }
+    }
+    syn/shm_syn_flow {
+      return {
+        in  i_close_ms                560
+        in  i_handshake_ms            660
+        in  i_idle_ms                 580
+        out o_rec_tuple              1730
+        out o_rec_valid              2170
       }
     }
     default {
