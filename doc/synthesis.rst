@@ -1883,3 +1883,676 @@ At BC, OpenSTA warns (STA-1111) that the arcs of the XOR, XNOR and
 half-adder cells in the FF library of the simple cells do not match those
 of the SS library, so BC figures of paths through these cells rest on
 mismatched arcs.
+
+SYN-cookie proxy, whole block and layout
+----------------------------------------
+
+Whole block
+~~~~~~~~~~~
+
+``make syn-synth`` synthesizes ``shm_syn_top`` at full size from the files of
+``rtl/shm_syn.f`` with ``syn/synth.tcl`` and times it with ``syn/sta.tcl``
+and ``syn/shm.sdc``, as ``make synth`` does for the scan detector. The
+Liberty views of ``fakeram7_256x256`` and ``fakeregfile_64x64`` are the
+black boxes, results go to ``build/syn_synth``, and the target fails on the
+same conditions as ``make synth``. ``SYN_SYN_DEFINES`` can name a size
+define, but the figures below are those of the full size. Yosys took 52
+minutes on a shared machine with a load average of about 40, most of it in
+``abc``, and its peak memory was 1.4 GB, so the whole block fits this
+machine at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - clock
+     - 3,000 ps
+   * - cells (including macros)
+     - 354,091
+   * - flops
+     - 46,946
+   * - macros
+     - 101 (64 ``fakeram7_256x256`` for the four sub-tables of the flow
+       table, 32 ``fakeregfile_64x64`` for the event FIFO and 5 for the
+       tuple side buffer)
+   * - area
+     - 231,286.8 µm²
+   * - worst negative slack (setup)
+     - 0.0 ps (no failing endpoint)
+   * - worst slack
+     - +162.5 ps
+   * - worst slack between registers
+     - +645.0 ps
+   * - total negative slack (setup)
+     - 0.0 ps
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack
+     - Path
+   * - +162.5 ps
+     - ``i_time_ns`` through the millisecond compare of the time base in
+       ``shm_syn_age``, the slot boundary and the carry of the slot counter
+       into ``slot_r``, within the 2,400 ps that the input delay leaves
+   * - +214.9 ps
+     - ``i_time_ns`` through the same millisecond tick into a counter of
+       ``shm_syn_cfg``
+   * - +645.0 ps
+     - a carry register of the word 3 absorb through a round of
+       ``shm_syn_sip`` into the shared lane register, the worst path
+       between registers
+   * - +655.7 ps
+     - the S21 write set of ``shm_syn_flow`` through the S19 forward select,
+       the expiry difference and the refresh compare into an S20 refresh
+       figure, the worst path into the flow table
+   * - +1,013.7 ps
+     - the S21 write flag through the forward select, the insert choice and
+       the released entry into the S21 record register, the worst path of
+       the commit stage
+   * - +1,138.0 ps
+     - the S1 tag register of the top through the service match of
+       ``shm_syn_class`` into its S2 item info
+   * - +1,503.6 ps
+     - ``i_m_axis_event_tready`` through the pop of ``shm_evt`` into its
+       read pointer
+
+The ten worst endpoints of the run all start at ``i_time_ns``. The other
+rows were queried with OpenSTA on the same netlist, as the worst path to the
+data pins of the registers of one unit, or of the S21 registers of
+``shm_syn_flow`` for the commit stage. The flow table has less slack in the
+flattened block than in its own synthesis (+655.7 ps against +1,140.5 ps
+between registers, and +1,013.7 ps against +1,207.5 ps in the commit
+stage), and the SipHash engine has more (+645.0 ps against +555.4 ps). The
+cause of these differences was not examined.
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+``make syn-pnr-paths`` derives the budgets of the proxy's paths between
+units in the same way as ``make pnr-paths``, from the flow's synthesis of
+``shm_syn_top`` with every unit kept as a module of its own. That synthesis
+reads the proxy at its layout size (``SHM_SYN_SIZE_LAYOUT``, 256 sets per
+sub-table), which changes only the number of sets. The units are ``shm_syn_class``,
+``shm_syn_sip``, ``shm_syn_flow``, ``shm_evt``, ``shm_syn_age`` and
+``shm_syn_cfg``. ``shm_syn_decide`` sits inside the commit stage of
+``shm_syn_flow`` and is part of that unit here. No port is named to take a
+budget whatever its figures, and the largest common margin is 0.50.
+
+The crossings with the least slack before placement are the time step and
+scan wait flags of ``shm_syn_age`` into ``shm_syn_cfg``, the timeouts that
+the active bank of ``shm_syn_cfg`` gives through the glue to the expiry sums
+of the flow table, and the input ready logic of the top into
+``shm_syn_age``. The table below lists every crossing between two units and
+every crossing with the glue that has a budget, with the columns of the
+scan detector's table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Before (ps)
+     - Glue (ps)
+     - After (ps)
+     - Slack (ps)
+     - Output budget (ps)
+     - Input budget (ps)
+   * - ``shm_syn_age`` ``o_time_step``
+     - ``shm_syn_cfg`` ``i_time_step``
+     - 1,317.7
+     - 0.0
+     - 611.1
+     - 1,065.5
+     - 1,070
+     - 1,880
+   * - glue
+     - ``shm_syn_flow`` ``i_idle_ms``
+     - 0.0
+     - 255.9
+     - 1,484.9
+     - 1,209.3
+     - 
+     - 580
+   * - glue
+     - ``shm_syn_age`` ``i_desc_ready``
+     - 0.0
+     - 788.9
+     - 938.8
+     - 1,222.3
+     - 
+     - 1,300
+   * - ``shm_syn_age`` ``o_scan_wait``
+     - ``shm_syn_cfg`` ``i_scan_wait``
+     - 1,081.0
+     - 0.0
+     - 646.7
+     - 1,222.3
+     - 1,090
+     - 1,860
+   * - glue
+     - ``shm_syn_flow`` ``i_close_ms``
+     - 0.0
+     - 227.8
+     - 1,499.5
+     - 1,242.6
+     - 
+     - 560
+   * - ``shm_syn_cfg`` ``o_banks``
+     - ``shm_syn_flow`` ``i_close_ms``
+     - 101.3
+     - 73.8
+     - 1,499.5
+     - 1,301.5
+     - 2,590
+     - 560
+   * - glue
+     - ``shm_syn_flow`` ``i_handshake_ms``
+     - 0.0
+     - 264.0
+     - 1,384.8
+     - 1,303.7
+     - 
+     - 660
+   * - ``shm_syn_cfg`` ``o_key``
+     - ``shm_syn_sip`` ``i_key``
+     - 100.6
+     - 0.0
+     - 1,542.5
+     - 1,307.0
+     - default
+     - default
+   * - ``shm_syn_cfg`` ``o_banks``
+     - ``shm_syn_flow`` ``i_idle_ms``
+     - 101.3
+     - 59.8
+     - 1,484.9
+     - 1,316.1
+     - 2,590
+     - 580
+   * - ``shm_syn_class`` ``o_msg``
+     - ``shm_syn_sip`` ``i_msg``
+     - 129.1
+     - 0.0
+     - 1,482.3
+     - 1,362.3
+     - default
+     - default
+   * - ``shm_evt`` ``o_count``
+     - ``shm_syn_age`` ``i_evt_count``
+     - 104.6
+     - 0.0
+     - 1,470.4
+     - 1,375.0
+     - 2,540
+     - 410
+   * - ``shm_syn_cfg`` ``o_banks``
+     - ``shm_syn_flow`` ``i_handshake_ms``
+     - 100.2
+     - 65.1
+     - 1,384.8
+     - 1,410.5
+     - 2,590
+     - 660
+   * - ``shm_syn_age`` ``o_hdr_accept``
+     - ``shm_syn_cfg`` ``i_hdr_accept``
+     - 828.9
+     - 0.0
+     - 660.5
+     - 1,469.1
+     - 1,280
+     - 1,670
+   * - glue
+     - ``shm_syn_class`` ``i_services``
+     - 0.0
+     - 330.0
+     - 1,153.0
+     - 1,469.6
+     - 
+     - 880
+   * - ``shm_syn_age`` ``o_hdr_accept``
+     - glue
+     - 828.9
+     - 0.0
+     - 531.9
+     - 1,597.7
+     - 1,280
+     - 
+   * - ``shm_syn_cfg`` ``o_scan_interval``
+     - ``shm_syn_age`` ``i_scan_interval``
+     - 514.2
+     - 0.0
+     - 821.5
+     - 1,614.3
+     - 1,700
+     - 1,250
+   * - ``shm_syn_cfg`` ``o_banks``
+     - ``shm_syn_class`` ``i_services``
+     - 90.6
+     - 66.5
+     - 1,153.0
+     - 1,640.1
+     - 2,590
+     - 880
+   * - ``shm_syn_age`` ``o_item_valid``
+     - glue
+     - 1,042.9
+     - 0.0
+     - 193.3
+     - 1,716.0
+     - 790
+     - 
+   * - ``shm_syn_age`` ``o_ctx``
+     - glue
+     - 1,139.8
+     - 0.0
+     - 75.1
+     - 1,740.3
+     - 620
+     - 
+   * - glue
+     - ``shm_syn_class`` ``i_port_inside``
+     - 0.0
+     - 300.3
+     - 895.4
+     - 1,754.2
+     - 
+     - 1,040
+   * - ``shm_syn_cfg`` ``o_slot_sec``
+     - ``shm_syn_age`` ``i_slot_sec``
+     - 578.1
+     - 0.0
+     - 611.6
+     - 1,770.6
+     - 1,500
+     - 1,450
+   * - ``shm_syn_age`` ``o_grace``
+     - ``shm_syn_cfg`` ``i_grace``
+     - 837.0
+     - 0.0
+     - 287.8
+     - 1,825.2
+     - default
+     - default
+   * - ``shm_syn_age`` ``o_init_done``
+     - ``shm_syn_age`` ``i_desc_ready``
+     - 105.7
+     - 120.0
+     - 938.8
+     - 1,844.3
+     - 2,280
+     - 1,300
+   * - ``shm_evt`` ``o_lost``
+     - ``shm_syn_cfg`` ``i_evt_lost``
+     - 439.4
+     - 0.0
+     - 648.8
+     - 1,861.8
+     - 1,560
+     - 1,390
+   * - ``shm_syn_flow`` ``o_rec_valid``
+     - ``shm_evt`` ``i_rec_valid``
+     - 103.3
+     - 0.0
+     - 975.4
+     - 1,871.4
+     - 2,170
+     - 780
+   * - ``shm_syn_age`` ``o_sw_taken``
+     - ``shm_syn_cfg`` ``i_sw_taken``
+     - 954.8
+     - 0.0
+     - 84.7
+     - 1,916.2
+     - 770
+     - 2,180
+   * - glue
+     - ``shm_syn_cfg`` ``i_verdict_valid``
+     - 0.0
+     - 341.8
+     - 660.9
+     - 1,947.3
+     - 
+     - 1,240
+   * - ``shm_syn_cfg`` ``o_sw_pending``
+     - ``shm_syn_age`` ``i_sw_pending``
+     - 101.7
+     - 0.0
+     - 871.8
+     - 1,976.5
+     - 2,100
+     - 850
+   * - ``shm_syn_sip`` ``o_flow_hash``
+     - ``shm_syn_flow`` ``i_flow_hash``
+     - 93.8
+     - 0.0
+     - 826.6
+     - 2,030.5
+     - default
+     - default
+   * - glue
+     - ``shm_syn_class`` ``i_mss_table``
+     - 0.0
+     - 308.3
+     - 570.2
+     - 2,074.1
+     - 
+     - 1,280
+   * - ``shm_syn_cfg`` ``o_grace_start``
+     - ``shm_syn_age`` ``i_grace_start``
+     - 691.1
+     - 0.0
+     - 155.7
+     - 2,103.3
+     - 1,020
+     - 1,930
+   * - glue
+     - ``shm_syn_cfg`` ``i_bank_inflight``
+     - 0.0
+     - 372.4
+     - 474.4
+     - 2,103.3
+     - 
+     - 1,330
+   * - ``shm_syn_flow`` ``o_decision``
+     - ``shm_syn_cfg`` ``i_decision``
+     - 109.7
+     - 0.0
+     - 657.7
+     - 2,190.0
+     - default
+     - default
+   * - ``shm_syn_flow`` ``o_rec``
+     - ``shm_syn_cfg`` ``i_rec``
+     - 106.3
+     - 0.0
+     - 655.6
+     - 2,191.6
+     - default
+     - default
+   * - ``shm_syn_flow`` ``o_rec_valid``
+     - ``shm_syn_cfg`` ``i_rec_valid``
+     - 112.2
+     - 0.0
+     - 654.0
+     - 2,192.7
+     - 2,170
+     - 780
+   * - ``shm_syn_cfg`` ``o_banks``
+     - ``shm_syn_class`` ``i_mss_table``
+     - 90.5
+     - 73.4
+     - 570.2
+     - 2,219.7
+     - 2,590
+     - 1,280
+   * - ``shm_syn_flow`` ``o_refused``
+     - ``shm_syn_cfg`` ``i_refused``
+     - 106.2
+     - 0.0
+     - 590.1
+     - 2,253.7
+     - default
+     - default
+   * - ``shm_syn_age`` ``o_slot``
+     - ``shm_syn_cfg`` ``i_slot``
+     - 125.8
+     - 0.0
+     - 482.4
+     - 2,344.5
+     - default
+     - default
+   * - ``shm_syn_class`` ``o_hash_needed``
+     - ``shm_syn_sip`` ``i_valid``
+     - 130.9
+     - 109.9
+     - 326.1
+     - 2,383.2
+     - default
+     - default
+   * - ``shm_syn_flow`` ``o_occupancy_dec``
+     - ``shm_syn_cfg`` ``i_occupancy_dec``
+     - 104.0
+     - 0.0
+     - 455.5
+     - 2,390.6
+     - default
+     - default
+   * - ``shm_syn_flow`` ``o_rec_tuple``
+     - ``shm_evt`` ``i_rec``
+     - 132.3
+     - 234.5
+     - 188.2
+     - 2,403.6
+     - 1,730
+     - 1,650
+   * - ``shm_syn_class`` ``o_valid``
+     - ``shm_syn_sip`` ``i_valid``
+     - 102.6
+     - 111.6
+     - 326.1
+     - 2,409.7
+     - default
+     - default
+   * - ``shm_syn_flow`` ``o_occupancy_inc``
+     - ``shm_syn_cfg`` ``i_occupancy_inc``
+     - 101.8
+     - 0.0
+     - 436.8
+     - 2,411.4
+     - default
+     - default
+   * - ``shm_syn_age`` ``o_ms``
+     - ``shm_syn_cfg`` ``i_ms``
+     - 127.1
+     - 0.0
+     - 344.3
+     - 2,485.1
+     - default
+     - default
+   * - ``shm_syn_age`` ``o_init_done``
+     - ``shm_syn_cfg`` ``i_init_done``
+     - 94.0
+     - 0.0
+     - 319.2
+     - 2,536.8
+     - 2,280
+     - 670
+   * - ``shm_syn_age`` ``o_clear_running``
+     - ``shm_syn_cfg`` ``i_clear_running``
+     - 127.2
+     - 0.0
+     - 274.4
+     - 2,548.4
+     - default
+     - default
+   * - ``shm_syn_sip`` ``o_mac``
+     - ``shm_syn_flow`` ``i_mac``
+     - 103.9
+     - 0.0
+     - 232.8
+     - 2,614.4
+     - default
+     - default
+   * - ``shm_syn_class`` ``o_mac_needed``
+     - ``shm_syn_sip`` ``i_mac_valid``
+     - 130.9
+     - 32.9
+     - 165.0
+     - 2,621.2
+     - default
+     - default
+   * - ``shm_syn_flow`` ``o_sw_done``
+     - ``shm_syn_cfg`` ``i_sw_done``
+     - 105.8
+     - 0.0
+     - 203.4
+     - 2,652.4
+     - default
+     - default
+   * - ``shm_syn_cfg`` ``o_sw_cmd``
+     - ``shm_syn_class`` ``i_sw``
+     - 102.0
+     - 0.0
+     - 126.3
+     - 2,723.0
+     - default
+     - default
+   * - ``shm_syn_flow`` ``o_sw_resp``
+     - ``shm_syn_cfg`` ``i_sw_resp``
+     - 100.5
+     - 0.0
+     - 95.5
+     - 2,753.9
+     - default
+     - default
+   * - ``shm_syn_cfg`` ``o_grace_ms``
+     - ``shm_syn_age`` ``i_grace_ms``
+     - 103.7
+     - 0.0
+     - 80.4
+     - 2,766.5
+     - default
+     - default
+   * - ``shm_syn_cfg`` ``o_clear_req``
+     - ``shm_syn_age`` ``i_clear_req``
+     - 100.6
+     - 0.0
+     - 68.7
+     - 2,780.7
+     - default
+     - default
+
+Layout
+~~~~~~
+
+``make syn-pnr UNIT=<unit>`` lays out one unit of the proxy with the stock
+OpenROAD flow scripts on ASAP7 at 3,000 ps, from ``syn/config.mk`` with
+``BLOCK=syn`` and from ``syn/pnr.sdc`` with the budgets of
+``syn/pnr_budgets.tcl``, into ``build/syn_pnr/<unit>``. Without ``UNIT``,
+every unit of the list below is laid out in turn. ``make syn-pnr-check``
+judges the reports of the units with ``syn/pnr_check.py`` on the pass
+criteria of the other blocks, and ``make syn-pnr-cells`` runs only the
+synthesis step of the flow, for the whole block and for each unit, or for
+the one unit that ``UNIT`` names.
+
+The config reads ``rtl/shm_syn.f`` at full size. ``shm_syn_flow``,
+``shm_syn_flow_commit`` and ``shm_syn_top`` are read with
+``SHM_SYN_SIZE_LAYOUT`` (256 sets per sub-table) instead, because the flow
+table does not fit one layout at full size. The event FIFO ``shm_evt`` is
+laid out with the parameters that ``shm_syn_top`` gives it, its entries in
+32 ``fakeregfile_64x64``, and on a die of its own for the proxy. The macro
+placer of the flow places those macros.
+
+A unit is laid out only where its detailed route stays within 10 GB, which
+rules out units above about 30,000 cells. The detailed routes of the scan
+detector's ``shm_evt`` (36,883 cells) and ``shm_bl`` (46,247 cells) took
+12.7 GB and 12.9 GB. The cell counts below come from the flow's synthesis of
+each unit alone (``make syn-pnr-cells UNIT=<unit>``) and include the
+macros, except where the synthesis of ``make syn-pnr-paths`` is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (µm²)
+     - Die (µm)
+     - Laid out
+   * - ``shm_syn_decide``
+     - 1,169
+     - none
+     - 119
+     - 40 × 40
+     - yes
+   * - ``shm_syn_age``
+     - 3,579
+     - none
+     - 458
+     - 60 × 60
+     - yes
+   * - ``shm_evt``
+     - 16,799
+     - 32 ``fakeregfile_64x64``
+     - 8,955
+     - 160 × 160
+     - yes
+   * - ``shm_syn_class``
+     - 23,045
+     - none
+     - 2,805
+     - 130 × 130
+     - yes
+   * - ``shm_syn_sip``
+     - 76,640 in the synthesis of ``make syn-pnr-paths``
+     - none
+     - 10,636
+     - none
+     - no, too large at any size
+   * - ``shm_syn_cfg``
+     - 94,461 (83,515 in the synthesis of ``make syn-pnr-paths``, of which
+       44,175 in ``shm_bank_commit`` and 21,753 in ``shm_syn_cfg_regs``)
+     - none
+     - 12,986
+     - none
+     - no, too large at any size
+   * - ``shm_syn_flow`` at the layout size
+     - 97,318 in the synthesis of ``make syn-pnr-paths`` (73,676, and
+       23,618 in ``shm_syn_flow_commit``)
+     - 16 ``fakeram7_256x256``
+     - 56,369
+     - none
+     - no, too large at the layout size
+
+The layout size changes only the number of sets, and ``shm_syn_flow`` still
+comes to 97,318 cells at that size. The formal size is not a layout size.
+``shm_syn_sip`` does not depend on the size profile, and ``shm_syn_cfg``
+keeps 83,515 cells at the layout size. The synthesis of ``make
+syn-pnr-paths`` counts the whole block at the layout size as 340,843 cells.
+
+``shm_syn_class`` has 5,167 ports, and its first floorplan of 100 µm ×
+100 µm stopped in pin placement, which needs at least 496 µm of perimeter.
+Its die is 130 µm × 130 µm for that reason.
+
+Results
+^^^^^^^
+
+The figures are read by ``syn/pnr_check.py`` from the final reports of
+``make syn-pnr UNIT=<unit>``, in the form of the other blocks' tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Attempt
+     - Result
+     - Standard cells
+     - Area (µm²)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Router DRC
+     - Unrouted nets
+     - Peak memory (GB)
+     - Reference less median (ps)
+   * - ``shm_syn_decide``
+     - first
+     - pass
+     - 1,905
+     - 156
+     - +952.7 / 0
+     - +123.2 / 0
+     - +1,411.6 / 0
+     - +86.1 / 0
+     - 0
+     - 0
+     - 1.6
+     - no clock
+
+``shm_syn_decide`` has no clock port and no budgets, so it is timed port to
+port in 1,800 ps. In the block it is one part of the commit stage of
+``shm_syn_flow``, which the paths tool treats as one unit, so this layout
+does not show that the unit fits its share of that stage.
