@@ -2551,8 +2551,27 @@ The figures are read by ``syn/pnr_check.py`` from the final reports of
      - 0
      - 1.6
      - no clock
+   * - ``shm_syn_age``
+     - first
+     - pass
+     - 4,456
+     - 506
+     - +51.2 / 0
+     - +44.2 / 0
+     - +240.9 / 0
+     - +18.3 / 0
+     - 0
+     - 0
+     - 3.2
+     - +0.7
 
 ``shm_syn_decide`` has no clock port and no budgets, so it is timed port to
 port in 1,800 ps. In the block it is one part of the commit stage of
 ``shm_syn_flow``, which the paths tool treats as one unit, so this layout
 does not show that the unit fits its share of that stage.
+
+The worst setup path of ``shm_syn_age`` at WC is the feed-through from
+``i_desc_ready`` to ``o_scan_wait``, whose budgets leave it 510 ps (1,300 ps
+before it and 1,090 ps after it, each with the 50 ps skew). Its worst hold
+path at BC runs from the millisecond register of the time base to
+``o_ctx``.
