@@ -2435,7 +2435,10 @@ every unit of the list below is laid out in turn. ``make syn-pnr-check``
 judges the reports of the units with ``syn/pnr_check.py`` on the pass
 criteria of the other blocks, and ``make syn-pnr-cells`` runs only the
 synthesis step of the flow, for the whole block and for each unit, or for
-the one unit that ``UNIT`` names.
+the one unit that ``UNIT`` names, into ``build/syn_pnr/cells``. The counts
+are kept apart from the layouts because the flow writes the constraints,
+budgets included, at its synthesis step, and a layout that reused an older
+synthesis would be made against older budgets.
 
 The config reads ``rtl/shm_syn.f`` at full size. ``shm_syn_flow``,
 ``shm_syn_flow_commit`` and ``shm_syn_top`` are read with

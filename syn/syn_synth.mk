@@ -29,9 +29,11 @@ syn-pnr:
 syn-pnr-check:
 	python3 syn/pnr_check.py $(SYN_PNR_OUT) $(SYN_PNR_LIST)
 
-# the whole block only when no unit is named
+# The counts get a folder of their own, because the flow writes the constraints with their budgets
+# at synthesis, and a layout that reused such a synthesis would miss a later change of the budgets.
+# The whole block is counted only when no unit is named.
 syn-pnr-cells:
-	$(call pnr_cells,syn,$(SYN_PNR_OUT),$(if $(UNIT),,shm_syn_top),$(SYN_PNR_LIST))
+	$(call pnr_cells,syn,$(SYN_PNR_OUT)/cells,$(if $(UNIT),,shm_syn_top),$(SYN_PNR_LIST))
 
 syn-pnr-paths:
 	$(call pnr_paths,syn,$(SYN_PNR_OUT)/paths,shm_syn_top,$(SYN_PNR_NAMED),$(SYN_PNR_INSTANCES))
