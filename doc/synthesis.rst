@@ -2431,9 +2431,11 @@ Layout
 OpenROAD flow scripts on ASAP7 at 3,000 ps, from ``syn/config.mk`` with
 ``BLOCK=syn`` and from ``syn/pnr.sdc`` with the budgets of
 ``syn/pnr_budgets.tcl``, into ``build/syn_pnr/<unit>``. Without ``UNIT``,
-every unit of the list below is laid out in turn. ``make syn-pnr-check``
-judges the reports of the units with ``syn/pnr_check.py`` on the pass
-criteria of the other blocks, and ``make syn-pnr-cells`` runs only the
+the four units that fit one layout are laid out in turn. ``make
+syn-pnr-check`` judges the reports of all seven units of the table below
+with ``syn/pnr_check.py`` on the pass criteria of the other blocks, so the
+three units that are not laid out fail it. ``make syn-pnr-check UNIT=<unit>``
+judges one unit, and ``make syn-pnr-cells`` runs only the
 synthesis step of the flow, for the whole block and for each unit, or for
 the one unit that ``UNIT`` names, into ``build/syn_pnr/cells``. The counts
 are kept apart from the layouts because the flow writes the constraints,
