@@ -2580,3 +2580,25 @@ The worst setup path of ``shm_syn_age`` at WC is the feed-through from
 before it and 1,090 ps after it, each with the 50 ps skew). Its worst hold
 path at BC runs from the millisecond register of the time base to
 ``o_ctx``.
+
+Known misses
+^^^^^^^^^^^^
+
+The units below have not passed a layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - State
+   * - ``shm_evt``, ``shm_syn_class``
+     - not laid out yet, because both layout slots of the machine were
+       taken. Their synthesis in the flow has been made with the present
+       budgets
+   * - ``shm_syn_sip``, ``shm_syn_cfg``, ``shm_syn_flow``
+     - not laid out, because each is more than twice the size whose
+       detailed route fits in 10 GB, at full size and at the layout size
+
+The timing of the proxy's glue, of its three large units and of the paths
+between units is known only before placement, from ``make syn-synth`` and
+``make syn-pnr-paths``.
