@@ -1940,9 +1940,9 @@ machine at full size.
      - ``i_time_ns`` through the same millisecond tick into a counter of
        ``shm_syn_cfg``
    * - +645.0 ps
-     - a carry register of the word 3 absorb through a round of
-       ``shm_syn_sip`` into the shared lane register, the worst path
-       between registers
+     - the register that carries message word 3 through its absorb and a
+       round of ``shm_syn_sip`` into the shared lane register, the worst
+       path between registers
    * - +655.7 ps
      - the S21 write set of ``shm_syn_flow`` through the S19 forward select,
        the expiry difference and the refresh compare into an S20 refresh
@@ -1958,8 +1958,8 @@ machine at full size.
      - ``i_m_axis_event_tready`` through the pop of ``shm_evt`` into its
        read pointer
 
-The ten worst endpoints of the run all start at ``i_time_ns``. The other
-rows were queried with OpenSTA on the same netlist, as the worst path to the
+The first three rows come from the summary of the run, whose ten worst
+endpoints all start at ``i_time_ns``. The other rows were queried with OpenSTA on the same netlist, as the worst path to the
 data pins of the registers of one unit, or of the S21 registers of
 ``shm_syn_flow`` for the commit stage. The flow table has less slack in the
 flattened block than in its own synthesis (+655.7 ps against +1,140.5 ps
