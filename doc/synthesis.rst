@@ -1845,6 +1845,32 @@ worst setup and hold slack over both corners.
      - −27.7 (WC)
      - +14.9 (BC)
      - 0.7
+   * - ``shm_vol_cfg``
+     - second
+     - global route, not finished at the end of the working time, figures
+       after clock tree synthesis
+     - 19,951
+     - +81.1 (WC)
+     - +20.0 (BC)
+     - 0.6
+   * - ``shm_vol_cost``
+     - first
+     - detailed route, first iteration not finished at the end of the
+       working time at 3.9 GB, figures after global route
+     - 31,216
+     - +526.6 (WC)
+     - +20.5 (BC)
+     - 3.9
+
+The second ``shm_vol_cfg`` layout and the first ``shm_vol_cost`` layout had
+the budgets of the present RTL from their synthesis on. The worst setup path
+of ``shm_vol_cfg`` is the new feed-through from ``i_bank_inflight`` to
+``o_mode_armed``, with +81.4 ps after detailed placement and +81.1 ps after
+clock tree synthesis, where the first attempt had −56.1 ps and −27.7 ps on
+the tick. Its worst hold path after clock tree synthesis runs from a bank
+register to ``o_bank_cfg``. The worst setup path of ``shm_vol_cost`` after
+global route runs from ``i_s7_now`` into an S8 cost register, and hold
+repair inserted 67 buffers on the S8 cost outputs during global route.
 
 ``shm_age`` passes with 2.9 ps of setup slack at WC on the feed-through from
 ``i_mode_flip`` to ``o_window_end``. Its two budgets leave that path 290 ps,
@@ -1945,11 +1971,18 @@ The units below have not passed with the present constraint and budgets.
        machine on its own (12.7 GB and 17.2 GB in the detailed routes of
        ``shm_evt`` and ``shm_sketch``), which ``shm_bl`` held
    * - ``shm_vol_cfg``
-     - first attempt stopped in global route at the end of the working time,
-       with setup −27.7 ps at WC after clock tree synthesis on the
-       ``i_ms_tick`` to ``o_mode_flip`` feed-through of ``shm_vol_cfg.sv``
+     - first attempt stopped in global route with setup −27.7 ps at WC after
+       clock tree synthesis on the ``i_ms_tick`` to ``o_mode_flip``
+       feed-through. The RTL now arms the mode change instead, and the
+       second attempt met setup by 81.1 ps and hold by 20.0 ps after clock
+       tree synthesis, but had not finished at the end of the working time
    * - ``shm_vol_cost``
-     - not laid out on its current RTL, for lack of time
+     - first attempt on the present RTL met setup by 526.6 ps and hold by
+       20.5 ps after global route, and had not finished detailed route at
+       the end of the working time
+   * - ``shm_vol_age``
+     - the pass predates the armed mode change and the present budgets, and
+       the unit has not been laid out again
    * - ``shm_evt`` of the meter
      - shares the layout of ``shm_evt``
 
