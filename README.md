@@ -216,9 +216,13 @@ Features of the proxy:
 | Timing at 333 MHz, slow corner, units alone before placement | no negative slack | `shm_syn_sip` +191.1 ps (round stage +555.4 ps), `shm_syn_class` +1,300.6 ps, `shm_syn_flow` +776.3 ps (commit stage +1,207.5 ps), `shm_syn_age` +857.7 ps | `make syn-unit-synth UNIT=<unit>` |
 | Line and branch coverage | 90% (the proxy's stage checks 100%) | 100% of 351 line points and 380 branch points, 59 excluded with reasons, all 123 cover points hit | `make syn-coverage` |
 | Proofs | all properties | ten groups pass at the formal size. Verdict order, atomic commit, phase entry and the cookie decision are proved unbounded by k-induction from reset (`syn_order`, `syn_commit`, `syn_phase`, `syn_cookie`). From an arbitrary table state: forwarded rows (11 cycles), forwarded figures and no match after expiry (9), no flow stored twice (12), records paired per way (10), expired ways cleared by a scan op (12), scan visits and pipeline delay (24), so the release bound holds by composition | `make syn-formal` |
-| Whole-block synthesis, layout | as for the other blocks | see the rows below and Known issues | |
+| Timing at 333 MHz, slow corner, whole block before placement | no negative slack | +162.5 ps (between registers +645.0 ps), 354,091 cells with 101 macros, 231,286.8 µm² | `make syn-synth` |
+| Layout at 333 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | missed: `shm_syn_decide` and `shm_syn_age` pass (setup at WC +952.7 ps and +51.2 ps, hold at BC +86.1 ps and +18.3 ps), the other units are not laid out (see Known issues) | `make syn-pnr UNIT=<unit>`, `make syn-pnr-check` |
 | Mutants | all killed, at most two waived | of 30 rows (15 control, 15 data), 30 killed and none waived. S14 left the table because it does not build, and S31 was drawn in its place | `make syn-coverage` | The proxy's line, branch and cover-point coverage over every proxy scenario and unit run, passing only at 100% with every cover point hit |
 | `make syn-formal` | The proxy's proofs at its formal size, every group |
+| `make syn-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the proxy at full size (not in CI) |
+| `make syn-pnr-paths` | The budgets of the proxy's paths between units, from a synthesis with its units kept apart, at the layout size (not in CI) |
+| `make syn-pnr UNIT=<unit>`, `make syn-pnr-check`, `make syn-pnr-cells` | The proxy's units through the same flow, config and SDC at full size (flow table at the layout size), the report check of all seven units, and cell counts (not in CI) |
 | `make syn-mutants` |
 
 The scenarios (`dv/tests/cases/syn`), the unit testbenches of the SipHash
@@ -476,6 +480,18 @@ and corner are in `doc/synthesis.rst`.
   bound is passed, and one in the last such cycles before a reset in
   mid-scenario is not reported. At the formal size every set is visited in
   every cycle and the report is on time.
+- The proxy's `shm_syn_sip` (76,640 cells), `shm_syn_cfg` (94,461, of which
+  44,175 in `shm_bank_commit` and 21,753 in `shm_syn_cfg_regs`) and
+  `shm_syn_flow` (97,318 at the layout size) are too large for a detailed
+  route within 10 GB and are not laid out, so `make syn-pnr-check` fails on
+  them. `shm_evt` and `shm_syn_class` fit but have not been laid out for the
+  proxy, for lack of a free layout slot. `shm_syn_decide` is timed port to
+  port against 1,800 ps with no budgets, so its layout does not show that it
+  fits its share of the commit stage.
+- The layout flow writes the constraints, budgets included, at its synthesis
+  step, so a layout that reuses an earlier synthesis of a unit runs with the
+  budgets of that synthesis. `make pnr-cells`, `make vol-pnr-cells` and `make
+  syn-pnr-cells` write into the same folders as the layouts.
 - The proxy's proof groups on the table are bounded (9 to 24 cycles) and
   keep narrow data (3-bit fingerprints, times below 64 ms). The figure
   checks of the forwarding group reach writes up to three items ahead, and
