@@ -490,8 +490,8 @@ and corner are in `doc/synthesis.rst`.
   fits its share of the commit stage.
 - The layout flow writes the constraints, budgets included, at its synthesis
   step, so a layout that reuses an earlier synthesis of a unit runs with the
-  budgets of that synthesis. `make pnr-cells`, `make vol-pnr-cells` and `make
-  syn-pnr-cells` write into the same folders as the layouts.
+  budgets of that synthesis. `make pnr-cells` and `make vol-pnr-cells` write
+  into the same folders as the layouts (`make syn-pnr-cells` does not).
 - The proxy's proof groups on the table are bounded (9 to 24 cycles) and
   keep narrow data (3-bit fingerprints, times below 64 ms). The figure
   checks of the forwarding group reach writes up to three items ahead, and
