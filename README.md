@@ -430,12 +430,10 @@ and corner are in `doc/synthesis.rst`.
   out). The formal time-outs count
   wall time, so on a loaded machine or on 2 cores a group can time out with
   a fraction of its processor time, and the stage fails.
-- The scan detector's formal `release` group runs smtbmc with yices alone.
-  Each engine was run alone on a shared host with a load average of 17 to
-  19: yices passed in 577 s of processor time (1,100 s of wall time), and abc
-  bmc3 reached the 1,500 s time-out in frame 41. The time-out counts wall
-  time, so on a machine loaded far beyond its cores the group can reach it
-  without a result, which fails the formal stage.
+- The scan detector's formal `release` group runs smtbmc with bitwuzla, which
+  passed in 211 s of processor time where yices took 518 s. Every formal
+  time-out counts wall time, so on a machine loaded far beyond its cores a
+  group can reach it without a result, which fails the formal stage.
 - The meter's mutants V11 and V17 are waived as equivalent on an argument
   (`dv/vol/mutant_waivers.txt`). Neither has an eqy or mcy proof, because
   both depend on pipeline state that is related only through an invariant.
