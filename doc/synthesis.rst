@@ -1855,12 +1855,13 @@ worst setup and hold slack over both corners.
      - 0.6
    * - ``shm_vol_cost``
      - first
-     - detailed route, first iteration not finished at the end of the
-       working time at 3.9 GB, figures after global route
+     - detailed route, first iteration at 30% with 930 violations and
+       7.8 GB and rising at the end of the working time, figures after
+       global route
      - 31,216
      - +526.6 (WC)
      - +20.5 (BC)
-     - 3.9
+     - 7.8
 
 The second ``shm_vol_cfg`` layout and the first ``shm_vol_cost`` layout had
 the budgets of the present RTL from their synthesis on. The worst setup path
