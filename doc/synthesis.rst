@@ -1847,12 +1847,12 @@ worst setup and hold slack over both corners.
      - 0.7
    * - ``shm_vol_cfg``
      - second
-     - global route, not finished at the end of the working time, figures
-       after clock tree synthesis
-     - 19,951
-     - +81.1 (WC)
+     - detailed route, not finished at the end of the working time,
+       figures after global route
+     - 19,951 after clock tree synthesis
+     - +78.5 (WC)
      - +20.0 (BC)
-     - 0.6
+     - 0.9
    * - ``shm_vol_cost``
      - first
      - detailed route, first iteration at 30% with 930 violations and
@@ -1866,10 +1866,11 @@ worst setup and hold slack over both corners.
 The second ``shm_vol_cfg`` layout and the first ``shm_vol_cost`` layout had
 the budgets of the present RTL from their synthesis on. The worst setup path
 of ``shm_vol_cfg`` is the new feed-through from ``i_bank_inflight`` to
-``o_mode_armed``, with +81.4 ps after detailed placement and +81.1 ps after
-clock tree synthesis, where the first attempt had −56.1 ps and −27.7 ps on
-the tick. Its worst hold path after clock tree synthesis runs from a bank
-register to ``o_bank_cfg``. The worst setup path of ``shm_vol_cost`` after
+``o_mode_armed``, with +81.4 ps after detailed placement, +81.1 ps after
+clock tree synthesis and +78.5 ps after global route, where the first
+attempt had −56.1 ps and −27.7 ps on the tick. Its worst hold path after
+clock tree synthesis and global route runs from a bank register to
+``o_bank_cfg``. The worst setup path of ``shm_vol_cost`` after
 global route runs from ``i_s7_now`` into an S8 cost register, and hold
 repair inserted 67 buffers on the S8 cost outputs during global route.
 
@@ -1975,8 +1976,9 @@ The units below have not passed with the present constraint and budgets.
      - first attempt stopped in global route with setup −27.7 ps at WC after
        clock tree synthesis on the ``i_ms_tick`` to ``o_mode_flip``
        feed-through. The RTL now arms the mode change instead, and the
-       second attempt met setup by 81.1 ps and hold by 20.0 ps after clock
-       tree synthesis, but had not finished at the end of the working time
+       second attempt met setup by 78.5 ps and hold by 20.0 ps after global
+       route, but had not finished detailed route at the end of the working
+       time
    * - ``shm_vol_cost``
      - first attempt on the present RTL met setup by 526.6 ps and hold by
        20.5 ps after global route, and had not finished detailed route at
