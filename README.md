@@ -138,7 +138,7 @@ Features of the meter:
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | missed: of 48 rows (24 control, 24 data), 45 killed, V11 and V17 waived as equivalent without an eqy proof, and V33 survives as a known issue, equivalent but beyond the two waivers (see Known issues) | `make vol-mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +328.7 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), 152,825 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,826.7 µm² | `make vol-synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_age`, `shm_vol_key` and `shm_vol_hash` pass at both corners with no DRC violation and no unrouted net (setup +38.1, +1,266.1 and +580.7 ps at WC). `shm_vol_cfg` missed setup by 27.7 ps at WC after clock tree synthesis. The other meter units have not completed a layout (see Known issues) | `make vol-pnr UNIT=<unit>` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` and `shm_vol_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,266.1 and +580.7 ps at WC). The `shm_vol_age` pass (+38.1 ps) predates the armed mode change and the present budgets. The second `shm_vol_cfg` attempt met setup by 78.5 ps at WC and hold by 20.0 ps at BC after global route, and `shm_vol_cost` met setup by 526.6 ps and hold by 20.5 ps after global route, neither through detailed route. `shm_vol_cms` and `shm_vol_pol` have not been laid out (see Known issues) | `make vol-pnr UNIT=<unit>` |
 
 
 ## SYN-cookie proxy
@@ -341,7 +341,7 @@ above.
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_age`, `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net (setup +2.9, +1,095.9 and +148.6 ps at WC). `shm_cfg` misses after two attempts (best setup −9.6 ps at WC after global route, best hold −1.3 ps at BC). `shm_bl` met setup by 10.2 ps after global route and was stopped in detailed route at 12.9 GB. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,095.9 and +148.6 ps at WC). The `shm_age` pass (+2.9 ps) predates the armed mode flag. `shm_cfg` missed in two attempts on its RTL before the fixes of the store flag and the tick feed-through (best setup −9.6 ps at WC after global route, best hold −1.3 ps at BC), and the fixed RTL has not been laid out. `shm_bl` met setup by 10.2 ps after global route and was stopped in detailed route at 12.9 GB. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
@@ -365,26 +365,36 @@ and corner are in `doc/synthesis.rst`.
 
 ## Known issues
 
-- Layout (`make pnr UNIT=<unit>`, `make vol-pnr UNIT=<unit>`): `shm_age`,
-  `shm_key`, `shm_hash`, `shm_vol_age`, `shm_vol_key` and `shm_vol_hash`
-  pass. `shm_age` meets setup at WC by 2.9 ps. `shm_cfg` misses after two
-  attempts, with a best setup slack of −9.6 ps at WC (second attempt, after
-  global route, stopped in detailed route) and a best hold slack of −1.3 ps
-  at BC (first attempt). The setup paths start at `i_bl_store`, which
-  refuses a salt write through the `o_write_ok` of `shm_cfg_bus` and so
-  reaches every register enable that `shm_cfg` decodes. The hold path is the
-  `i_ms_tick` to `o_mode_flip` feed-through, which its budgets leave 130 ps
-  at WC and which must take 50 ps at BC. Both fixes need a change to
-  `shm_cfg.sv`. The same feed-through in `shm_vol_cfg` missed setup by 27.7
-  ps at WC after clock tree synthesis, in a first attempt stopped in global
-  route. The first `shm_bl` layout met setup by 10.2 ps and hold by 20.0 ps
-  after global route and was stopped in detailed route at 12.9 GB, because
-  the machine had 3 GB left. `shm_evt`, `shm_sketch`, `shm_vol_cms` and
-  `shm_vol_pol` have not been laid out on their current RTL, because each
-  large detailed route (12.7 GB for `shm_evt`, 17.2 GB for `shm_sketch`)
-  must run alone and `shm_bl` held that slot. `shm_vol_cost` has not been
-  laid out on its current RTL either. The meter's event FIFO is `shm_evt`
-  with the same netlist, so one layout stands for both blocks.
+- Layout (`make pnr UNIT=<unit>`, `make vol-pnr UNIT=<unit>`): `shm_key`,
+  `shm_hash`, `shm_vol_key` and `shm_vol_hash` pass. The passes of `shm_age`
+  (setup +2.9 ps at WC) and `shm_vol_age` (+38.1 ps) were measured before
+  each took the armed mode flag below, so both units must be laid out
+  again. `shm_cfg` missed in two attempts on its earlier RTL, with a best
+  setup slack of −9.6 ps at WC on paths from `i_bl_store` and a best hold
+  slack of −1.3 ps at BC on the `i_ms_tick` to `o_mode_flip` feed-through.
+  The RTL now keeps `i_bl_store` out of the write strobe of `shm_cfg_bus`, so
+  it gates only the blacklist salt enables and the write response, and
+  `shm_cfg` exports `o_mode_armed`, which `shm_age` ANDs with its own tick.
+  The meter has the same change in `shm_vol_cfg` and `shm_vol_age`. The fixed
+  `shm_cfg` has not been laid out. The second `shm_vol_cfg` attempt met
+  setup by 78.5 ps at WC and hold by 20.0 ps at BC after global route, and
+  `shm_vol_cost` met setup by 526.6 ps and hold by 20.5 ps after global
+  route. Both were in detailed route at the end of the working time, the
+  cost unit at 7.8 GB and 40%. The armed flag still passes `i_bank_inflight`
+  through one AND of each configuration unit. The meter's budgets were
+  derived again on the new RTL (350 ps for that path in `shm_vol_cfg`). The
+  scan detector's were not: a `make pnr-paths` run on the present RTL moves
+  most of its budgets (common margin 0.37) and would leave that path 190 ps,
+  so the renamed mode pair keeps the figures of the pair it replaces and the
+  other entries stay those that the passing layouts were measured with. The
+  first `shm_bl` layout met setup by 10.2 ps and hold by 20.0 ps after global
+  route and was stopped in detailed route at 12.9 GB, because the machine
+  had 3 GB left. `shm_evt`, `shm_sketch`, `shm_vol_cms` and `shm_vol_pol`
+  have not been laid out on their current RTL, and `shm_bl` has had one
+  attempt, because each large detailed route (12.7 GB for `shm_evt`, 17.2 GB
+  for `shm_sketch`) must run alone and the layout slots were taken by the
+  smaller units. The meter's event FIFO is `shm_evt` with the same netlist,
+  so one layout stands for both blocks.
 - The top-level glue of each block has no layout of its own. Its paths
   between units are timed only before placement, against the budgets
   (worst crossing +1,021.6 ps in `make pnr-paths` and +881.4 ps in `make
