@@ -2018,6 +2018,30 @@ mutant rows in ``shm_vol_cfg.sv`` and ``shm_vol_age.sv`` (11 killed, V17
 survived as waived). The other formal groups of ``make vol-formal`` cut the
 flag in the same way as vol_skip and were not run again.
 
+Configuration unit of the meter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second ``shm_vol_cfg`` attempt, on the RTL with the armed mode flag and
+the present meter budgets, passes (``make vol-pnr UNIT=shm_vol_cfg``, checked
+by ``make vol-pnr-check``). Its detailed route was resumed from the global
+route of the same run after the first process had ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup slack
+     - Hold slack
+   * - WC
+     - +94.2 ps
+     - +45.5 ps
+   * - BC
+     - +236.1 ps
+     - +12.1 ps
+
+The layout has 19,975 cells and 2,710.7 µm², no router DRC violation and no
+unrouted net.
+
 Known misses
 ~~~~~~~~~~~~
 
@@ -2045,17 +2069,11 @@ The units below have not passed with the present constraint and budgets.
      - not laid out on their current RTL. Each needs the large slot of the
        machine on its own (12.7 GB and 17.2 GB in the detailed routes of
        ``shm_evt`` and ``shm_sketch``), which ``shm_bl`` held
-   * - ``shm_vol_cfg``
-     - first attempt stopped in global route with setup −27.7 ps at WC after
-       clock tree synthesis on the ``i_ms_tick`` to ``o_mode_flip``
-       feed-through. The RTL now arms the mode change instead, and the
-       second attempt met setup by 78.5 ps and hold by 20.0 ps after global
-       route, but had not finished detailed route at the end of the working
-       time
    * - ``shm_vol_cost``
      - first attempt on the present RTL met setup by 526.6 ps and hold by
-       20.5 ps after global route, and had not finished detailed route at
-       the end of the working time
+       20.5 ps after global route. Its detailed route was stopped at 10.3 GB,
+       because a route of that size must run alone and a CI run shared the
+       machine
    * - ``shm_vol_age``
      - the pass predates the armed mode change and the present budgets, and
        the unit has not been laid out again

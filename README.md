@@ -138,7 +138,7 @@ Features of the meter:
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | missed: of 48 rows (24 control, 24 data), 45 killed, V11 and V17 waived as equivalent without an eqy proof, and V33 survives as a known issue, equivalent but beyond the two waivers (see Known issues) | `make vol-mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +328.7 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), 152,825 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,826.7 µm² | `make vol-synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` and `shm_vol_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,266.1 and +580.7 ps at WC). The `shm_vol_age` pass (+38.1 ps) predates the armed mode change and the present budgets. The second `shm_vol_cfg` attempt met setup by 78.5 ps at WC and hold by 20.0 ps at BC after global route, and `shm_vol_cost` met setup by 526.6 ps and hold by 20.5 ps after global route, neither through detailed route. `shm_vol_cms` and `shm_vol_pol` have not been laid out (see Known issues) | `make vol-pnr UNIT=<unit>` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` and `shm_vol_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,266.1 and +580.7 ps at WC). The `shm_vol_age` pass (+38.1 ps) predates the armed mode change and the present budgets. `shm_vol_cfg` passes in its second attempt, with the armed mode flag (setup +94.2 ps at WC and +236.1 ps at BC, hold +45.5 ps and +12.1 ps, 19,975 cells). `shm_vol_cost` met setup by 526.6 ps and hold by 20.5 ps after global route and was stopped in detailed route at 10.3 GB. `shm_vol_cms` and `shm_vol_pol` have not been laid out (see Known issues) | `make vol-pnr UNIT=<unit>` |
 
 
 ## SYN-cookie proxy
@@ -236,65 +236,66 @@ bypass or learn mode, is reached by a scenario (`doc/syn_verification.rst`).
 The test command is `make ci`. CI runs `.ci/run`, which checks every tool it
 calls, installs what the image lacks (ccache among them) and the Python
 packages, calls `make ci` and repeats its closing line. `make ci` runs lint,
-elab, coverage, formal and mutants of both blocks under one `make
+elab, coverage, formal and mutants of all three blocks under one `make
 -j$(nproc)`, and the scenario, unit, formal and mutant runners take their job
 slots from that make. The stages run side by side, except that the mutant
-stages start once both coverage stages have ended. The coverage stage runs
-every scenario and unit testbench of `make test` on its coverage builds with
-assertions on, so no test runs twice, and the mutant stages take the
-scenarios that coverage generated. Each stage logs to `build/ci`, and the
+stages start once every coverage stage has ended. Each coverage stage runs
+every scenario and unit testbench of its block's test target on its coverage
+builds with assertions on, so no test runs twice, and the mutant stages take
+the scenarios that coverage generated. Each stage logs to `build/ci`, and the
 run ends with the wall and processor time of every stage and a line `N
 passed, M failed` over all of them.
 
 Every Verilator build compiles through ccache, whose cache is kept in
-`build/ccache`. The mutant builds and the coverage builds of the unit
-testbenches are split by module, and a mutant's unit row repeats the
-coverage build of its unit testbench with one module changed, so it
-recompiles that module only. The top-level mutant builds are split the same
-way and compiled at `-O1`, after one build of the unmutated tree has filled
-the cache. Unit testbenches are compiled at `-O1`, because the initial block
-of each becomes one C++ function of tens of thousands of lines. The formal
-`release` group runs smtbmc with yices alone (see Known issues).
+`build/ccache`, and the C++ is built at `-O1`, because a scenario takes a few
+seconds of processor time and a build far longer. The coverage builds of the
+scan detector and the meter, top-level and unit, are split by module, and
+their mutant rows rebuild exactly these builds with one module changed. In
+`make ci` the builds of the unmutated tree therefore come from the coverage
+stage's cache, and a row recompiles only the module it changes. A top-level
+row runs its scenarios one at a time and stops at the first kill. It starts
+with the scenario that killed it before (`dv/mutants/kills.tsv` and
+`dv/vol/mutant_kills.tsv`, which the runner writes), then the formal-size
+scenarios, and only a row that survives them gets the full-size build. Once a
+row is judged, its copy of the tree and its builds are deleted and only its
+logs stay, which keeps the peak disk use of a mutant stage near 1.2 GB. The
+formal groups `forward`, `blkey` and `release` and the meter's
+`vol_cms_rule` and `vol_keys` run smtbmc with bitwuzla, the engine that
+reached their depths in the least processor time.
 
-CI on a 2-core machine has 2 hours for a run, so `make ci` of both blocks
-must stay within 10,000 s of processor time and finish within 100 minutes on
-2 cores.
+CI on a 2-core machine has 2 hours for a run, so `make ci` of all three
+blocks must stay within 10,000 s of processor time and finish within 100
+minutes on 2 cores.
 
-`.ci/run` was run in a fresh clone of this tree with an empty HOME on the
-8-core machine, which other engineers' builds and a layout run shared for
-the whole run at a load average of 19 to 28. Both mutant stages were ended
-from outside by a termination signal after 806 s, while their rows were
-still running, so the run has no complete figure. Up to then `make ci` took
-3,177 s of wall time and 6,837 s of processor time, and its summary counted
-130 checks passed and 5 failed. Coverage of both blocks passed with the
-figures of the tables above. The mutant stages had killed 23 rows of the
-scan detector and 8 of the meter, and M04 and V33 had survived as their
-waiver and known-survivor lists expect. Three formal groups reached their
-wall-clock time-outs, because each got about a third of a processor or
-less: `forward` (1,203 s of wall time for 349 s of processor time, frame 14
-of 16), `release` (1,502 s, frame 41 of 42) and the meter's `vol_release`
-(1,202 s, frame 20 of 21). The processor time of a group that timed out is
-not counted, because its solver is ended without being waited for. Each of
-the three has passed on its own (see the formal documents). A run on 2
-cores (`taskset -c 0,1` with a job count of 2) has not been made.
+`.ci/run` was run in a fresh clone of this tree with an empty HOME and
+`CI=true` on the 8-core machine, which two layout runs and other builds
+shared for the whole run at a load average of 13 to 20. `make ci` passed
+with 351 checks passed and 0 failed, in 3,983 s of wall time and 13,812 s of
+processor time, so the budget of 10,000 s is missed by 3,812 s.
 
 | Stage | Wall time | Processor time | Checks |
 | --- | --- | --- | --- |
-| `lint`, `vol-lint` | 33 s, 37 s | 8 s, 9 s | 1, 1 |
-| `elab`, `vol-elab` | 18 s, 16 s | 4 s, 4 s | 1, 1 |
-| `coverage` | 2,312 s | 1,430 s | 61 passed |
-| `vol-coverage` | 2,365 s | 1,394 s | 51 passed |
-| `formal` | 2,706 s | 1,025 s | 4 passed, `forward` and `release` timed out |
-| `vol-formal` | 2,679 s | 1,342 s | 10 passed, `vol_release` timed out |
-| `mutants` | 806 s, ended from outside | 1,023 s | 23 killed, M04 survived as waived, the rest not run |
-| `vol-mutants` | 806 s, ended from outside | 598 s | 8 killed, V33 survived as a known survivor, the rest not run |
+| `lint`, `vol-lint`, `syn-lint` | 18 s, 17 s, 18 s | 9 s, 9 s, 8 s | 1, 1, 1 |
+| `elab`, `vol-elab`, `syn-elab` | 11 s, 11 s, 40 s | 5 s, 4 s, 19 s | 1, 1, 1 |
+| `coverage` | 2,545 s | 1,505 s | 61 passed |
+| `vol-coverage` | 2,543 s | 1,352 s | 51 passed |
+| `syn-coverage` | 2,743 s | 1,702 s | 82 passed |
+| `formal` | 1,231 s | 1,010 s | 6 passed |
+| `vol-formal` | 2,326 s | 1,423 s | 11 passed |
+| `syn-formal` | 1,528 s | 776 s | 10 passed |
+| `mutants` | 1,222 s | 2,436 s | 49 passed |
+| `vol-mutants` | 1,200 s | 2,791 s | 45 passed |
+| `syn-mutants` | 841 s | 763 s | 30 passed |
 
-The mutant stages were also measured alone before the last changes, on 3
-and 2 processors of the same loaded machine. `make mutants` took 2,155 s of
-processor time with its own builds of the unit testbenches, which the
-coverage stage now makes for it, and `make vol-mutants`, after `make
-vol-coverage` had filled the cache, took 1,853 s. Both passed with every
-row as in the tables above.
+A run of `make ci` on 2 cores (`taskset -c 0,1 make -j2 ci`) of the same
+machine, on a tree with the scan detector, the meter and the proxy's
+`syn-test` stage but before the formal engine changes and the proxy's
+coverage, formal and mutant stages, was stopped after 103 minutes in its
+formal stage, at a load average of 30 to 50 from other builds. Up to then
+it had passed lint and elab of all three blocks, `syn-test` (2,970 s of wall
+time, 912 s of processor time), `coverage` (3,675 s, 1,174 s) and
+`vol-coverage` (2,683 s, 1,317 s). The 100-minute limit on 2 cores is
+therefore not met either.
 
 | Target | What it runs |
 | --- | --- |
@@ -322,7 +323,7 @@ row as in the tables above.
 | `make syn-mutants` | The 30 one-line faults of the proxy's mutant table, each on a copy of the tree against the proxy's top-level scenarios |
 | `make syn-targets` | The proxy's flood and capacity traces on seeds 1 to 3 through the full-size RTL, scored (not in CI) |
 | `make syn-unit-synth UNIT=<unit>` | Yosys and OpenSTA on ASAP7 at the slow corner, one proxy unit alone (not in CI) |
-| `make ci` | lint, elab, coverage (with every test), formal and mutants of the scan detector and the meter, and the proxy's lint, elab and test, side by side, with the mutants after coverage |
+| `make ci` | lint, elab, coverage (with every test), formal and mutants of the scan detector, the meter and the proxy, side by side, with the mutants after coverage |
 
 ## Measured results
 
@@ -366,7 +367,7 @@ and corner are in `doc/synthesis.rst`.
 ## Known issues
 
 - Layout (`make pnr UNIT=<unit>`, `make vol-pnr UNIT=<unit>`): `shm_key`,
-  `shm_hash`, `shm_vol_key` and `shm_vol_hash` pass. The passes of `shm_age`
+  `shm_hash`, `shm_vol_key`, `shm_vol_hash` and `shm_vol_cfg` pass. The passes of `shm_age`
   (setup +2.9 ps at WC) and `shm_vol_age` (+38.1 ps) were measured before
   each took the armed mode flag below, so both units must be laid out
   again. `shm_cfg` missed in two attempts on its earlier RTL, with a best
@@ -376,11 +377,11 @@ and corner are in `doc/synthesis.rst`.
   it gates only the blacklist salt enables and the write response, and
   `shm_cfg` exports `o_mode_armed`, which `shm_age` ANDs with its own tick.
   The meter has the same change in `shm_vol_cfg` and `shm_vol_age`. The fixed
-  `shm_cfg` has not been laid out. The second `shm_vol_cfg` attempt met
-  setup by 78.5 ps at WC and hold by 20.0 ps at BC after global route, and
-  `shm_vol_cost` met setup by 526.6 ps and hold by 20.5 ps after global
-  route. Both were in detailed route at the end of the working time, the
-  cost unit at 7.8 GB and 40%. The armed flag still passes `i_bank_inflight`
+  `shm_cfg` has not been laid out. `shm_vol_cfg` passes in its second
+  attempt (setup +94.2 ps at WC, hold +12.1 ps at BC, no DRC violation, no
+  unrouted net). `shm_vol_cost` met setup by 526.6 ps and hold by 20.5 ps
+  after global route, and its detailed route was stopped at 10.3 GB because
+  a route of that size must run alone and the CI run shared the machine. The armed flag still passes `i_bank_inflight`
   through one AND of each configuration unit. The meter's budgets were
   derived again on the new RTL (350 ps for that path in `shm_vol_cfg`). The
   scan detector's were not: a `make pnr-paths` run on the present RTL moves
@@ -427,19 +428,19 @@ and corner are in `doc/synthesis.rst`.
   describes, because admission leaves most benign sources untracked. The
   stress variant of `make accuracy` reaches 86% and meets every target.
 - The gate-level runs are zero-delay and check no timing.
-- The processor-time budget of `make ci` (10,000 s) and its 100 minutes on
-  2 cores are not shown yet. The one run since the time was cut, on the
-  shared 8-core machine at a load average of 19 to 28, had its mutant stages
-  ended from outside and three formal groups at their wall-clock time-outs
-  (see Build and test). Its stages took 6,837 s of processor time up to
-  then. Adding the mutant stages as measured alone (2,155 s and 1,853 s, less
-  the coverage builds that the scan detector's stage no longer repeats) and
-  the solvers that were ended (`release` alone took 577 s) gives an estimate
-  near 10,000 s, not a measurement. Besides the mutants, the time goes to
-  coverage (2,824 s) and formal (2,367 s without the three groups that timed
-  out). The formal time-outs count
-  wall time, so on a loaded machine or on 2 cores a group can time out with
-  a fraction of its processor time, and the stage fails.
+- `make ci` misses its budget after two attempts at cutting its time. The
+  last `.ci/run` on 8 cores took 13,812 s of processor time against 10,000 s
+  (Build and test), and a 2-core run of an earlier, smaller tree was stopped
+  after 103 minutes against 100. The time goes to the three coverage stages
+  (4,559 s), the three formal stages (3,209 s) and the three mutant stages
+  (5,990 s). Most of the coverage and mutant time is C++ compilation: each
+  unit testbench's initial block becomes one function of tens of thousands
+  of lines, which takes about 250 s per coverage build, and the unit mutant
+  rows rebuild those testbenches. The proxy's mutant rows rebuild its plain
+  testbench rather than the coverage build, so they do not reuse the coverage
+  stage's cache. The formal time-outs count wall time, so on a loaded
+  machine or on 2 cores a group can time out with a fraction of its
+  processor time, and the stage fails.
 - The scan detector's formal `release` group runs smtbmc with bitwuzla, which
   passed in 211 s of processor time where yices took 518 s. Every formal
   time-out counts wall time, so on a machine loaded far beyond its cores a
