@@ -714,14 +714,11 @@ marked formal.
      - Insert choice
 
 The last three scenarios were added to close the proxy's coverage (see the
-proxy's coverage document). Before the scenario sets were merged, ``make
-syn-test`` passed the edge scenarios from ``rst_on_opening`` on,
-``opening_acks_counted`` and every earlier scenario with the three unit runs
-(79 passed, 0 failed), and ``make syn-coverage`` passed the three closure
-scenarios with every scenario before ``rst_on_opening`` and the unit runs (61
-passed, 0 failed). ``dv/syn/known_failures.txt`` lists none. The flood trace
-took about 200 s to generate and 50 s to 90 s to simulate, on a machine
-shared with other builds at a load average near 30.
+proxy's coverage document). In the coverage stage of ``make ci``, run by
+``.ci/run`` on the tree of this document, every scenario above and the three
+unit runs passed (82 passed, 0 failed), so ``dv/syn/known_failures.txt``
+lists none. The flood trace took about 200 s to generate and 50 s to 90 s to
+simulate in earlier runs on a machine shared with other builds.
 
 State table coverage
 --------------------
