@@ -2018,6 +2018,15 @@ mutant rows in ``shm_vol_cfg.sv`` and ``shm_vol_age.sv`` (11 killed, V17
 survived as waived). The other formal groups of ``make vol-formal`` cut the
 flag in the same way as vol_skip and were not run again.
 
+Age unit with the armed mode flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``shm_age`` was laid out again on its RTL with the armed mode flag and the
+scan detector's committed budgets, and passes (``make pnr UNIT=shm_age``,
+checked by ``make pnr-check``): setup +34.2 ps at WC and +174.6 ps at BC,
+hold +41.1 ps at WC and +15.9 ps at BC, 3,583 cells and 420.3 µm², no router
+DRC violation and no unrouted net.
+
 Configuration unit of the meter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2058,9 +2067,6 @@ The units below have not passed with the present constraint and budgets.
        best figures are setup −9.6 ps at WC after global route (second
        attempt) and hold −1.3 ps at BC (first attempt). The fixed RTL has
        not been laid out
-   * - ``shm_age``
-     - passed on the RTL before the armed flag and has not been laid out
-       since
    * - ``shm_bl``
      - first attempt met setup by 10.2 ps and hold by 20.0 ps after global
        route. It was stopped in detailed route at 12.9 GB, so it needs the
