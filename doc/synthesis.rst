@@ -2065,8 +2065,10 @@ The units below have not passed with the present constraint and budgets.
      - first attempt missed, second attempt stopped in detailed route, both
        on the RTL before the fixes of the store flag and the armed flag. The
        best figures are setup −9.6 ps at WC after global route (second
-       attempt) and hold −1.3 ps at BC (first attempt). The fixed RTL has
-       not been laid out
+       attempt) and hold −1.3 ps at BC (first attempt). A third layout on
+       the fixed RTL met setup by 158.5 ps at WC with no hold violation
+       after global route, and had not finished detailed route at the end of
+       the working time
    * - ``shm_bl``
      - first attempt met setup by 10.2 ps and hold by 20.0 ps after global
        route. It was stopped in detailed route at 12.9 GB, so it needs the
