@@ -2018,8 +2018,16 @@ mutant rows in ``shm_vol_cfg.sv`` and ``shm_vol_age.sv`` (11 killed, V17
 survived as waived). The other formal groups of ``make vol-formal`` cut the
 flag in the same way as vol_skip and were not run again.
 
-Age unit with the armed mode flag
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Configuration and age units with the fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first two ``shm_cfg`` layouts, on the RTL before the fixes of the store
+flag and the armed flag, missed (best setup −9.6 ps at WC after global
+route, best hold −1.3 ps at BC). A third layout on the fixed RTL, with the
+scan detector's committed budgets, passes (``make pnr UNIT=shm_cfg``,
+checked by ``make pnr-check``): setup +188.3 ps at WC and +385.3 ps at BC,
+hold +39.0 ps at WC and +17.2 ps at BC, 11,193 cells and 1,473.5 µm², no
+router DRC violation and no unrouted net.
 
 ``shm_age`` was laid out again on its RTL with the armed mode flag and the
 scan detector's committed budgets, and passes (``make pnr UNIT=shm_age``,
@@ -2061,14 +2069,6 @@ The units below have not passed with the present constraint and budgets.
 
    * - Unit
      - State
-   * - ``shm_cfg``
-     - first attempt missed, second attempt stopped in detailed route, both
-       on the RTL before the fixes of the store flag and the armed flag. The
-       best figures are setup −9.6 ps at WC after global route (second
-       attempt) and hold −1.3 ps at BC (first attempt). A third layout on
-       the fixed RTL met setup by 158.5 ps at WC with no hold violation
-       after global route, and had not finished detailed route at the end of
-       the working time
    * - ``shm_bl``
      - first attempt met setup by 10.2 ps and hold by 20.0 ps after global
        route. It was stopped in detailed route at 12.9 GB, so it needs the

@@ -342,7 +342,7 @@ above.
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +1,032.7 ps, 135,254 cells, 105 macros, 348,334 µm² | `make synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,095.9 and +148.6 ps at WC). `shm_age` passes again on its RTL with the armed mode flag (setup +34.2 ps at WC, hold +15.9 ps at BC). `shm_cfg` missed in two attempts on its RTL before the fixes of the store flag and the tick feed-through (best setup −9.6 ps at WC after global route, best hold −1.3 ps at BC), and a third layout on the fixed RTL met setup by 158.5 ps at WC with no hold violation after global route but had not finished detailed route at the end of the working time. `shm_bl` met setup by 10.2 ps after global route and was stopped in detailed route at 12.9 GB. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
+| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,095.9 and +148.6 ps at WC). `shm_age` passes again on its RTL with the armed mode flag (setup +34.2 ps at WC, hold +15.9 ps at BC). `shm_cfg` missed in two attempts on its RTL before the fixes of the store flag and the tick feed-through (best setup −9.6 ps at WC after global route, best hold −1.3 ps at BC), and passes in a third layout on the fixed RTL (setup +188.3 ps at WC, hold +17.2 ps at BC, 11,193 cells). `shm_bl` met setup by 10.2 ps after global route and was stopped in detailed route at 12.9 GB. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (137,200 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
@@ -377,10 +377,10 @@ and corner are in `doc/synthesis.rst`.
   The RTL now keeps `i_bl_store` out of the write strobe of `shm_cfg_bus`, so
   it gates only the blacklist salt enables and the write response, and
   `shm_cfg` exports `o_mode_armed`, which `shm_age` ANDs with its own tick.
-  The meter has the same change in `shm_vol_cfg` and `shm_vol_age`. A third
-  `shm_cfg` layout on the fixed RTL met setup by 158.5 ps at WC with no
-  hold violation after global route, and had not finished detailed route at
-  the end of the working time. `shm_vol_cfg` passes in its second
+  The meter has the same change in `shm_vol_cfg` and `shm_vol_age`. `shm_cfg`
+  passes in a third layout on the fixed RTL (setup +188.3 ps at WC and
+  +385.3 ps at BC, hold +39.0 ps and +17.2 ps, no DRC violation, no
+  unrouted net). `shm_vol_cfg` passes in its second
   attempt (setup +94.2 ps at WC, hold +12.1 ps at BC, no DRC violation, no
   unrouted net). `shm_vol_cost` met setup by 526.6 ps and hold by 20.5 ps
   after global route, and its detailed route was stopped at 10.3 GB because
