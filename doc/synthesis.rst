@@ -76,6 +76,9 @@ picoseconds.
    * - clock ``core_clk`` on ``i_clk``
      - 3,000 ps (333 MHz)
      - the stated clock, ideal until clock tree synthesis
+   * - setup clock uncertainty
+     - 50 ps
+     - clock jitter and on-chip variation, as in the layout constraint
    * - input delay on every data input
      - 600 ps
      - 20% of the period for the launching flop and the wire of the
@@ -640,10 +643,11 @@ clocked within a small skew of the registers of this unit. A delay referred
 to a register clock pin starts at the clock arrival at that pin and follows
 the unit's tree at every stage of the flow: ideal before the tree is built,
 and propagated after. The skew that an integration leaves between two unit
-trees is taken as 50 ps. OpenSTA applies clock uncertainty only between two
-clocks, and a reference pin has to be clocked by the unit's own clock, so
-the skew is added to every maximum delay and taken from every minimum delay
-instead.
+trees is taken as 50 ps. That skew touches only the paths through a port,
+so it is added to every maximum delay and taken from every minimum delay
+rather than set as clock uncertainty. A clock uncertainty of 50 ps for setup
+and 20 ps for hold covers clock jitter and on-chip variation on every path,
+within the unit and through its ports, because the platform has no derate.
 
 .. list-table::
    :header-rows: 1
@@ -654,6 +658,9 @@ instead.
    * - clock ``core_clk`` on ``i_clk``
      - 3,000 ps (333 MHz)
      - the stated clock, propagated after clock tree synthesis
+   * - clock uncertainty
+     - 50 ps for setup, 20 ps for hold
+     - clock jitter and on-chip variation
    * - reference pin of every port delay
      - the first edge-triggered register clock pin of the unit in sorted
        order

@@ -7,13 +7,17 @@ set output_min 0
 # skew between this unit's tree and a neighbour's
 set unit_skew 50
 
+# clock jitter and on-chip variation, on every path
+set setup_uncertainty 50
+set hold_uncertainty 20
+
 source $::env(SHM_PNR_BUDGETS)
 
 # clocks
 # A unit with a clock port refers every port delay to one of its own register clock pins, so
-# the boundary follows the unit's tree at every stage. OpenSTA applies clock uncertainty only
-# between clocks, and a reference pin needs the unit's own clock, so the skew is added to each
-# maximum delay and taken from each minimum delay instead.
+# the boundary follows the unit's tree at every stage. The skew to a neighbour's tree touches
+# only the paths through a port, so it is added to each maximum delay and taken from each
+# minimum delay rather than set as uncertainty.
 # The key and hash units have no clock port. They are timed port to port against a virtual
 # clock of the same period.
 if {[llength [get_ports -quiet i_clk]] > 0} {
@@ -31,6 +35,8 @@ if {[llength [get_ports -quiet i_clk]] > 0} {
   set skew 0
   set inputs [all_inputs]
 }
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clk]
 
 # inputs, reset included
 set_input_delay -max [expr {$io_max + $skew}] -clock core_clk {*}$reference $inputs

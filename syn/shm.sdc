@@ -4,6 +4,9 @@ set io_delay [expr {0.2 * $clock_period}]
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
+# clock jitter and on-chip variation
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+
 # data ports
 set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 set_input_delay $io_delay -clock core_clk $data_inputs
