@@ -513,15 +513,17 @@ carries the same map.
 Register timing
 ---------------
 
-The slave takes a write when ``awvalid`` and ``wvalid`` are both high and no
-write response is waiting, so ``awready`` and ``wready`` rise together. The
-write takes effect at the end of that cycle and ``bvalid`` rises in the next
-cycle. A read is taken when ``arvalid`` is high and no read response is
-waiting. The R beat of a read whose AR handshake is in cycle a carries the
-registers as they are in cycle a, and ``rvalid`` rises in cycle a + 1. The
-value is held while ``rready`` is low. The write and read channels are
-independent, so a read taken in the cycle of a write to the same register
-returns the old value and a read taken in the next cycle returns the new one.
+The slave takes a write when ``awvalid`` and ``wvalid`` are both high and
+``bvalid`` is low, so ``awready`` and ``wready`` rise together. The write
+takes effect at the end of that cycle and ``bvalid`` rises in the next cycle.
+The next write is therefore taken in the cycle after the B handshake at the
+earliest. A read is taken when ``arvalid`` is high and ``rvalid`` is low, and
+the next read in the cycle after the R handshake at the earliest. The R beat
+of a read whose AR handshake is in cycle a carries the registers as they are
+in cycle a, and ``rvalid`` rises in cycle a + 1. The value is held while
+``rready`` is low. The write and read channels are independent, so a read
+taken in the cycle of a write to the same register returns the old value and a
+read taken in the next cycle returns the new one.
 
 Every register changes only at a clock edge. A field that changes at the end
 of cycle c holds the new value in cycle c + 1, so a read whose AR handshake is

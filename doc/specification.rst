@@ -156,9 +156,11 @@ writes nothing, so a refused source is blocked on every protocol.
   do not evict each other.
 * Miss, not admitted. The header writes nothing and is untracked.
 
-The restamp of a reported slot and the freeing of a slot by a successful
-retry are the only writes by a header whose bit is already set. There is at
-most one restamp per reported source and window.
+The restamp of a reported slot, the freeing of a slot by a successful retry
+and the write of a crossing are the only writes by a header whose bit is
+already set. Such a header can cross after a commit lowers the threshold or a
+software sketch insert writes the bitmap. There is at most one restamp per
+reported source and window.
 
 Admission delays the start of counting, so software converts a threshold of
 D distinct destinations into a ones-count threshold for 128-bit bitmaps as
@@ -517,9 +519,11 @@ Error cases
    * - Blacklist salt write with a valid entry in the table
      - SLVERR
    * - Insert into a set with four live entries
-     - Overflow record (cause 0), the header still gets the block action
+     - Overflow record (cause 0), or none for a retry from a reported
+       slot. The header still gets the block action.
    * - Insert by an item of an older blacklist salt generation
-     - Overflow record (cause 1), the header still gets the block action
+     - Overflow record (cause 1), or none for a retry from a reported
+       slot. The header still gets the block action.
    * - Event FIFO full
      - Records dropped, counted, ``STICKY[0]`` set
    * - Time base stepped backwards or more than 1 ms forwards

@@ -732,7 +732,9 @@ the next commit. C is the counter width (32, or 16 at the formal size).
 
 Counters are C bits wide and wrap. ``OP_STATUS.done`` is set when an op
 completes and cleared by the next accepted ``OP_CMD`` write. The result
-fields keep their values until the next op completes. A commit write
+fields keep their values until the next op completes. An insert that is done
+or updated reports the sub-table, set, way and the entry as stored, and a
+full insert reads as zero in every field but the result. A commit write
 (``CTRL[0]``) while a commit is pending is refused. The C header
 ``sw/shm_syn_regs.h`` carries the same map.
 
@@ -740,14 +742,15 @@ Register timing
 ---------------
 
 The register slave is the scan detector's, with the same timing. It takes a
-write when ``awvalid`` and ``wvalid`` are both high and no write response is
-waiting, so ``awready`` and ``wready`` rise together. The write takes effect
-at the end of that cycle and ``bvalid`` rises in the next cycle. A read is
-taken when ``arvalid`` is high and no read response is waiting. The R beat of
-a read whose AR handshake is in cycle a carries the registers as they are in
-cycle a, and ``rvalid`` rises in cycle a + 1. The value is held while
-``rready`` is low. A read taken in the cycle of a write to the same register
-returns the old value.
+write when ``awvalid`` and ``wvalid`` are both high and ``bvalid`` is low, so
+``awready`` and ``wready`` rise together. The write takes effect at the end of
+that cycle and ``bvalid`` rises in the next cycle. The next write is therefore
+taken in the cycle after the B handshake at the earliest. A read is taken when
+``arvalid`` is high and ``rvalid`` is low, and the next read in the cycle
+after the R handshake at the earliest. The R beat of a read whose AR handshake
+is in cycle a carries the registers as they are in cycle a, and ``rvalid``
+rises in cycle a + 1. The value is held while ``rready`` is low. A read taken
+in the cycle of a write to the same register returns the old value.
 
 A field that changes at the end of cycle c holds the new value in cycle c + 1,
 so a read whose AR handshake is in cycle c + 1 or later returns it. In the

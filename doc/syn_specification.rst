@@ -112,8 +112,8 @@ range of a service that is in protect mode after the commit, and lasts
 which the committed bank becomes active, and is clear again from the cycle in
 which the millisecond clock has advanced ``GRACE_MS`` times since then, so a
 ``GRACE_MS`` of 0 starts no grace period.
-A new start replaces a running grace period. Every item samples the grace
-flag at S0.
+A new start replaces a running grace period, and a commit that would start one
+with a ``GRACE_MS`` of 0 ends it. Every item samples the grace flag at S0.
 
 In bypass mode no cookie is issued and nothing is learned, but the table is
 still looked up, so flows already tracked stay translated until they close or
@@ -478,10 +478,12 @@ the pass had already visited.
 Software ops go through the indirect registers and free pipeline slots, one
 outstanding, and are hashed by the same engine: insert by tuple (proxied OPEN
 with an offset, or learned PASSTHRU; a live entry of the same flow is
-rewritten in place with both FIN flags clear, expiry now plus ``IDLE_MS`` and
-no record, and otherwise the insert rules above apply with cause
-software), delete (release cause software, or not found), and read (phase,
-kind, FIN flags, value, expiry, sub-table, set and way, or not found).
+rewritten in place from the command, with both FIN flags clear, expiry now
+plus ``IDLE_MS`` and no record, and otherwise the insert rules above apply
+with cause software), delete (release cause software, or not found), and read
+(phase, kind, FIN flags, value, expiry, sub-table, set and way, or not found).
+Delete and read find only a live entry of the flow, and an expired one is left
+for the scanner.
 
 Flood scenario
 --------------

@@ -456,13 +456,13 @@ the formal size).
      - ``OP_RES_EXPIRY``
      - RO
      - 0
-     - Expiry of the entry found by a policer read
+     - Expiry of the policer entry stored or found by the last op
    * - 0x128
      - ``OP_RES_TAT0``
      - RO
      - 0
-     - TAT of the entry found by a policer read, bits 31:0 (bits 7:0 are
-       fractions of a nanosecond)
+     - TAT of the policer entry stored or found by the last op, bits 31:0
+       (bits 7:0 are fractions of a nanosecond)
    * - 0x12C
      - ``OP_RES_TAT1``
      - RO
@@ -559,14 +559,15 @@ Register timing
 ---------------
 
 The register slave is the scan detector's, with the same timing. It takes a
-write when ``awvalid`` and ``wvalid`` are both high and no write response is
-waiting, so ``awready`` and ``wready`` rise together. The write takes effect
-at the end of that cycle and ``bvalid`` rises in the next cycle. A read is
-taken when ``arvalid`` is high and no read response is waiting. The R beat of
-a read whose AR handshake is in cycle a carries the registers as they are in
-cycle a, and ``rvalid`` rises in cycle a + 1. The value is held while
-``rready`` is low. A read taken in the cycle of a write to the same register
-returns the old value.
+write when ``awvalid`` and ``wvalid`` are both high and ``bvalid`` is low, so
+``awready`` and ``wready`` rise together. The write takes effect at the end of
+that cycle and ``bvalid`` rises in the next cycle. The next write is therefore
+taken in the cycle after the B handshake at the earliest. A read is taken when
+``arvalid`` is high and ``rvalid`` is low, and the next read in the cycle
+after the R handshake at the earliest. The R beat of a read whose AR handshake
+is in cycle a carries the registers as they are in cycle a, and ``rvalid``
+rises in cycle a + 1. The value is held while ``rready`` is low. A read taken
+in the cycle of a write to the same register returns the old value.
 
 A field that changes at the end of cycle c holds the new value in cycle c + 1,
 so a read whose AR handshake is in cycle c + 1 or later returns it. In the
