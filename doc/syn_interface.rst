@@ -639,12 +639,12 @@ the next commit. C is the counter width (32, or 16 at the formal size).
      - ``OP_RES_VALUE``
      - RO
      - 0
-     - Value of the entry found by a read
+     - Value of the entry that the last op stored or found
    * - 0x338
      - ``OP_RES_EXPIRY``
      - RO
      - 0
-     - Expiry of the entry found by a read
+     - Expiry of the entry that the last op stored or found
    * - 0x400
      - ``CNT_HEADERS``
      - RO
