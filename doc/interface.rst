@@ -172,7 +172,8 @@ in cycle t is valid in cycle t + 11, for every descriptor.
      - untracked
      - pass
      - The header missed the sketch, and the admission rule did not admit
-       it or both ways of its set held reported slots
+       it, both ways of its set held reported slots, or the held way it
+       would take had more than 4 ones
    * - 2
      - not counted
      - pass

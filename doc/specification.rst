@@ -148,12 +148,16 @@ writes nothing, so a refused source is blocked on every protocol.
   already set and that does not cross writes nothing.
 * Miss, admitted. The header takes the lowest way that is not held. When both
   ways are held it takes the way whose reported flag is clear, or the way
-  with the lower ones-count (way 0 on a tie) when both flags are clear. It
-  writes a slot with its stamp, fingerprint and a bitmap holding only its
-  bit, with the reported flag clear. The new count is 1 and the header
-  crosses if the threshold is 1. When both ways are held and reported the
-  header writes nothing and is untracked, so two refused sources in one set
-  do not evict each other.
+  with the lower ones-count (way 0 on a tie) when both flags are clear, and
+  only when that way has a ones-count of at most 4. It writes a slot with
+  its stamp, fingerprint and a bitmap holding only its bit, with the
+  reported flag clear. The new count is 1 and the header crosses if the
+  threshold is 1. When both ways are held and reported, or the held way it
+  would take has more than 4 ones, the header writes nothing and is
+  untracked. Two refused sources in one set therefore do not evict each
+  other, and a source that has counted five destinations keeps its slot for
+  the window, so sources passing through a full set cannot reset a scanner
+  that is still below the threshold.
 * Miss, not admitted. The header writes nothing and is untracked.
 
 The restamp of a reported slot, the freeing of a slot by a successful retry
@@ -452,8 +456,8 @@ salts of their own acceptance.
      - A hit overwrites the bitmap with ``OP_BITMAP``, writes the item's
        stamp and clears the reported flag. A miss takes the lowest way that
        is not held, or else the way with the lower ones-count (way 0 on a
-       tie), without the admission rule, and writes a slot with the item's
-       stamp. Result done.
+       tie), without the admission rule or the limit of 4 ones, and writes
+       a slot with the item's stamp. Result done.
    * - Sketch delete
      - A hit is cleared. Result done or not found.
    * - Sketch read

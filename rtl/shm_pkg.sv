@@ -41,6 +41,7 @@ package shm_pkg;
   localparam int FIELD_W = 144;
   localparam int SALT_W = 64;
   localparam int ADMIT_BITS = 3;
+  localparam int SK_REPLACE_ONES = 4;
 
   // pipeline
   localparam int PIPE_LAST = 11;

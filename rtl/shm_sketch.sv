@@ -126,6 +126,7 @@ module shm_sketch
   logic                       bit_seen;
   logic        [   CNT_W-1:0] hdr_count;
   logic        [ BM_BITS-1:0] hdr_bitmap;
+  logic        [ SK_WAYS-1:0] way_replaceable;
   logic                       tracked;
   logic                       reported_hit;
   logic                       crossing;
@@ -268,7 +269,16 @@ module shm_sketch
   assign bit_seen = way_bit_seen[way];
   assign hdr_count = hit_any ? slot_count + CNT_W'(!bit_seen) : CNT_W'(1);
   assign hdr_bitmap = hit_any ? (slot.bitmap | s8_bit_mask_r) : s8_bit_mask_r;
-  assign tracked = hit_any || (i_s8.hash.admit && !(&held_reported));
+
+  // A header replaces a held way only while that way has few ones, so sources passing through a
+  // full set do not keep resetting a scanner that is still counting up to the threshold.
+  always_comb begin
+    for (int w = 0; w < SK_WAYS; w++) begin
+      way_replaceable[w] = !held[w] || (counts[w] <= CNT_W'(SK_REPLACE_ONES));
+    end
+  end
+
+  assign tracked = hit_any || (i_s8.hash.admit && !(&held_reported) && way_replaceable[way]);
   assign reported_hit = hit_any && slot.reported;
   assign crossing = tracked && !reported_hit && (hdr_count >= i_s8_threshold);
 
