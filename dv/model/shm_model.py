@@ -10,6 +10,9 @@ from shm_params import (
 
 M32 = 0xFFFFFFFF
 
+# most ones of a held way that an admitted header miss replaces
+REPLACE_ONES = 4
+
 # slot fields
 VALID, REPORTED, STAMP, FP, BITMAP = range(5)
 # blacklist entry fields
@@ -93,18 +96,22 @@ class Tables:
         return held, None
 
     @staticmethod
-    def victim(row, held, spare_reported=False):
+    def victim(row, held, header=False):
+        """Way that a miss takes. A header spares a reported way and takes a held way only while it
+        has at most REPLACE_ONES ones, else it takes none."""
         for way in range(len(row)):
             if not held[way]:
                 return way
-        if spare_reported:
-            clear = [way for way, slot in enumerate(row) if not slot[REPORTED]]
-            if not clear:
-                return None
-            if len(clear) == 1:
-                return clear[0]
         counts = [slot[BITMAP].bit_count() for slot in row]
-        return 0 if counts[0] <= counts[1] else 1
+        way = 0 if counts[0] <= counts[1] else 1
+        if not header:
+            return way
+        clear = [way for way, slot in enumerate(row) if not slot[REPORTED]]
+        if not clear:
+            return None
+        if len(clear) == 1:
+            way = clear[0]
+        return way if counts[way] <= REPLACE_ONES else None
 
     # blacklist insert with the precedence of the specification
 
@@ -194,7 +201,7 @@ class Tables:
             item.reason = RSN_COUNTED
             return
 
-        way = self.victim(row, held, spare_reported=True) if item.admit else None
+        way = self.victim(row, held, header=True) if item.admit else None
         if way is None:
             item.reason = RSN_UNTRACKED
             return
