@@ -171,9 +171,11 @@ Volumetric meter
 
 ``make vol-synth`` runs the same flow and constraints on ``shm_vol_top`` at
 full size from ``rtl/shm_vol.f``, with results in ``build/vol_synth``. The
-figures below were measured on the current RTL of the meter, with the live
-tables of the sketch in register files and the cost unit reading its
-profile settings at the stage of use.
+figures below were measured at commit 4285d9b, with the live tables of the
+sketch in register files and the cost unit reading its profile settings at
+the stage of use. They include the 50 ps setup uncertainty of
+``syn/shm.sdc``. Yosys took 5.4 minutes on a shared machine with a load
+average of about 12, most of it in ``abc``, and its peak memory was 0.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -183,17 +185,21 @@ profile settings at the stage of use.
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 152,825
+     - 149,815
+   * - flops
+     - 22,629
    * - macros
      - 26 (16 ``fakeram7_2048x39`` for the four sketch rows, 4
        ``fakeregfile_64x64`` for their live tables, 6 ``fakeram7_256x256``
        for the policer)
    * - area
-     - 91,826.7 µm²
+     - 91,628.6 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +328.7 ps
+     - +290.1 ps
+   * - worst slack between registers
+     - +624.4 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -202,20 +208,26 @@ profile settings at the stage of use.
 
    * - Slack
      - Path
-   * - +328.7 ps
+   * - +290.1 ps
      - ``i_time_ns`` through the step check and the add of the monotonic
        nanosecond clock into ``now_offset_r`` of ``shm_vol_age``, within the
-       2,400 ps that the input delay leaves
-   * - +583.3 ps
-     - the policer loop at S8, from the S9 row register through the
-       last-hop select, the liveness and key flags, the profile select, the
-       bucket compares and add into the S9 row register (2,409 ps of logic),
-       the worst path between registers
+       2,350 ps that the input delay and the uncertainty leave
+   * - +624.4 ps
+     - ``now_r`` of ``shm_vol_age`` through the same add into
+       ``now_offset_r``, the worst path between registers
+   * - +675.2 ps
+     - the millisecond time of the S8 item through the expiry compares of
+       the policer ways into an expiry field of the S9 row register of
+       ``shm_vol_pol``, the worst path into the policer
+   * - +694.8 ps
+     - the policer loop at S8, from an expiry field of the S9 row register
+       through the last-hop select and the expiry compares back into the
+       S9 row register (arrival at 2,236.7 ps)
 
-The second row was queried with OpenSTA from every register clock pin to
-every register data pin, on a netlist made before the generator of the
-policer set index changed. The generator is a constant of the hash unit and
-feeds no part of the loop. Before the live tables moved into register files the meter came to
+The first two rows come from the summary of the run. The other two were
+queried with OpenSTA on the same netlist, as the worst path from any
+register into the policer's registers and the worst path from the S9 row
+register to itself. Before the live tables moved into register files the meter came to
 277,627 cells, most of them the 16,384 flops of the live tables and their
 enables, and the cost unit carried the settings of all eight profiles from
 S3 to S6.
@@ -2131,10 +2143,11 @@ and ``syn/shm.sdc``, as ``make synth`` does for the scan detector. The
 Liberty views of ``fakeram7_256x256`` and ``fakeregfile_64x64`` are the
 black boxes, results go to ``build/syn_synth``, and the target fails on the
 same conditions as ``make synth``. ``SYN_SYN_DEFINES`` can name a size
-define, but the figures below are those of the full size. Yosys took 52
-minutes on a shared machine with a load average of about 40, most of it in
-``abc``, and its peak memory was 1.4 GB, so the whole block fits this
-machine at full size.
+define, but the figures below are those of the full size. They were
+measured at commit 4285d9b and include the 50 ps setup uncertainty of
+``syn/shm.sdc``. Yosys took 12.7 minutes on a shared machine with a load
+average of about 20, most of it in ``abc``, and its peak memory was 1.4 GB,
+so the whole block fits this machine at full size.
 
 .. list-table::
    :header-rows: 1
@@ -2156,9 +2169,9 @@ machine at full size.
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +162.5 ps
+     - +112.5 ps
    * - worst slack between registers
-     - +645.0 ps
+     - +595.0 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -2167,29 +2180,30 @@ machine at full size.
 
    * - Slack
      - Path
-   * - +162.5 ps
+   * - +112.5 ps
      - ``i_time_ns`` through the millisecond compare of the time base in
        ``shm_syn_age``, the slot boundary and the carry of the slot counter
-       into ``slot_r``, within the 2,400 ps that the input delay leaves
-   * - +214.9 ps
+       into ``slot_r``, within the 2,350 ps that the input delay and the
+       uncertainty leave
+   * - +164.9 ps
      - ``i_time_ns`` through the same millisecond tick into a counter of
        ``shm_syn_cfg``
-   * - +645.0 ps
+   * - +595.0 ps
      - the register that carries message word 3 through its absorb and a
        round of ``shm_syn_sip`` into the shared lane register, the worst
        path between registers
-   * - +655.7 ps
+   * - +605.7 ps
      - the S21 write set of ``shm_syn_flow`` through the S19 forward select,
        the expiry difference and the refresh compare into an S20 refresh
        figure, the worst path into the flow table
-   * - +1,013.7 ps
+   * - +963.7 ps
      - the S21 write flag through the forward select, the insert choice and
        the released entry into the S21 record register, the worst path of
        the commit stage
-   * - +1,138.0 ps
+   * - +1,088.0 ps
      - the S1 tag register of the top through the service match of
        ``shm_syn_class`` into its S2 item info
-   * - +1,503.6 ps
+   * - +1,453.6 ps
      - ``i_m_axis_event_tready`` through the pop of ``shm_evt`` into its
        read pointer
 
@@ -2197,10 +2211,11 @@ The first three rows come from the summary of the run, whose ten worst
 endpoints all start at ``i_time_ns``. The other rows were queried with OpenSTA on the same netlist, as the worst path to the
 data pins of the registers of one unit, or of the S21 registers of
 ``shm_syn_flow`` for the commit stage. The flow table has less slack in the
-flattened block than in its own synthesis (+655.7 ps against +1,140.5 ps
-between registers, and +1,013.7 ps against +1,207.5 ps in the commit
-stage), and the SipHash engine has more (+645.0 ps against +555.4 ps). The
-cause of these differences was not examined.
+flattened block than in its own synthesis (+605.7 ps against +1,140.5 ps
+between registers, and +963.7 ps against +1,207.5 ps in the commit stage),
+and the SipHash engine has more (+595.0 ps against +555.4 ps). The figures
+of the units alone were measured without the 50 ps setup uncertainty. The
+cause of the differences was not examined.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~

@@ -137,7 +137,7 @@ Features of the meter:
 | Line and branch coverage | 90% | 100% of 298 line points and 338 branch points, all 53 cover points hit | `make vol-coverage` |
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | missed: of 48 rows (24 control, 24 data), 45 killed, V11 and V17 waived as equivalent without an eqy proof, and V33 survives as a known issue, equivalent but beyond the two waivers (see Known issues) | `make vol-mutants` |
-| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +328.7 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), 152,825 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,826.7 µm² | `make vol-synth` |
+| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +290.1 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), between registers +624.4 ps, 149,815 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,628.6 µm², at commit 4285d9b with the 50 ps setup uncertainty of `syn/shm.sdc` | `make vol-synth` |
 | Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` and `shm_vol_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,266.1 and +580.7 ps at WC). The `shm_vol_age` pass (+38.1 ps) predates the armed mode change and the present budgets. `shm_vol_cfg` passes in its second attempt, with the armed mode flag (setup +94.2 ps at WC and +236.1 ps at BC, hold +45.5 ps and +12.1 ps, 19,975 cells). `shm_vol_cost` met setup by 526.6 ps and hold by 20.5 ps after global route and was stopped in detailed route at 10.3 GB. `shm_vol_cms` and `shm_vol_pol` have not been laid out (see Known issues) | `make vol-pnr UNIT=<unit>` |
 
 
@@ -216,7 +216,7 @@ Features of the proxy:
 | Timing at 333 MHz, slow corner, units alone before placement | no negative slack | `shm_syn_sip` +191.1 ps (round stage +555.4 ps), `shm_syn_class` +1,300.6 ps, `shm_syn_flow` +776.3 ps (commit stage +1,207.5 ps), `shm_syn_age` +857.7 ps | `make syn-unit-synth UNIT=<unit>` |
 | Line and branch coverage | 90% (the proxy's stage checks 100%) | 100% of 351 line points and 380 branch points, 59 excluded with reasons, all 123 cover points hit | `make syn-coverage` |
 | Proofs | all properties | ten groups pass at the formal size. Verdict order, atomic commit, phase entry and the cookie decision are proved unbounded by k-induction from reset (`syn_order`, `syn_commit`, `syn_phase`, `syn_cookie`). From an arbitrary table state: forwarded rows (11 cycles), forwarded figures and no match after expiry (9), no flow stored twice (12), records paired per way (10), expired ways cleared by a scan op (12), scan visits and pipeline delay (24), so the release bound holds by composition | `make syn-formal` |
-| Timing at 333 MHz, slow corner, whole block before placement | no negative slack | +162.5 ps (between registers +645.0 ps), 354,091 cells with 101 macros, 231,286.8 µm² | `make syn-synth` |
+| Timing at 333 MHz, slow corner, whole block before placement | no negative slack | +112.5 ps (between registers +595.0 ps), 354,091 cells with 101 macros, 231,286.8 µm², at commit 4285d9b with the 50 ps setup uncertainty of `syn/shm.sdc` | `make syn-synth` |
 | Layout at 333 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | missed: `shm_syn_decide` and `shm_syn_age` pass (setup at WC +952.7 ps and +51.2 ps, hold at BC +86.1 ps and +18.3 ps), the other units are not laid out (see Known issues) | `make syn-pnr UNIT=<unit>`, `make syn-pnr-check` |
 | Mutants | all killed, at most two waived | of 30 rows (15 control, 15 data), 30 killed and none waived. S14 left the table because it does not build, and S31 was drawn in its place | `make syn-coverage` | The proxy's line, branch and cover-point coverage over every proxy scenario and unit run, passing only at 100% with every cover point hit |
 | `make syn-formal` | The proxy's proofs at its formal size, every group |
