@@ -74,6 +74,7 @@ module shm_shadow
   localparam int WAIT_W = $clog2(BL_SETS * (2 ** SCAN_INTERVAL_BITS) + RELEASE_MARGIN + 1);
   localparam int ACTION_STAGE = 10;
   localparam int THRESHOLD_STAGE = 8;
+  localparam int REPLACE_ONES = 4;
 
   // tables as a sequential machine holds them
   sk_row_t sk_table_r[SK_SETS];
@@ -113,6 +114,7 @@ module shm_shadow
   logic                                   sw_victim;
   logic                                   target;
   logic                                   sw_target;
+  logic                                   miss_room;
   sk_slot_t                               new_slot;
   logic [CNT_W-1:0]                       new_count;
   logic                                   crossing;
@@ -152,6 +154,10 @@ module shm_shadow
     victim = (&held && (^held_reported)) ? held_reported[0] : sw_victim;
     target = (|hit) ? hit_way : victim;
     sw_target = (|hit) ? hit_way : sw_victim;
+
+    // a header miss replaces a held way only while it has at most 4 ones
+    miss_room = !(&held) ||
+        (!(&held_reported) && (held_count[victim] <= CNT_W'(REPLACE_ONES)));
   end
 
   assign hdr_active = i_s8.valid && (i_s8.ctx.kind == ITEM_HDR) && !i_s8_listed;
@@ -196,7 +202,7 @@ module shm_shadow
         end
       end else if (!i_s8.counted) begin
         o_sk_outcome = SK_SKIPPED;
-      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported))) begin
+      end else if ((|hit) || (i_s8.hash.admit && miss_room)) begin
         o_sk_outcome = crossing ? SK_CROSSING : SK_COUNTED;
         o_sk_insert_req = crossing;
         if (crossing && i_s8_can_insert) begin
