@@ -690,6 +690,51 @@ so a source cannot have more admitted destinations of distinct bits.
        window and in the next, while both scanners get reason 6 (mirror). A
        sketch read finds the scanners in ways 0 and 1, still reported, and
        nothing for the third source.
+   * - ``weaker_way_scanner``
+     - full
+     - A benign source with 15 ones holds way 0 of a sketch set and a scanner
+       with 7 ones holds way 1, at a threshold of 20. Admitted misses of two
+       other sources of that set are untracked, four of them at 7 ones and one
+       right behind each later header of the scanner, and a sketch read finds
+       the scanner's slot unchanged. The scanner crosses at its 20th distinct
+       bit with the drop action and one insert record. The third source then
+       takes the freed way, and the fourth replaces it at one bit.
+   * - ``weaker_way_limit``, ``weaker_way_limit_formal``
+     - full, formal
+     - One case per window of 1 ms at a threshold of 12, with both ways held
+       and clear at 8 and 4, 4 and 8, 5 and 4, 4 and 5, 8 and 5, 5 and 8, 4
+       and 4, and 5 and 5 ones. An admitted miss replaces the weaker way (way
+       0 on a tie) when it has 4 ones and is untracked when it has 5. Sketch
+       reads of the three sources find the replaced slot gone and every other
+       slot unchanged.
+   * - ``clear_way_limit``
+     - full
+     - Four scanners are refused by a full blacklist set at a threshold of 3,
+       two in way 0 and two in way 1, each beside a clear slot of one bit.
+       After a commit to a threshold of 10 the clear slots grow to 4 or 5
+       ones, more than the reported slots hold. An admitted miss takes the
+       clear way at 4 ones and is untracked at 5, and the scanner's next
+       header gets reason 6. Sketch reads find the reported slots unchanged.
+   * - ``weaker_way_forwarded``, ``weaker_way_forwarded_formal``
+     - full, formal
+     - One case per window of 1 ms, with headers one per clock in one set
+       whose way 0 holds 7 ones. The header 1 to 7 items ahead of an admitted
+       miss sets the fifth bit of way 1, and the miss is untracked. The
+       headers between repeat a bit of way 0 or set new ones, so a younger row
+       of the set is forwarded as well. In the opposite cases the miss takes
+       way 1: the header ahead repeats a bit and leaves 4 ones, takes 13 ones
+       to the threshold of 14 and frees the way (1, 2 and 5 items ahead), or a
+       software op in the free cycle right ahead deletes the slot or rewrites
+       it to 2 ones. A software insert that rewrites way 1 from 4 to 5 ones, 1
+       and 3 items ahead, leaves the miss untracked.
+   * - ``sw_insert_weaker_way``
+     - full
+     - Four sets whose ways both hold more than 4 ones: 10 and 6, 6 and 10, 6
+       and 6, and a clear slot of 6 beside a reported slot of 3, refused at a
+       threshold of 3 before a commit to 12. An admitted miss of a third
+       source is untracked. A software sketch insert of its key with 11 bits
+       then replaces the way with fewer ones, way 0 on the tie and the
+       reported way in the last set, and the source's next header crosses.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,

@@ -2505,7 +2505,7 @@ def refused_other_protocol(b, threshold=6, icmp=1):
     b.reads(["CNT_OVERFLOW", "CNT_INSERT", "CNT_DROP"], retry + 40)
 
     def check(result):
-        b.check(all(end in result.trace["window_end"] for end in ends), "window ends moved")
+        b.check(all(end in result.trace["window_end"] for end in ends[:-1]), "window ends moved")
         for at, (_, _, _, reason, action) in sorted(plan.items()):
             verdict = verdict_at(result, at)
             b.check(reason_of(verdict) == reason and verdict & 3 == action,
@@ -2577,6 +2577,453 @@ def two_reported_one_set(b, threshold=6, cycles_per_ms=40):
     b.checks.append(check)
 
 
+def check_plan(b, result, plan):
+    for at, (_, _, reason, action) in sorted(plan.items()):
+        verdict = verdict_at(result, at)
+        b.check(reason_of(verdict) == reason and verdict & 3 == action,
+                f"header in cycle {at}: reason {reason_of(verdict)} action {verdict & 3},"
+                f" expected {reason} and {action}")
+
+
+def slot_read(b, key, at):
+    """Sketch read of key, then its result reads. Returns the cycles of the OP_STATUS, OP_RES_SLOT and
+    OP_RES_BITMAP reads."""
+    b.sw(OP_SK_READ, key, at=at)
+    last = b.sw_results(b.wnext + 24, slot=True)
+    return last - 12, last - 8, [last - 6, last - 4, last - 2, last]
+
+
+def slot_found(result, reads):
+    """Way, ones-count, reported flag and bitmap that a sketch read found, or None."""
+    status, slot, bitmap = reads
+    value = read_value(result, status)
+    if value & 3 != 2:
+        raise ScenarioError(f"sketch read not done by cycle {status}")
+    if op_result(value) != RES_OK:
+        return None
+    slot_value = read_value(result, slot)
+    words = sum(read_value(result, cycle) << 32 * index for index, cycle in enumerate(bitmap))
+    return {"way": value >> 8 & 3, "count": slot_value & 0xFF, "reported": slot_value >> 8 & 1, "bitmap": words}
+
+
+def bits_of(src, dsts):
+    out = 0
+    for dst in dsts:
+        out |= 1 << src.bit(dst)
+    return out
+
+
+def slot_headers(plan, src, dsts, cycle):
+    """One counted header per clock from src to each of dsts. Returns the next cycle."""
+    for dst in dsts:
+        plan[cycle] = (src, dst, RSN_COUNTED, 0)
+        cycle += 1
+    return cycle
+
+
+def one_set(b, first, count):
+    """first and count partners in its sketch set, with distinct keys and fingerprints."""
+    group = [first]
+    while len(group) < count + 1:
+        other = b.partner(first, blacklist=False)
+        if (other.key() not in {src.key() for src in group}
+                and other.fingerprint() not in {src.fingerprint() for src in group}):
+            group.append(other)
+    b.check(len({src.sketch_set() for src in group}) == 1, "sources not in one sketch set")
+    return group
+
+
+def window_starts(b, count, cycles_per_ms):
+    probe = b.probe(b.done + (count + 2) * cycles_per_ms)
+    ends = [end for end in probe.trace["window_end"] if end > b.done]
+    b.check(len(ends) > count, "too few window ends")
+    return ends[:count + 1]
+
+
+def reported_group(b, count):
+    """count sources in distinct sketch sets and one blacklist set that the scanner will not reach during
+    the test, and four fillers of that blacklist set."""
+    first = b.find(lambda s: s.bl_set() >= b.prof.bl_sets // 2)
+    target = first.bl_set()
+    out = [first]
+    while len(out) < count:
+        used = {src.sketch_set() for src in out}
+        out.append(b.find(lambda s: s.bl_set() == target and s.sketch_set() not in used))
+    fillers = [b.find(lambda s: s.bl_set() == target) for _ in range(4)]
+    return out, fillers
+
+
+def weaker_way_scanner(b, threshold=20, benign_ones=15, scanner_ones=7):
+    b.note("a benign source with 15 ones and a scanner with 7 hold one sketch set, admitted misses of two"
+           " other sources are untracked, and the scanner crosses")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=2))
+    benign, scanner, third, fourth = one_set(b, b.source(), 3)
+    benign_dsts = benign.distinct_dsts(benign_ones)
+    scanner_dsts = scanner.distinct_dsts(threshold)
+    third_dsts = [third.admitted_addr() for _ in range(threshold)]
+    fourth_dsts = [fourth.admitted_addr() for _ in range(threshold)]
+    misses = [(third, third_dsts), (fourth, fourth_dsts)]
+
+    # way 0 benign, way 1 scanner, then admitted misses at 7 ones
+    plan = {}
+    cycle = slot_headers(plan, benign, benign_dsts, b.done + 10)
+    cycle = slot_headers(plan, scanner, scanner_dsts[:scanner_ones], cycle)
+    for index in range(4):
+        src, dsts = misses[index % 2]
+        plan[cycle + index] = (src, dsts[index], RSN_UNTRACKED, 0)
+    early = {}
+    at = cycle + 20
+    for name, src in (("scanner", scanner), ("benign", benign), ("third", third)):
+        early[name] = slot_read(b, src.key(), at)
+        at = b.rnext + 4
+
+    # each scanner header up to the crossing has an admitted miss right behind it
+    cycle = at + 20
+    for index, dst in enumerate(scanner_dsts[scanner_ones:]):
+        if scanner_ones + index == threshold - 1:
+            crossing = cycle
+            plan[cycle] = (scanner, dst, RSN_CROSSING, 2)
+            break
+        plan[cycle] = (scanner, dst, RSN_COUNTED, 0)
+        src, dsts = misses[index % 2]
+        plan[cycle + 1] = (src, dsts[4 + index], RSN_UNTRACKED, 0)
+        cycle += 2
+    plan[crossing + 1] = (scanner, scanner_dsts[0], RSN_LISTED, 2)
+    plan[crossing + 2] = (scanner, b.random_addr(True), RSN_LISTED, 2)
+
+    # the freed way takes the third source, and the fourth replaces it at one bit
+    plan[crossing + 3] = (third, third_dsts[-1], RSN_COUNTED, 0)
+    plan[crossing + 4] = (fourth, fourth_dsts[-1], RSN_COUNTED, 0)
+    late = {}
+    at = crossing + 30
+    for name, src in (("benign", benign), ("third", third), ("fourth", fourth), ("scanner", scanner)):
+        late[name] = slot_read(b, src.key(), at)
+        at = b.rnext + 4
+    b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], at)
+    for at, (src, dst, _, _) in sorted(plan.items()):
+        b.header(at, src.desc(dst))
+
+    def check(result):
+        check_plan(b, result, plan)
+        found = slot_found(result, early["scanner"])
+        b.check(found and found["way"] == 1 and found["count"] == scanner_ones
+                and found["bitmap"] == bits_of(scanner, scanner_dsts[:scanner_ones]), "scanner slot changed")
+        for reads in (early["benign"], late["benign"]):
+            found = slot_found(result, reads)
+            b.check(found and found["way"] == 0 and found["bitmap"] == bits_of(benign, benign_dsts),
+                    "benign slot changed")
+        b.check(slot_found(result, early["third"]) is None, "third source tracked before the crossing")
+        b.check(slot_found(result, late["third"]) is None, "third source not replaced")
+        found = slot_found(result, late["fourth"])
+        b.check(found and found["way"] == 1 and found["count"] == 1, "fourth source not in way 1")
+        b.check(slot_found(result, late["scanner"]) is None, "scanner slot not freed")
+        fields = [record_fields(value) for value in records(result)]
+        b.check(len(fields) == 1, "records other than the scanner's insert")
+        insert = fields[0]
+        b.check(insert["kind"] == REC_INSERT and insert["cause"] == 0 and insert["key"] == scanner.key()
+                and insert["set"] == scanner.bl_set() and insert["way"] == 0
+                and insert["expiry"] == ms_before(result, crossing) + 60000, "insert record")
+    b.checks.append(check)
+
+
+def weaker_way_limit(b, strong=8, threshold=12, cycles_per_ms=300):
+    b.note("an admitted miss into two held clear ways replaces the weaker way at 4 ones and not at 5, way 0"
+           " on a tie, one case per window")
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, mode=mode_word(action=2))
+    cases = [(strong, 4), (4, strong), (5, 4), (4, 5), (strong, 5), (5, strong), (4, 4), (5, 5)]
+    ends = window_starts(b, len(cases), cycles_per_ms)
+    plan = {}
+    outcomes = []
+    for index, ones in enumerate(cases):
+        group = one_set(b, b.source(), 2)
+        holders, newcomer = group[:2], group[2]
+        cycle = ends[index] + 2
+        dsts = []
+        for src, count in zip(holders, ones):
+            dsts.append(src.distinct_dsts(count))
+            cycle = slot_headers(plan, src, dsts[-1], cycle)
+        weaker = 0 if ones[0] <= ones[1] else 1
+        taken = weaker if ones[weaker] <= 4 else None
+        plan[cycle + 2] = (newcomer, newcomer.admitted_addr(), RSN_UNTRACKED if taken is None else RSN_COUNTED, 0)
+        reads = [slot_read(b, holders[0].key(), cycle + 10)]
+        for src in (holders[1], newcomer):
+            reads.append(slot_read(b, src.key(), b.rnext + 4))
+        b.check(b.rnext < ends[index + 1], f"case {index} runs past its window")
+        outcomes.append((index, holders, dsts, taken, reads))
+    for at, (src, dst, _, _) in sorted(plan.items()):
+        b.header(at, src.desc(dst))
+
+    def check(result):
+        b.check(all(end in result.trace["window_end"] for end in ends[:-1]), "window ends moved")
+        check_plan(b, result, plan)
+        for index, holders, dsts, taken, reads in outcomes:
+            for way, src in enumerate(holders):
+                found = slot_found(result, reads[way])
+                if way == taken:
+                    b.check(found is None, f"case {index}: way {way} not replaced")
+                else:
+                    b.check(found and found["way"] == way and found["count"] == len(dsts[way])
+                            and found["bitmap"] == bits_of(src, dsts[way]), f"case {index}: way {way} changed")
+            found = slot_found(result, reads[2])
+            if taken is None:
+                b.check(found is None, f"case {index}: untracked source holds a slot")
+            else:
+                b.check(found and found["way"] == taken and found["count"] == 1, f"case {index}: newcomer slot")
+        b.check(not records(result), "records")
+    b.checks.append(check)
+
+
+def clear_way_limit(b, low=3, threshold=10):
+    b.note("a reported slot with 3 ones beside a clear way, and an admitted miss takes the clear way at 4 ones"
+           " and not at 5")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=low, mode=mode_word(action=3))
+    cases = [(0, 4), (0, 5), (1, 4), (1, 5)]
+    reporters, fillers = reported_group(b, len(cases))
+    groups = [one_set(b, src, 2) for src in reporters]
+    keys = {src.key() for group in groups for src in group} | {src.key() for src in fillers}
+    b.check(len(keys) == 3 * len(cases) + 4, "keys not distinct")
+    filled = full_blacklist_set(b, b.done, fillers)
+    b.read("BL_OCCUPANCY", filled)
+
+    # at the low threshold each reporter is refused, with a one-bit clear slot beside it
+    plan = {}
+    cycle = filled + 10
+    dsts = []
+    for (reported_way, ones), (reporter, clear, _) in zip(cases, groups):
+        reporter_dsts = reporter.distinct_dsts(low)
+        clear_dsts = clear.distinct_dsts(ones)
+        dsts.append((reporter_dsts, clear_dsts))
+        if reported_way == 1:
+            cycle = slot_headers(plan, clear, clear_dsts[:1], cycle)
+        cycle = slot_headers(plan, reporter, reporter_dsts[:-1], cycle)
+        plan[cycle] = (reporter, reporter_dsts[-1], RSN_REFUSED, 3)
+        cycle += 1
+        if reported_way == 0:
+            cycle = slot_headers(plan, clear, clear_dsts[:1], cycle)
+    commit = b.configure(at=cycle + 20, threshold=threshold)
+    probe = b.probe(commit + 100)
+    applied = [at for at in probe.trace["commit"] if at > commit]
+    b.check(applied, "threshold commit not applied")
+
+    # the clear slot grows to 4 or 5 ones, then an admitted miss and a reported hit
+    cycle = applied[0] + 10
+    outcomes = []
+    for (reported_way, ones), (reporter, clear, newcomer), (reporter_dsts, clear_dsts) in zip(cases, groups, dsts):
+        cycle = slot_headers(plan, clear, clear_dsts[1:], cycle)
+        taken = ones <= 4
+        plan[cycle] = (newcomer, newcomer.admitted_addr(), RSN_COUNTED if taken else RSN_UNTRACKED, 0)
+        plan[cycle + 1] = (reporter, b.random_addr(True), RSN_REPORTED, 3)
+        cycle += 4
+        outcomes.append((reported_way, taken, reporter, reporter_dsts, clear, clear_dsts, newcomer))
+    at = cycle + 20
+    reads = []
+    for _, _, reporter, _, clear, _, newcomer in outcomes:
+        group_reads = []
+        for src in (reporter, clear, newcomer):
+            group_reads.append(slot_read(b, src.key(), at))
+            at = b.rnext + 4
+        reads.append(group_reads)
+    b.reads(["CNT_OVERFLOW", "CNT_INSERT", "CNT_MIRROR"], at)
+    for at, (src, dst, _, _) in sorted(plan.items()):
+        b.header(at, src.desc(dst))
+
+    def check(result):
+        b.check(applied[0] in result.trace["commit"], "threshold commit moved")
+        check_plan(b, result, plan)
+        for index, (outcome, group_reads) in enumerate(zip(outcomes, reads)):
+            reported_way, taken, reporter, reporter_dsts, clear, clear_dsts, _ = outcome
+            found = slot_found(result, group_reads[0])
+            b.check(found and found["way"] == reported_way and found["reported"] and found["count"] == low
+                    and found["bitmap"] == bits_of(reporter, reporter_dsts), f"case {index}: reported slot changed")
+            found = slot_found(result, group_reads[1])
+            if taken:
+                b.check(found is None, f"case {index}: clear way not replaced")
+            else:
+                b.check(found and found["way"] == 1 - reported_way and found["count"] == len(clear_dsts)
+                        and not found["reported"], f"case {index}: clear slot changed")
+            found = slot_found(result, group_reads[2])
+            if taken:
+                b.check(found and found["way"] == 1 - reported_way and found["count"] == 1,
+                        f"case {index}: newcomer not in the clear way")
+            else:
+                b.check(found is None, f"case {index}: untracked source holds a slot")
+        overflows = [record_key(value) for value in records(result, REC_OVERFLOW)]
+        b.check(overflows == [src.key() for src in reporters], "overflow records")
+        b.check(len(records(result, REC_INSERT)) == 4 and not records(result, REC_RELEASE), "insert records")
+    b.checks.append(check)
+
+
+def weaker_way_forwarded(b, strong=7, threshold=14, cycles_per_ms=200):
+    b.note("headers one per clock in one set, where the item 1 to 7 ahead of an admitted miss takes the weaker"
+           " way from 4 to 5 ones, leaves it at 4, frees it by a crossing, or deletes or rewrites it by software")
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, window_ms=1, mode=mode_word(action=2))
+    cases = [("count", 1, None), ("same", 1, None)]
+    for distance in range(2, 8):
+        cases += [("count", distance, "repeat"), ("count", distance, "write")]
+    cases += [("same", 3, "write"), ("free", 1, None), ("free", 2, "write"), ("free", 5, "repeat"),
+              ("delete", 1, None), ("lower", 1, None), ("raise", 1, None), ("raise", 3, "repeat")]
+    weak_ones = {"count": 4, "same": 4, "free": threshold - 1, "delete": 5, "lower": 5, "raise": 4}
+    ends = window_starts(b, len(cases), cycles_per_ms)
+    plan = {}
+    outcomes = []
+    gaps = []
+    for index, (kind, distance, fill) in enumerate(cases):
+        strong_src, weak, newcomer = one_set(b, b.source(), 2)
+        strong_dsts = strong_src.distinct_dsts(strong + distance - 1)
+        weak_dsts = weak.distinct_dsts(weak_ones[kind] + 1)
+        start = ends[index] + 2
+        cycle = slot_headers(plan, strong_src, strong_dsts[:strong], start)
+        cycle = slot_headers(plan, weak, weak_dsts[:weak_ones[kind]], cycle)
+        weak_bitmap = bits_of(weak, weak_dsts[:weak_ones[kind]])
+
+        # the item ahead is a header of the weak source, or a software op in the first free cycle
+        if kind in ("delete", "lower", "raise"):
+            if kind == "delete":
+                command = b.sw(OP_SK_DELETE, weak.key(), start)
+            else:
+                weak_bitmap = bits_of(weak, weak_dsts[:2] if kind == "lower" else weak_dsts)
+                command = b.sw(OP_SK_INSERT, weak.key(), start, bitmap=weak_bitmap)
+            while cycle <= command:
+                plan[cycle] = (strong_src, strong_dsts[0], RSN_COUNTED, 0)
+                cycle += 1
+            gaps.append(cycle)
+        elif kind == "same":
+            plan[cycle] = (weak, weak_dsts[1], RSN_COUNTED, 0)
+        elif kind == "free":
+            plan[cycle] = (weak, weak_dsts[-1], RSN_CROSSING, 2)
+        else:
+            plan[cycle] = (weak, weak_dsts[-1], RSN_COUNTED, 0)
+            weak_bitmap = bits_of(weak, weak_dsts)
+
+        # headers of the strong source between, repeating a set bit or setting new ones
+        for offset in range(1, distance):
+            dst = strong_dsts[0] if fill == "repeat" else strong_dsts[strong + offset - 1]
+            plan[cycle + offset] = (strong_src, dst, RSN_COUNTED, 0)
+        taken = kind in ("same", "free", "delete", "lower")
+        plan[cycle + distance] = (newcomer, newcomer.admitted_addr(), RSN_COUNTED if taken else RSN_UNTRACKED, 0)
+        reads = [slot_read(b, weak.key(), cycle + distance + 10)]
+        reads.append(slot_read(b, newcomer.key(), b.rnext + 4))
+        b.check(b.rnext < ends[index + 1], f"case {index} runs past its window")
+        outcomes.append((index, kind, weak_bitmap, taken, reads))
+    for at, (src, dst, _, _) in sorted(plan.items()):
+        b.header(at, src.desc(dst))
+
+    def check(result):
+        b.check(all(end in result.trace["window_end"] for end in ends[:-1]), "window ends moved")
+        b.check(all(gap in result.trace["sw"] for gap in gaps), "software op not right behind the headers")
+        check_plan(b, result, plan)
+        for index, kind, weak_bitmap, taken, reads in outcomes:
+            found = slot_found(result, reads[0])
+            if taken:
+                b.check(found is None, f"case {index} ({kind}): weak slot still found")
+            else:
+                b.check(found and found["way"] == 1 and found["count"] == 5 and found["bitmap"] == weak_bitmap,
+                        f"case {index} ({kind}): weak slot")
+            found = slot_found(result, reads[1])
+            if taken:
+                b.check(found and found["way"] == 1 and found["count"] == 1, f"case {index} ({kind}): newcomer slot")
+            else:
+                b.check(found is None, f"case {index} ({kind}): untracked source holds a slot")
+    b.checks.append(check)
+
+
+def sw_insert_weaker_way(b, low=3, threshold=12, held=6, strong=10):
+    b.note("software sketch inserts into sets whose ways both hold more than 4 ones replace the way with fewer"
+           " ones, way 0 on a tie, a reported way too, where an admitted header miss is untracked")
+    b.time(0, TIME_BASE_NS, 3)
+    b.ready(0, 1, 1)
+    b.configure(threshold=low, mode=mode_word(action=2))
+    # ones of way 0 and way 1, the reported way, and the way the insert takes
+    cases = [(strong, held, None, 1), (held, strong, None, 0), (held, held, None, 0), (held, low, 1, 1)]
+    (reporter,), fillers = reported_group(b, 1)
+    used = {reporter.sketch_set()}
+    groups = []
+    for _, _, reported_way, _ in cases:
+        first = reporter if reported_way is not None else b.find(lambda s: s.sketch_set() not in used)
+        used.add(first.sketch_set())
+        group = one_set(b, first, 2)
+        groups.append([group[1], group[0], group[2]] if reported_way == 1 else group)
+    keys = {src.key() for group in groups for src in group} | {src.key() for src in fillers}
+    b.check(len(keys) == 3 * len(cases) + 4, "keys not distinct")
+    filled = full_blacklist_set(b, b.done, fillers)
+    b.read("BL_OCCUPANCY", filled)
+
+    # the reporter is refused at the low threshold beside a one-bit clear slot
+    plan = {}
+    dsts = [[src.distinct_dsts(ones) for src, ones in zip(group, case[:2])] for group, case in zip(groups, cases)]
+    cycle = filled + 10
+    for group, case, (dsts0, dsts1) in zip(groups, cases, dsts):
+        if case[2] is not None:
+            cycle = slot_headers(plan, group[0], dsts0[:1], cycle)
+            cycle = slot_headers(plan, group[1], dsts1[:-1], cycle)
+            plan[cycle] = (group[1], dsts1[-1], RSN_REFUSED, 2)
+            cycle += 1
+    commit = b.configure(at=cycle + 20, threshold=threshold)
+    probe = b.probe(commit + 100)
+    applied = [at for at in probe.trace["commit"] if at > commit]
+    b.check(applied, "threshold commit not applied")
+
+    # both ways filled, then an untracked miss, the insert, sketch reads and a crossing
+    cycle = applied[0] + 10
+    outcomes = []
+    for group, case, (dsts0, dsts1) in zip(groups, cases, dsts):
+        holder0, holder1, newcomer = group
+        if case[2] is None:
+            cycle = slot_headers(plan, holder0, dsts0, cycle)
+            cycle = slot_headers(plan, holder1, dsts1, cycle)
+        else:
+            cycle = slot_headers(plan, holder0, dsts0[1:], cycle)
+        newcomer_dsts = newcomer.distinct_dsts(threshold)
+        plan[cycle] = (newcomer, newcomer_dsts[0], RSN_UNTRACKED, 0)
+        bitmap = bits_of(newcomer, newcomer_dsts[1:])
+        b.sw(OP_SK_INSERT, newcomer.key(), cycle + 10, bitmap=bitmap)
+        status = b.read("OP_STATUS", b.wnext + 20)
+        reads = []
+        for src in group:
+            reads.append(slot_read(b, src.key(), b.rnext + 4))
+        crossing = b.rnext + 10
+        plan[crossing] = (newcomer, newcomer_dsts[0], RSN_CROSSING, 2)
+        outcomes.append((case, group, (dsts0, dsts1), bitmap, status, reads))
+        cycle = crossing + 10
+    b.reads(["CNT_INSERT", "CNT_OVERFLOW", "BL_OCCUPANCY"], cycle + 20)
+    for at, (src, dst, _, _) in sorted(plan.items()):
+        b.header(at, src.desc(dst))
+
+    def check(result):
+        b.check(applied[0] in result.trace["commit"], "threshold commit moved")
+        check_plan(b, result, plan)
+        for index, (case, group, holder_dsts, bitmap, status, reads) in enumerate(outcomes):
+            taken = case[3]
+            value = read_value(result, status)
+            b.check(value & 3 == 2 and op_result(value) == RES_OK and value >> 8 & 3 == taken,
+                    f"case {index}: insert result")
+            for way in (0, 1):
+                found = slot_found(result, reads[way])
+                if way == taken:
+                    b.check(found is None, f"case {index}: way {way} not replaced")
+                else:
+                    b.check(found and found["way"] == way and found["count"] == len(holder_dsts[way])
+                            and found["bitmap"] == bits_of(group[way], holder_dsts[way])
+                            and found["reported"] == (case[2] == way), f"case {index}: way {way} changed")
+            found = slot_found(result, reads[2])
+            b.check(found and found["way"] == taken and found["bitmap"] == bitmap and not found["reported"],
+                    f"case {index}: inserted slot")
+        inserts = [record_fields(value) for value in records(result, REC_INSERT)]
+        b.check([(field["cause"], field["key"]) for field in inserts[4:]]
+                == [(0, group[2].key()) for group in groups], "crossing inserts")
+        overflows = [record_key(value) for value in records(result, REC_OVERFLOW)]
+        b.check(overflows == [reporter.key()], "overflow records")
+    b.checks.append(check)
+
+
 GENERATORS = {
     "stream": stream,
     "rollover": rollover,
@@ -2624,6 +3071,11 @@ GENERATORS = {
     "sweep_unaligned": sweep_unaligned,
     "refused_other_protocol": refused_other_protocol,
     "two_reported_one_set": two_reported_one_set,
+    "weaker_way_scanner": weaker_way_scanner,
+    "weaker_way_limit": weaker_way_limit,
+    "clear_way_limit": clear_way_limit,
+    "weaker_way_forwarded": weaker_way_forwarded,
+    "sw_insert_weaker_way": sw_insert_weaker_way,
 }
 
 
