@@ -17,6 +17,7 @@ BENIGN_MAX_DESTINATIONS = 32
 DISTINCT_THRESHOLD = 64
 BITMAP_BITS = 128
 SEEDS = (1, 2, 3, 4, 5)
+STRESS_SEEDS = (1, 2, 3, 4, 5, 11, 12, 26)
 TIME_START_NS = 0x0000_1234_5678_0000
 
 TARGET_SCANNERS_BLOCKED = 0.99
@@ -191,9 +192,10 @@ def measure(seed, stress=False):
 
 def main():
     parser = argparse.ArgumentParser(description="detection accuracy of the model on the accuracy trace")
-    parser.add_argument("--seeds", type=int, nargs="*", default=list(SEEDS))
+    parser.add_argument("--seeds", type=int, nargs="*",
+                        help="seeds of every variant, instead of each variant's own list")
     parser.add_argument("--stress", action="store_true",
-                        help=f"also run each seed with {STRESS_SOURCES} extra benign sources")
+                        help=f"also run the stress variant, {STRESS_SOURCES} extra benign sources, on its own seeds")
     parser.add_argument("--stress-only", action="store_true", help="run only the stress variant")
     args = parser.parse_args()
     variants = [] if args.stress_only else [False]
@@ -207,7 +209,8 @@ def main():
     for stress in variants:
         rows = []
         name = "stress" if stress else "trace"
-        for seed in args.seeds:
+        seeds = args.seeds or (STRESS_SEEDS if stress else SEEDS)
+        for seed in seeds:
             figures = measure(seed, stress)
             rows.append(figures)
             print(f"{name:6s}  {seed:4d}  {figures['headers']:7d}  {figures['scanners_blocked']:16.4f}"
