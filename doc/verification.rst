@@ -698,7 +698,12 @@ so a source cannot have more admitted destinations of distinct bits.
    * - ``accuracy_1``
      - full
      - The accuracy trace of seed 1 (below), so the RTL's verdicts, and with
-       them its figures, are the model's.
+       them its figures, are the model's. The generator checks that every
+       scanner and at most 0.1% of the benign sources are blocked.
+   * - ``accuracy_stress_11``
+     - full
+     - The stress variant of seed 11 (below), with the sketch about 85% full,
+       checked as ``accuracy_1``.
 
 Accuracy trace
 --------------

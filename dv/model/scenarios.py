@@ -1433,14 +1433,22 @@ def latency_trace(b, headers=200_000, sources=3000):
     b.checks.append(check)
 
 
-def accuracy_trace(b, seed=1):
+def accuracy_trace(b, seed=1, stress=False):
     import accuracy
     trace = accuracy.build_trace(seed)
+    if stress:
+        accuracy.add_stress(trace)
     accuracy.add_to_builder(b, trace)
 
+    # the testbench matches every verdict to the model's, so these figures are the RTL's too
     def check(result):
-        b.check(result.accepts == list(range(b.accuracy_start, b.accuracy_start + accuracy.HEADERS)),
+        b.check(result.accepts == list(range(b.accuracy_start, b.accuracy_start + len(trace.headers))),
                 "input stalled")
+        figures = accuracy.score(trace, result, b.accuracy_start)
+        b.check(figures["scanners_blocked"] >= accuracy.TARGET_SCANNERS_BLOCKED,
+                f"scanners blocked {figures['scanners_blocked']:.4f}")
+        b.check(figures["benign_blocked"] <= accuracy.TARGET_BENIGN_BLOCKED,
+                f"benign sources blocked {figures['benign_blocked']:.5f}")
     b.checks.append(check)
 
 
