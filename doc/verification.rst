@@ -709,7 +709,9 @@ Accuracy trace
 --------------
 
 The accuracy trace is defined here before anything is measured on it and is
-built by ``dv/model/accuracy.py`` from a seed. The seeds are 1, 2, 3, 4 and 5.
+built by ``dv/model/accuracy.py`` from a seed. The trace runs on seeds 1, 2,
+3, 4 and 5, and its stress variant (below) on seeds 1, 2, 3, 4, 5, 11, 12 and
+26.
 
 * 14,000 distinct IPv4 sources drawn at random. The first 50 in a shuffled
   order are scanners.
@@ -733,7 +735,7 @@ with at most 32 (every benign source) should not. A source counts as blocked
 when it receives at least one verdict with the block action. Sketch writes
 are counted per item in the model (a slot written by a header, whether a bit
 set, an allocation, a freed slot or a reported flag) and divided by the number
-of benign headers for the benign part. The worst of the five seeds is the
+of benign headers for the benign part. The worst seed of each variant is the
 result. The targets are at least 99% of scanners blocked, at most 0.1% of
 benign sources blocked and at most 0.15 sketch writes per benign header.
 
@@ -749,8 +751,9 @@ Accuracy results
 ----------------
 
 ``make accuracy`` runs ``python3 dv/model/accuracy.py --stress`` on the model,
-the trace and then the stress variant for every seed. Occupancy is the share
-of the 16,384 sketch slots that are valid at the end.
+the trace on its five seeds and then the stress variant on its eight, and
+fails when a target is missed on any seed. Occupancy is the share of the
+16,384 sketch slots that are valid at the end.
 
 .. list-table::
    :header-rows: 1
@@ -765,73 +768,99 @@ of the 16,384 sketch slots that are valid at the end.
      - 1
      - 100%
      - 0
-     - 0.111
+     - 0.1099
      - 27.1%
    * - Accuracy
      - 2
      - 100%
      - 0
-     - 0.113
+     - 0.1127
      - 27.6%
    * - Accuracy
      - 3
      - 100%
      - 0
-     - 0.114
+     - 0.1141
      - 27.7%
    * - Accuracy
      - 4
      - 100%
      - 0
-     - 0.113
+     - 0.1127
      - 27.1%
    * - Accuracy
      - 5
      - 100%
      - 0
-     - 0.115
+     - 0.1145
      - 27.7%
    * - Stress
      - 1
      - 100%
      - 0
-     - 0.120
+     - 0.1185
      - 86.0%
    * - Stress
      - 2
      - 100%
      - 0
-     - 0.123
-     - 85.6%
+     - 0.1215
+     - 85.7%
    * - Stress
      - 3
      - 100%
      - 0
-     - 0.123
+     - 0.1221
      - 85.5%
    * - Stress
      - 4
      - 100%
      - 0
-     - 0.122
+     - 0.1204
      - 86.0%
    * - Stress
      - 5
      - 100%
      - 0
-     - 0.124
+     - 0.1236
      - 86.1%
+   * - Stress
+     - 11
+     - 100%
+     - 0
+     - 0.1201
+     - 85.1%
+   * - Stress
+     - 12
+     - 100%
+     - 0
+     - 0.1220
+     - 85.3%
+   * - Stress
+     - 26
+     - 98%
+     - 0
+     - 0.1218
+     - 85.1%
 
-Every target is met on every seed of both. The worst figures are 100% of
-the scanners blocked, no benign source blocked, and 0.115 sketch writes per
-benign header on the trace and 0.124 under stress. No extra source of the
-stress variant is blocked either. Counted over every benign header of the
-stress variant, the extra ones included, the writes are 0.20 per header,
-because an extra source sends to each destination once and repeats none.
+The trace meets every target on every seed. The stress variant meets the
+benign and sketch-write targets on every seed, and the scanner target on
+every seed but 26, where 49 of the 50 scanners are blocked, so
+``make accuracy`` fails. The missed scanner of seed 26 is never replaced.
+Only 9 of its 128 destinations pass admission and the first of them is its
+75th, so its slot counts only its last 54 destinations and ends with a
+ones-count of 45 against the threshold of 46. The worst figures are 98% of the scanners
+blocked (stress variant, seed 26), no benign source blocked, and 0.1145
+sketch writes per benign header on the trace and 0.1236 under stress. No
+extra source of the stress variant is blocked either. Counted over every
+benign header of the stress variant, the extra ones included, the writes are
+0.195 to 0.197 per header, because an extra source sends to each destination
+once and repeats none.
 
-The RTL ran the trace of seed 1 (``accuracy_1``) with every verdict equal to
-the model's, so its figures for that seed are the model's. The other seeds
-and the stress variant were run on the model only.
+The RTL ran the trace of seed 1 (``accuracy_1``) and the stress variant of
+seed 11 (``accuracy_stress_11``) with every verdict equal to the model's, so
+its figures for those two runs are the model's. The other seeds were run on
+the model only.
 
 Mutants
 -------

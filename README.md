@@ -334,10 +334,10 @@ above.
 | --- | --- | --- | --- |
 | Verdict latency | fixed, at most 14 cycles | 11 cycles for every header | `make test` (scenario checks and the `fixed_latency` assertion) |
 | Upstream stall | none over 200,000 headers with verdict ready high | none | `make test` (`latency_200k`) |
-| Scanners blocked | at least 99% | 100% on every seed, also in the stress variant | `make accuracy` |
-| Benign sources blocked | at most 0.1% | 0% on every seed, also in the stress variant | `make accuracy` |
-| Sketch writes per benign header | at most 0.15 | 0.111 to 0.115 (stress variant 0.120 to 0.124) | `make accuracy` |
-| Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7% (stress variant 85.5% to 86.1%) | `make accuracy` |
+| Scanners blocked | at least 99% | missed: 100% on every seed of the trace and on stress seeds 1 to 5, 11 and 12, 98% (49 of 50) on stress seed 26 | `make accuracy` |
+| Benign sources blocked | at most 0.1% | 0% on every seed of both variants | `make accuracy` |
+| Sketch writes per benign header | at most 0.15 | 0.1099 to 0.1145 (stress variant 0.1185 to 0.1236) | `make accuracy` |
+| Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7% (stress variant 85.1% to 86.1%) | `make accuracy` |
 | Line and branch coverage | 90% | 100% of 305 line points and 312 branch points, all 43 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
@@ -429,7 +429,12 @@ and corner are in `doc/synthesis.rst`.
 - The accuracy trace, as the verification document defines it, leaves about
   27% of the sketch slots valid at its end, not the 85% the requirement
   describes, because admission leaves most benign sources untracked. The
-  stress variant of `make accuracy` reaches 86% and meets every target.
+  stress variant of `make accuracy` reaches 85.1% to 86.1%.
+- The stress variant of `make accuracy` misses the detection target on seed
+  26, where 49 of the 50 scanners are blocked, so `make accuracy` fails. The
+  missed scanner is never replaced, but its first destination that passes
+  admission is its 75th, and its slot ends with a ones-count of 45 against
+  the threshold of 46.
 - The gate-level runs are zero-delay and check no timing.
 - `make ci` misses its budget after two attempts at cutting its time. The
   last `.ci/run` on 8 cores took 13,812 s of processor time against 10,000 s
