@@ -431,10 +431,17 @@ and corner are in `doc/synthesis.rst`.
   describes, because admission leaves most benign sources untracked. The
   stress variant of `make accuracy` reaches 85.1% to 86.1%.
 - The stress variant of `make accuracy` misses the detection target on seed
-  26, where 49 of the 50 scanners are blocked, so `make accuracy` fails. The
-  missed scanner is never replaced, but its first destination that passes
-  admission is its 75th, and its slot ends with a ones-count of 45 against
-  the threshold of 46.
+  26, where 49 of the 50 scanners are blocked, so `make accuracy` fails. Of
+  stress seeds 31 to 60, run on the model outside the target, seed 58 misses
+  in the same way. Both missed scanners pass admission late. The one of seed
+  26 is never replaced, but its first admitted destination is its 75th, so
+  its slot ends with 45 ones against the threshold of 46. The one of seed 58
+  is first admitted at its 37th destination, replaced by a passing source
+  while it has 2 ones, within the replacement limit, and admitted again at
+  its 75th, ending with 44 ones. Admitting every miss into a set with a way
+  that is not held blocks the scanner of seed 26, but gives 0.22 sketch
+  writes per benign header on the trace (target 0.15) and fills the sketch
+  to 99.8% under stress, so the admission rule was kept.
 - The gate-level runs are zero-delay and check no timing.
 - `make ci` misses its budget after two attempts at cutting its time. The
   last `.ci/run` on 8 cores took 13,812 s of processor time against 10,000 s
