@@ -100,8 +100,10 @@ No other exception is set.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the full-size design. A
-run takes about 7 minutes, most of it in ``abc``.
+The figures below were measured by ``make synth`` on the full-size design at
+commit 12aca8d. They include the setup clock uncertainty of 50 ps, which moves
+every capture edge 50 ps earlier. The run took 5 minutes 16 seconds on an
+8-core machine shared with layout runs, 254 seconds of it in ``abc``.
 
 .. list-table::
    :header-rows: 1
@@ -111,16 +113,18 @@ run takes about 7 minutes, most of it in ``abc``.
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 135,254
+     - 134,508
    * - macros
      - 105 (72 ``fakeram7_2048x39``, 32 ``fakeram7_256x256``, 1
        ``fakeregfile_128x64``)
    * - area
-     - 348,334 µm²
+     - 348,256.7 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +1,032.7 ps
+     - +872.3 ps
+   * - worst slack between registers
+     - +1,315.7 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -132,20 +136,21 @@ Worst paths
 
    * - Slack
      - Path
-   * - +1,032.7 ps
-     - ``i_time_ns`` through the millisecond compare of ``shm_age`` into
-       ``ms_r``, the boundary, the epoch, and the bank and salt registers of
-       ``shm_cfg`` that change at a millisecond tick
-   * - +1,338.3 ps
-     - the S9 sketch write register through the S8 decision into the
-       blacklist record register
-   * - +1,391.4 ps
+   * - +872.3 ps
+     - ``i_time_ns[1]`` through the millisecond compare of ``shm_age`` into
+       ``u_age.u_time.ms_r[31]``
+   * - +1,315.7 ps
+     - the S9 sketch write register (``u_sketch.wr_r[181]``) through the S8
+       decision into the blacklist record register (``u_bl.rec_r[273]``)
+   * - +1,341.6 ps
      - the S8 loop, from the S9 sketch write register back to itself through
        the last-hop forwarding, the way choice and the count compare
 
-The first row is the worst path of the run. The other two are the worst
-paths between the named registers, queried with OpenSTA on the same
-netlist.
+The first row is the worst path of the run, and the second is the worst path
+between registers that the run reports. The third is the worst path between
+the named registers, queried with OpenSTA on the same netlist. The paths from
+``i_time_ns`` into the boundary, the epoch, and the bank and salt registers of
+``shm_cfg`` that change at a millisecond tick have +876.3 to +1,023.7 ps.
 
 An earlier run failed by 962 ps on 414 sketch macro pins. The live bit of the
 sketch table came out of its register file and selected, in the same cycle,
@@ -426,18 +431,26 @@ every 100 cycles and the window and scan logic run during the check. The
    * - Check
      - Result
    * - netlist at layout size
-     - 137,200 cells including 26 macros (18 ``fakeram7_2048x39``, 8
+     - 128,981 cells including 26 macros (18 ``fakeram7_2048x39``, 8
        ``fakeram7_256x256``)
    * - ``sw_interleave_layout`` on the netlist (Verilator)
-     - pass
+     - fails with the default build folder, passes with an absolute
+       ``BUILD``
    * - control outputs after reset from X (Icarus)
      - pass, known in all 2,600 cycles
 
-These results were measured by ``make gls`` on the released RTL. A run from
-a clean build folder took 24 minutes on an 8-core machine under other load:
-9 for synthesis, 12 to build the netlist testbench in Verilator, 40 seconds
-for the scenario and 2 minutes for the Icarus run. The run on the released
-RTL shared the machine with two layouts and CI and took 50 minutes.
+These results were measured by ``make gls`` at commit 12aca8d. With the
+default build folder the scenario fails before its first cycle, because
+``syn/gls.mk`` gives the runner a relative output folder and the runner
+starts the simulator inside the scenario's folder, so the testbench cannot
+open ``stim.txt`` or the expected files. ``make gls BUILD=<absolute path>``
+runs the scenario on the same netlist and testbench, and it passes.
+
+A run from a clean build folder took 15 minutes on an 8-core machine shared
+with layout runs at a load average of 15 to 23: 4.5 minutes for the netlist
+synthesis, 8.5 minutes to build the netlist testbench in Verilator (run with
+``-j 2`` in place of the ``-j 4`` of ``syn/gls.mk``), 32 seconds for the
+scenario and under 2 minutes for the Icarus run.
 
 Note that Icarus compiles the macro models with the ``SYNTHESIS`` define,
 which drops their assertions, because it cannot parse concurrent
