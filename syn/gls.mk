@@ -16,8 +16,8 @@ GLS_VERILATE := verilator --binary --timing --assert --x-initial unique --x-assi
 # both checks run even when the first one fails
 gls: $(GLS_OUT)/tb/Vtb_top
 	@status=0; \
-	python3 dv/run_tests.py --cases dv/tests/cases/gls --only $(GLS_CASE) --out $(GLS_OUT)/tests \
-	  --sim-layout $(GLS_OUT)/tb/Vtb_top --jobs 1 || status=1; \
+	python3 dv/run_tests.py --cases dv/tests/cases/gls --only $(GLS_CASE) --out $(abspath $(GLS_OUT))/tests \
+	  --sim-layout $(abspath $(GLS_OUT))/tb/Vtb_top --jobs 1 || status=1; \
 	dv/gls/run_reset.sh $(GLS_SYN)/shm_top.v $(GLS_OUT)/reset || status=1; \
 	exit $$status
 
