@@ -152,15 +152,13 @@ the named registers, queried with OpenSTA on the same netlist. The paths from
 ``i_time_ns`` into the boundary, the epoch, and the bank and salt registers of
 ``shm_cfg`` that change at a millisecond tick have +876.3 to +1,023.7 ps.
 
-An earlier run failed by 962 ps on 414 sketch macro pins. The live bit of the
-sketch table came out of its register file and selected, in the same cycle,
-the copy read and the copy written through the address multiplexers of 36
-macros per copy. The sketch read now takes three cycles: the live bit is
-looked up at S4, the copy select is registered per macro bank and copy, and
-the macros are read at S6 with every pin driven from flops. A second run then
-found one gate driving all 64 data pins of the live register file, which
-masking the write data removed. The two blacklist copies of the other-key
-lookup add 16 ``fakeram7_256x256`` macros.
+The sketch read takes three cycles. The live bit is looked up at S4, the copy
+select is registered per macro bank and copy, and the macros are read at S6
+with every pin driven from flops, because a live bit that selected the copy
+read and the copy written in its own cycle would pass the address
+multiplexers of 36 macros per copy. The write data of the live register file
+is masked, so that no gate drives all of its 64 data pins. The two blacklist
+copies of the other-key lookup add 16 ``fakeram7_256x256`` macros.
 
 Limits
 ------
