@@ -242,14 +242,16 @@ top, read from the files of ``rtl/shm_syn.f`` that exist, at the full size
 unless ``SYN_UNIT_DEFINES`` names a size define. ``SYN_UNIT_MACROS`` lists
 the macros that the unit must instantiate. Results go to
 ``build/syn_unit/<module>``, and the target fails on the same conditions as
-``make synth``.
+``make synth``. The figures of this section were measured at commit 1d15ff6,
+whose proxy sources are those of the whole-block synthesis at commit
+4285d9b, and include the 50 ps setup uncertainty of ``syn/shm.sdc``.
 
 The SipHash engine and the classification unit were synthesized in this way
-at 3,000 ps. On a shared machine a run of the engine took about 9 minutes
-and one of the classification unit about 3. Every adder of the rounds is the
-synthesizer's own, mapped onto the Kogge-Stone carry network of the flow,
-and the round stage meets the clock with it, so no parallel-prefix adder has
-been written out.
+at 3,000 ps. On a shared machine with a load average of about 15, a run of
+the engine took 2.5 minutes and one of the classification unit 1.5. Every
+adder of the rounds is the synthesizer's own, mapped onto the Kogge-Stone
+carry network of the flow, and the round stage meets the clock with it, so
+no parallel-prefix adder has been written out.
 
 .. list-table::
    :header-rows: 1
@@ -267,33 +269,33 @@ been written out.
      - 10,004.3 µm²
      - 2,756.3 µm²
    * - worst slack
-     - +191.1 ps
-     - +1,300.6 ps
+     - +141.1 ps
+     - +1,250.6 ps
    * - worst slack between registers
-     - +555.4 ps
-     - +1,819.5 ps
+     - +505.4 ps
+     - +1,769.5 ps
 
-Neither unit has a failing endpoint. An earlier run of the engine, on RTL
-that differed only in the layout of its generate blocks, gave 68,663 cells,
-+119.8 ps and +566.4 ps, so the figures move by about 70 ps and 1% of cells
-from run to run.
+Neither unit has a failing endpoint. A change of the engine's RTL that only
+rearranged its generate blocks has moved its cell count by about 1% and its
+slacks by about 70 ps, so differences of that size between runs are noise.
 
 .. list-table::
    :header-rows: 1
 
    * - Slack
      - Path
-   * - +191.1 ps
+   * - +141.1 ps
      - ``i_key`` through the initial state and round 1 into the round 1
-       register, within the 2,400 ps that the input delay leaves
-   * - +555.4 ps
+       register, within the 2,350 ps that the input delay and the
+       uncertainty leave
+   * - +505.4 ps
      - the round 2 register through the absorb of word 1 and round 3 into
        the round 3 register, the worst round stage
-   * - +1,300.6 ps
+   * - +1,250.6 ps
      - ``i_services`` (a prefix length) through the mask, the prefix compare
        and the lowest-index pick into the S2 item info of
        ``shm_syn_class``
-   * - +1,819.5 ps
+   * - +1,769.5 ps
      - the row of the S2 item info through the choice of the ACK form into
        the slot bytes of the S3 MAC message of ``shm_syn_class``
 
@@ -313,7 +315,7 @@ another byte order, and synthesis keeps one copy of them.
 
 The flow table (``shm_syn_flow`` with ``shm_syn_flow_commit`` and
 ``shm_syn_decide``) was synthesized in the same way at 3,000 ps with
-``SYN_UNIT_MACROS=fakeram7_256x256``. The run took about 24 minutes on a
+``SYN_UNIT_MACROS=fakeram7_256x256``. The run took 6 minutes on the same
 shared machine. Each of the four sub-tables is two copies of four by two
 ``fakeram7_256x256``, so the unit holds 64 macros, and the live bits of the
 copies are flops.
@@ -324,39 +326,38 @@ copies are flops.
    * - Figure
      - ``shm_syn_flow``
    * - cells
-     - 132,445
+     - 132,639
    * - flops
      - 13,995
    * - macros
      - 64 ``fakeram7_256x256``
    * - area
-     - 191,966.6 µm², of which 15,846.0 µm² standard cells
+     - 191,997.7 µm², of which 15,877.2 µm² standard cells
    * - worst slack
-     - +776.3 ps (no failing endpoint)
+     - +816.7 ps (no failing endpoint)
    * - worst slack between registers
-     - +1,140.5 ps
+     - +1,185.6 ps
    * - worst slack of the commit stage
-     - +1,207.5 ps
+     - +1,245.5 ps
 
 .. list-table::
    :header-rows: 1
 
    * - Slack
      - Path
-   * - +776.3 ps
-     - ``i_close_ms`` through the refresh limit and the compare of one way
-       into its S20 refresh figure, within the 2,400 ps that the input
-       delay leaves
-   * - +1,140.5 ps
+   * - +816.7 ps
+     - ``i_idle_ms`` through the add of the idle expiry sum into
+       ``s20_expiry_idle_r``, within the 2,350 ps that the input delay and
+       the uncertainty leave
+   * - +1,185.6 ps
      - the S21 write set through the S19 forward select, the expiry
        difference and the refresh compare into an S20 refresh figure
-   * - +1,207.5 ps
-     - the S21 write flag through the forward select of the figures, the
-       available-way counts, the insert choice and the released entry into
-       the S21 record register (the path into the row written at S21 has
-       +1,374.5 ps)
+   * - +1,245.5 ps
+     - a phase bit of the S21 row register through the forward select and
+       the commit logic into the fingerprint of a record in the S21 record
+       register (the path into the row written at S21 has +1,343.4 ps)
 
-The commit stage takes 1,784.0 ps, against the 2,300 ps that the plan
+The commit stage takes 1,696.0 ps, against the 2,300 ps that the plan
 allows. Its logic alone is about 24,500 cells and 2,320 µm²
 (``UNIT=shm_syn_flow_commit``). That run stops at timing because the module
 has no clock, so its figures are the synthesis statistics only. The
@@ -365,10 +366,10 @@ register to the S21 registers of the ``shm_syn_flow`` netlist.
 
 The maintenance unit ``shm_syn_age`` was synthesized in the same way at
 3,000 ps with no macros. It has 3,226 cells, 340 of them flops, and 417.4
-µm². The worst slack is +857.7 ps, from ``i_evt_count`` through the event
+µm². The worst slack is +807.7 ps, from ``i_evt_count`` through the event
 room rule and the choice of the item into ``o_ctx``, within the budgets of
 both ports. In the block that path ends at the S1 registers of the top.
-The worst slack between registers is +1,825.9 ps, in the grace timer.
+The worst slack between registers is +1,775.9 ps, in the grace timer.
 
 Gate-level run
 --------------
@@ -2211,11 +2212,10 @@ The first three rows come from the summary of the run, whose ten worst
 endpoints all start at ``i_time_ns``. The other rows were queried with OpenSTA on the same netlist, as the worst path to the
 data pins of the registers of one unit, or of the S21 registers of
 ``shm_syn_flow`` for the commit stage. The flow table has less slack in the
-flattened block than in its own synthesis (+605.7 ps against +1,140.5 ps
-between registers, and +963.7 ps against +1,207.5 ps in the commit stage),
-and the SipHash engine has more (+595.0 ps against +555.4 ps). The figures
-of the units alone were measured without the 50 ps setup uncertainty. The
-cause of the differences was not examined.
+flattened block than in its own synthesis (+605.7 ps against +1,185.6 ps
+between registers, and +963.7 ps against +1,245.5 ps in the commit stage),
+and the SipHash engine has more (+595.0 ps against +505.4 ps). The cause of
+the differences was not examined.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~

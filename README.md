@@ -213,7 +213,7 @@ Features of the proxy:
 | Flood trace, seeds 1 to 3 | every legitimate connection opens and carries its data, no spoofed SYN or failing ACK writes the table, at most one random ACK admitted | met on every seed: 1,000 of 1,000 connections complete at both endpoint models, 8 of 8 established flows learned once, 0 inserts by flood headers, 0 random ACKs admitted (about 151,600 spoofed SYNs and 30,900 random ACKs per seed) | `make syn-targets` |
 | Capacity trace, seeds 1 to 3 | at most 0.1% of valid handshakes refused at 70% occupancy | 0.0060%, 0.0030% and 0% (2, 1 and 0 of 33,119) | `make syn-targets` |
 | Low power | unprotected headers make no hash and no table access, a SYN and a failing ACK write nothing, a tracked flow writes only on a change or a refresh, only scan and init ops touch the RAMs when idle | held in every scenario (assertions of `shm_syn_flow` and `tb_syn_power`) | `make syn-test`, `make syn-coverage` |
-| Timing at 333 MHz, slow corner, units alone before placement | no negative slack | `shm_syn_sip` +191.1 ps (round stage +555.4 ps), `shm_syn_class` +1,300.6 ps, `shm_syn_flow` +776.3 ps (commit stage +1,207.5 ps), `shm_syn_age` +857.7 ps | `make syn-unit-synth UNIT=<unit>` |
+| Timing at 333 MHz, slow corner, units alone before placement | no negative slack | `shm_syn_sip` +141.1 ps with the round stage at +505.4 ps (69,559 cells, 10,004.3 µm²), `shm_syn_class` +1,250.6 ps (22,580 cells, 2,756.3 µm²), `shm_syn_flow` +816.7 ps with the commit stage at +1,245.5 ps (132,639 cells with 64 macros, 191,997.7 µm²) and `shm_syn_age` +807.7 ps (3,226 cells, 417.4 µm²), at commit 1d15ff6 with the 50 ps setup uncertainty of `syn/shm.sdc` | `make syn-unit-synth UNIT=<unit>` |
 | Line and branch coverage | 90% (the proxy's stage checks 100%) | 100% of 351 line points and 380 branch points, 59 excluded with reasons, all 123 cover points hit | `make syn-coverage` |
 | Proofs | all properties | ten groups pass at the formal size. Verdict order, atomic commit, phase entry and the cookie decision are proved unbounded by k-induction from reset (`syn_order`, `syn_commit`, `syn_phase`, `syn_cookie`). From an arbitrary table state: forwarded rows (11 cycles), forwarded figures and no match after expiry (9), no flow stored twice (12), records paired per way (10), expired ways cleared by a scan op (12), scan visits and pipeline delay (24), so the release bound holds by composition | `make syn-formal` |
 | Timing at 333 MHz, slow corner, whole block before placement | no negative slack | +112.5 ps (between registers +595.0 ps), 354,091 cells with 101 macros, 231,286.8 µm², at commit 4285d9b with the 50 ps setup uncertainty of `syn/shm.sdc` | `make syn-synth` |
