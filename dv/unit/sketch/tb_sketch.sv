@@ -8,7 +8,7 @@ module tb_sketch;
   localparam int PHASE_CYCLES = 2500;
   localparam int REPORT_LIMIT = 20;
   localparam int RAM_DISTANCE = HOPS + 1;
-  localparam sk_case_e HELD_CASES[15] = '{
+  localparam sk_case_e HELD_CASES[17] = '{
       CASE_HIT_REPORTED,
       CASE_HIT_REPORTED_OLD,
       CASE_ALLOC_FREE,
@@ -16,6 +16,8 @@ module tb_sketch;
       CASE_REFUSED_FREE,
       CASE_SPARED_REPORTED,
       CASE_BOTH_REPORTED,
+      CASE_LIMIT_REFUSED,
+      CASE_LIMIT_REPLACED,
       CASE_UNCOUNTED_REPORTED,
       CASE_RETRY_INSERTED,
       CASE_RETRY_RESTAMP,
@@ -912,6 +914,139 @@ module tb_sketch;
     end
   endfunction
 
+  // headers of one source on consecutive bits, the last one distance items ahead of the next item
+  function automatic void count_source(
+      ref spec_t list[$], input int set, input logic [FP_BITS-1:0] fp, input int first,
+      input int ones, input int distance, input int limit = BM_BITS, input bit can_insert = 1);
+    for (int i = 0; i < ones; i++) begin
+      list.push_back(header(set, fp, first + i, limit));
+      list[$].can_insert = can_insert;
+    end
+    pad(list, distance - 1);
+  endfunction
+
+  // an admitted miss replaces a held way only while it has at most SK_REPLACE_ONES ones, and the
+  // header that brings the way to its count is distance items ahead of the miss
+  task automatic directed_limit(int distance);
+    spec_t list[$];
+    int tags[$];
+    int at[7];
+    int reads;
+    string name;
+    string what;
+    localparam int LIMIT = SK_REPLACE_ONES;
+    localparam logic [FP_BITS-1:0] KEY_A = 32'h11aa_0001;
+    localparam logic [FP_BITS-1:0] KEY_B = 32'h22bb_0002;
+    localparam logic [FP_BITS-1:0] KEY_C = 32'h33cc_0003;
+    localparam logic [FP_BITS-1:0] KEY_D = 32'h44dd_0004;
+
+    name = $sformatf("limit at distance %0d", distance);
+    restart();
+
+    // weaker way 0 at the limit is replaced
+    count_source(list, 0, KEY_A, 0, LIMIT - 1, 1);
+    count_source(list, 0, KEY_B, 0, LIMIT + 2, 1);
+    count_source(list, 0, KEY_A, LIMIT - 1, 1, distance);
+    at[0] = list.size();
+    list.push_back(header(0, KEY_C, 8, BM_BITS));
+
+    // weaker way 1 one above the limit
+    count_source(list, 1, KEY_A, 0, LIMIT + 2, 1);
+    count_source(list, 1, KEY_B, 0, LIMIT + 1, distance);
+    at[1] = list.size();
+    list.push_back(header(1, KEY_C, 8, BM_BITS));
+
+    // clear way at the limit beside a reported way with more ones
+    count_source(list, 2, KEY_A, 0, LIMIT + 2, 1, LIMIT + 2, 0);
+    count_source(list, 2, KEY_B, 0, LIMIT, distance);
+    at[2] = list.size();
+    list.push_back(header(2, KEY_C, 8, BM_BITS));
+
+    // clear way above the limit beside a reported way with fewer ones
+    report_source(list, 3, KEY_A, 0);
+    count_source(list, 3, KEY_B, 0, LIMIT + 1, distance);
+    at[3] = list.size();
+    list.push_back(header(3, KEY_C, 8, BM_BITS));
+
+    list.push_back(software(OP_SK_READ, 0, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 0, KEY_B, '0));
+    list.push_back(software(OP_SK_READ, 0, KEY_C, '0));
+    list.push_back(software(OP_SK_READ, 1, KEY_B, '0));
+    list.push_back(software(OP_SK_READ, 1, KEY_C, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_C, '0));
+    list.push_back(software(OP_SK_READ, 3, KEY_B, '0));
+    list.push_back(software(OP_SK_READ, 3, KEY_C, '0));
+    run_list(list, tags);
+    reads = tags.size() - 9;
+    what  = {name, " weaker way at the limit"};
+    expect_outcome(tags[at[0]], SK_COUNTED, 0, 0, what);
+    expect_writes(tags[at[0]], tags[at[0]], 1, what);
+    expect_read(tags[reads], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    expect_read(tags[reads+1], RES_OK, 1, LIMIT + 2, 0, bits_from(0, LIMIT + 1), what);
+    expect_read(tags[reads+2], RES_OK, 0, 1, 0, bits_from(8, 8), what);
+    what = {name, " weaker way above the limit"};
+    expect_outcome(tags[at[1]], SK_UNTRACKED, 0, 0, what);
+    expect_writes(tags[at[1]], tags[at[1]], 0, what);
+    expect_read(tags[reads+3], RES_OK, 1, LIMIT + 1, 0, bits_from(0, LIMIT), what);
+    expect_read(tags[reads+4], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    what = {name, " beside reported at the limit"};
+    expect_outcome(tags[at[2]], SK_COUNTED, 0, 0, what);
+    expect_writes(tags[at[2]], tags[at[2]], 1, what);
+    expect_read(tags[reads+5], RES_OK, 0, LIMIT + 2, 1, bits_from(0, LIMIT + 1), what);
+    expect_read(tags[reads+6], RES_OK, 1, 1, 0, bits_from(8, 8), what);
+    what = {name, " beside reported above the limit"};
+    expect_outcome(tags[at[3]], SK_UNTRACKED, 0, 0, what);
+    expect_writes(tags[at[3]], tags[at[3]], 0, what);
+    expect_read(tags[reads+7], RES_OK, 1, LIMIT + 1, 0, bits_from(0, LIMIT), what);
+    expect_read(tags[reads+8], RES_NOT_FOUND, 0, 0, 0, '0, what);
+
+    // ties above and at the limit
+    restart();
+    list.delete();
+    count_source(list, 0, KEY_A, 0, LIMIT + 1, 1);
+    count_source(list, 0, KEY_B, 0, LIMIT + 1, distance);
+    at[4] = list.size();
+    list.push_back(header(0, KEY_C, 8, BM_BITS));
+    count_source(list, 1, KEY_A, 0, LIMIT, 1);
+    count_source(list, 1, KEY_B, 0, LIMIT, distance);
+    at[5] = list.size();
+    list.push_back(header(1, KEY_C, 8, BM_BITS));
+    list.push_back(software(OP_SK_READ, 0, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 0, KEY_B, '0));
+    list.push_back(software(OP_SK_READ, 0, KEY_C, '0));
+    list.push_back(software(OP_SK_READ, 1, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 1, KEY_C, '0));
+    run_list(list, tags);
+    what = {name, " tie above the limit"};
+    expect_outcome(tags[at[4]], SK_UNTRACKED, 0, 0, what);
+    expect_writes(tags[at[4]], tags[at[4]], 0, what);
+    expect_read(tags[at[5]+1], RES_OK, 0, LIMIT + 1, 0, bits_from(0, LIMIT), what);
+    expect_read(tags[at[5]+2], RES_OK, 1, LIMIT + 1, 0, bits_from(0, LIMIT), what);
+    expect_read(tags[at[5]+3], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    what = {name, " tie at the limit"};
+    expect_outcome(tags[at[5]], SK_COUNTED, 0, 0, what);
+    expect_writes(tags[at[5]], tags[at[5]], 1, what);
+    expect_read(tags[at[5]+4], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    expect_read(tags[at[5]+5], RES_OK, 0, 1, 0, bits_from(8, 8), what);
+
+    // a way of the previous window is taken whatever its count
+    list.delete();
+    report_source(list, 2, KEY_A, 0);
+    count_source(list, 2, KEY_B, 0, LIMIT + 2, distance);
+    at[6] = list.size();
+    list.push_back(header(2, KEY_D, 8, BM_BITS));
+    list[$].window_end = 1;
+    list.push_back(software(OP_SK_READ, 2, KEY_B, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_D, '0));
+    run_list(list, tags);
+    what = {name, " old way beside reported"};
+    expect_outcome(tags[at[6]], SK_COUNTED, 0, 0, what);
+    expect_writes(tags[at[6]], tags[at[6]], 1, what);
+    expect_read(tags[at[6]+1], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    expect_read(tags[at[6]+2], RES_OK, 1, 1, 0, bits_from(8, 8), what);
+  endtask
+
   // a reported slot is hit across windows by counted and uncounted headers, restamped once per
   // window and freed by a retry
   task automatic directed_reported(int distance);
@@ -1201,6 +1336,7 @@ module tb_sketch;
       directed_victim(distance);
       directed_software(distance);
       directed_retire(distance);
+      directed_limit(distance);
     end
     random_run();
 

@@ -14,6 +14,8 @@ package tb_sketch_pkg;
     CASE_REFUSED_FREE,
     CASE_SPARED_REPORTED,
     CASE_BOTH_REPORTED,
+    CASE_LIMIT_REFUSED,
+    CASE_LIMIT_REPLACED,
     CASE_UNCOUNTED_REPORTED,
     CASE_UNTRACKED,
     CASE_CROSS_INSERTED,
@@ -107,13 +109,16 @@ package tb_sketch_pkg;
       return ($countones(r[1].bitmap) < $countones(r[0].bitmap)) ? 1 : 0;
     endfunction
 
-    // a header also spares a reported way, and finds no way when both are held and reported
+    // a header also spares a reported way, and takes a held way only while it has at most
+    // SK_REPLACE_ONES ones, else it takes none
     local function int header_victim(sk_row_t r, bit held[SK_WAYS]);
-      if (held[0] && held[1]) begin
-        if (r[0].reported && r[1].reported) return -1;
-        if (r[0].reported != r[1].reported) return r[0].reported ? 1 : 0;
-      end
-      return victim(r, held);
+      int way;
+      if (!held[0] || !held[1]) return victim(r, held);
+      if (r[0].reported && r[1].reported) return -1;
+      if (r[0].reported != r[1].reported) way = r[0].reported ? 1 : 0;
+      else way = victim(r, held);
+      if ($countones(r[way].bitmap) > SK_REPLACE_ONES) return -1;
+      return way;
     endfunction
 
     /* verilator lint_off UNUSEDSIGNAL */  // items and commands carry fields of other units
@@ -266,10 +271,13 @@ package tb_sketch_pkg;
               if ((way < 0) && item.hash.admit) begin
                 way = header_victim(r, held);
                 if (way < 0) begin
-                  e.cases.push_back(CASE_BOTH_REPORTED);
+                  e.cases.push_back(
+                      (r[0].reported && r[1].reported) ? CASE_BOTH_REPORTED : CASE_LIMIT_REFUSED);
                 end else begin
                   e.cases.push_back(held[way] ? CASE_ALLOC_REPLACE : CASE_ALLOC_FREE);
                   if (held[way] && r[1-way].reported) e.cases.push_back(CASE_SPARED_REPORTED);
+                  if (held[way] && ($countones(r[way].bitmap) == SK_REPLACE_ONES))
+                    e.cases.push_back(CASE_LIMIT_REPLACED);
                   r[way] = fresh_slot;
                 end
               end
