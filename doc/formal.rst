@@ -184,15 +184,20 @@ that is not overdue and younger than 128 windows. A header hits a held slot
 with its fingerprint. A reported hit blocks every header, counted or not,
 and frees the slot when the insert succeeds or otherwise restamps it when
 its stamp differs. An admitted miss takes the lowest way that is not held.
-When both ways are held it spares a reported way, takes the way with fewer
-ones (way 0 on a tie) when neither is reported, and is untracked when both
-are. Software sketch ops, sketch scans and initialization items are
-predicted as well. Overdue is computed from the sweep position and pass
-flags that the item carries, as in the specification. The blacklist outcome
-(listed, insert possible) and the threshold are taken from the RTL, because
-the expiry and commit groups check them. The ones-counts are also taken from
-the RTL, because ``f_sketch_counts`` checks them against the row and a
-popcount on both sides is slow to prove equal.
+When both ways are held it takes the way whose reported flag is clear, or
+the way with fewer ones (way 0 on a tie) when neither is reported, and only
+while that way has at most ``SK_REPLACE_ONES`` ones, the specification's
+limit of 4, which is the same at the formal size. It is untracked when both
+ways are reported or the way it would take has more ones. A software sketch
+insert that misses takes the lowest way that is not held, or else the way
+with fewer ones, reported or not and whatever its count. Software sketch
+ops, sketch scans and initialization items are predicted as well. Overdue is
+computed from the sweep position and pass flags that the item carries, as in
+the specification. The blacklist outcome (listed, insert possible) and the
+threshold are taken from the RTL, because the expiry and commit groups check
+them. The ones-counts are also taken from the RTL, because
+``f_sketch_counts`` checks them against the row and a popcount on both sides
+is slow to prove equal.
 
 The release bound follows from the scanner rules. Let the last scan op
 before the expiry be injected in cycle x, at most e - 1. Scan ops fall due
@@ -386,38 +391,35 @@ chosen so that every group sees every distance behind a full run:
      - warm
      - smtbmc (bitwuzla)
      - 16 cycles
-     - Pass, 246 s (run on its own)
+     - Pass, 160 s
    * - verdict
      - warm
      - abc bmc3
      - 28 cycles
-     - Pass, 355 s
+     - Pass, 340 s
    * - blkey
      - warm
      - smtbmc (bitwuzla)
      - 19 cycles
-     - Pass, 277 s (run on its own)
+     - Pass, 294 s
    * - expiry
      - warm
      - abc bmc3
      - 20 cycles
-     - Pass, 158 s (run on its own)
+     - Pass, 232 s
    * - release
      - reset
      - smtbmc (bitwuzla)
      - 42 cycles
-     - Pass, 595 s (run on its own)
+     - Pass, 256 s
    * - commit
      - reset
      - abc pdr
      - unbounded
-     - Proved, 54 s
+     - Proved, 49 s
 
-The run times are wall times of one ``make -j3 formal`` run on a shared host
-with a load average of about 15 on 8 cores, except where a group was run on
-its own. In that run the expiry group, then at 20 cycles and with
-``f_skip_listed``, reached its 1,200 s timeout at frame 17. It was run again
-on its own at 20 cycles without that assertion.
+The run times are wall times of one ``make -j2 formal`` run, 711 s in all,
+on a shared host with a load average of 13 to 19 on 8 cores.
 
 forward, blkey and release run smtbmc with bitwuzla, the engine that reached
 the same depth in the least processor time. Each engine was run alone with
@@ -442,13 +444,15 @@ Reachability
 ------------
 
 A bounded pass says nothing about cases that the assumptions rule out, so the
-forward harness has a ``REACH`` option that turns one case of the hit rule
-into an assertion that is expected to fail. Cases 0 to 4 are a header at S8
-that hits a reported slot with an older stamp while its insert is refused (a
-restamp), and cases 5 to 9 an admitted miss whose way 0 is held. Case k
-(and k + 5) also requires that the item k + 1 ahead wrote the same set, so the
-row reaches the header through that forwarding distance. These runs use the
-forward script with ``-D REACH=k`` added and are not part of ``make formal``.
+forward harness has a ``REACH`` option that turns one case of the sketch
+rules into an assertion that is expected to fail. Cases 0 to 4 are a header
+at S8 that hits a reported slot with an older stamp while its insert is
+refused (a restamp), cases 5 to 9 an admitted miss whose way 0 is held, and
+cases 10 to 14 an admitted miss left untracked by the limit on the ones of
+the way it would take. Case k, k + 5 and k + 10 also require that the item
+k + 1 ahead wrote the same set, so the row reaches the header through that
+forwarding distance. These runs use the forward script with
+``-D REACH=k`` added and are not part of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -469,6 +473,9 @@ forward script with ``-D REACH=k`` added and are not part of ``make formal``.
    * - 2, 3, 7, 8
      - 3, 4
      - Not run for lack of time.
+   * - 10 to 14
+     - 1 to 5
+     - Each reached at frame 10 plus its distance.
 
 
 The release group is shallow for what it checks. The earliest entry is

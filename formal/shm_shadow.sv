@@ -110,6 +110,7 @@ module shm_shadow
   logic                                   hit_way;
   logic [SK_WAYS-1:0]                     held_reported;
   logic                                   victim;
+  logic                                   victim_full;
   logic                                   sw_victim;
   logic                                   target;
   logic                                   sw_target;
@@ -150,6 +151,7 @@ module shm_shadow
       sw_victim = held_count[1] < held_count[0];
     end
     victim = (&held && (^held_reported)) ? held_reported[0] : sw_victim;
+    victim_full = held[victim] && (held_count[victim] > CNT_W'(SK_REPLACE_ONES));
     target = (|hit) ? hit_way : victim;
     sw_target = (|hit) ? hit_way : sw_victim;
   end
@@ -196,7 +198,7 @@ module shm_shadow
         end
       end else if (!i_s8.counted) begin
         o_sk_outcome = SK_SKIPPED;
-      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported))) begin
+      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported) && !victim_full)) begin
         o_sk_outcome = crossing ? SK_CROSSING : SK_COUNTED;
         o_sk_insert_req = crossing;
         if (crossing && i_s8_can_insert) begin
