@@ -97,6 +97,15 @@ the condition holds, summed over every run.
      - Admitted miss left untracked because both ways were held and
        reported
      - 873
+   * - ``c_sk_limit_refused``
+     - Admitted miss left untracked because both ways were held, at most
+       one was reported, and the way it would take had more than
+       ``SK_REPLACE_ONES`` ones
+     - Not measured
+   * - ``c_sk_limit_replaced``
+     - Admitted miss that replaced a held way with exactly
+       ``SK_REPLACE_ONES`` ones
+     - Not measured
    * - ``c_sk_uncounted_reported``
      - Header that is not counted blocked by a reported slot
      - 1,053
@@ -174,7 +183,9 @@ the condition holds, summed over every run.
      - Time bus step detected
      - 14
 
-Every cover point was hit.
+Every cover point with a count was hit. ``make coverage`` has not been run
+with ``c_sk_limit_refused`` and ``c_sk_limit_replaced``, so they have no
+count.
 
 Results
 ~~~~~~~

@@ -68,8 +68,23 @@ module shm_cover_sketch (
     input logic       i_held_victim,
     input logic       i_both_reported,
     input logic       i_uncounted_reported,
-    input logic       i_scan_retire
+    input logic       i_scan_retire,
+    input logic       i_admitted_miss,
+    input logic [1:0] i_held,
+    input logic [1:0] i_reported,
+    input shm_pkg::sk_counts_t i_counts
 );
+  import shm_pkg::*;
+
+  logic             limit_way;
+  logic [CNT_W-1:0] limit_count;
+  logic             limit_case;
+
+  // way that an admitted miss takes when both ways are held and at most one is reported
+  assign limit_way = (^i_reported) ? i_reported[0] : (i_counts[1] < i_counts[0]);
+  assign limit_count = i_counts[limit_way];
+  assign limit_case = i_admitted_miss && (&i_held) && !(&i_reported);
+
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
@@ -109,6 +124,12 @@ module shm_cover_sketch (
   cover property (i_uncounted_reported);
   c_sk_scan_retire_reported :
   cover property (i_scan_retire);
+
+  // replacement limit
+  c_sk_limit_refused :
+  cover property (limit_case && (limit_count > CNT_W'(SK_REPLACE_ONES)));
+  c_sk_limit_replaced :
+  cover property (limit_case && (limit_count == CNT_W'(SK_REPLACE_ONES)));
 endmodule
 
 module shm_cover_bl (
@@ -241,7 +262,11 @@ bind shm_sketch shm_cover_sketch u_cover (
     .i_held_victim       (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && (|(held & ~fresh))),
     .i_both_reported     (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && (&held_reported)),
     .i_uncounted_reported(hdr_active && !i_s8.counted && reported_hit),
-    .i_scan_retire       (scan_active && !s8_overdue_r && (|(expired & {row[1].reported, row[0].reported})))
+    .i_scan_retire       (scan_active && !s8_overdue_r && (|(expired & {row[1].reported, row[0].reported}))),
+    .i_admitted_miss     (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit),
+    .i_held              (held),
+    .i_reported          ({row[1].reported, row[0].reported}),
+    .i_counts            (counts)
 );
 
 bind shm_bl shm_cover_bl u_cover (
