@@ -766,7 +766,10 @@ the path. Paths from chip inputs and to chip outputs keep the defaults.
 
 Each budgeted port gets an allotted arrival. An input takes it as its
 maximum delay, and an output takes 2,950 ps less it, so two ports on one
-net add up to the period less the skew. The allotted arrivals are chosen so
+net add up to the period less the skew. Each of the two layouts also
+charges the setup uncertainty against its part, so a path between units is
+signed off with 100 ps of uncertainty where a path within one unit has 50
+ps. The budgets are derived without the uncertainty. The allotted arrivals are chosen so
 that every part fits between its ports with the largest common margin over
 its delay before placement. A part of delay d must have a window of
 (1 + m)(d + 200 ps) − 200 ps, where the 200 ps stands for the ports and
