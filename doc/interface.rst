@@ -173,7 +173,7 @@ in cycle t is valid in cycle t + 11, for every descriptor.
      - pass
      - The header missed the sketch, and the admission rule did not admit
        it, both ways of its set held reported slots, or the held way it
-       would take had more than 4 ones
+       would take had more than 4 ones and a credit above 0
    * - 2
      - not counted
      - pass

@@ -76,8 +76,8 @@ Tables
 ------
 
 The sketch has 8,192 sets of two ways. A way (slot) holds a valid bit, a
-reported flag, an 8-bit epoch stamp, a 32-bit fingerprint and a 128-bit
-bitmap. The blacklist has 1,024 sets of four ways, each holding a valid bit, a
+reported flag, a 2-bit credit, an 8-bit epoch stamp, a 32-bit fingerprint and
+a 128-bit bitmap. The blacklist has 1,024 sets of four ways, each holding a valid bit, a
 64-bit key and a 32-bit expiry in milliseconds. Row layouts are the packed
 structs ``sk_row_t`` and ``bl_row_t`` of ``shm_pkg``. Rows are read and
 written whole.
@@ -145,19 +145,20 @@ writes nothing, so a refused source is blocked on every protocol.
 * Hit, reported flag clear. The header's bit is set. The new ones-count is
   the old count plus one if the bit was clear. The header crosses when the
   new count is at least the threshold of its bank. A header whose bit was
-  already set and that does not cross writes nothing.
+  already set and that does not cross writes nothing. A header that writes
+  the slot, for a new bit or for a refused crossing, also sets its credit to
+  3.
 * Miss, admitted. The header takes the lowest way that is not held. When both
   ways are held it takes the way whose reported flag is clear, or the way
-  with the lower ones-count (way 0 on a tie) when both flags are clear, and
-  only when that way has a ones-count of at most 4. It writes a slot with
-  its stamp, fingerprint and a bitmap holding only its bit, with the
-  reported flag clear. The new count is 1 and the header crosses if the
-  threshold is 1. When both ways are held and reported, or the held way it
-  would take has more than 4 ones, the header writes nothing and is
-  untracked. Two refused sources in one set therefore do not evict each
-  other, and a source that has counted five destinations keeps its slot for
-  the window, so sources passing through a full set cannot reset a scanner
-  that is still below the threshold.
+  with the lower ones-count (way 0 on a tie) when both flags are clear. A
+  held way is replaced only when it has a ones-count of at most 4 or a credit
+  of 0. Otherwise the header writes the way back with its credit one lower
+  and nothing else changed, and is untracked. A header that replaces or
+  takes a way writes a slot with its stamp, fingerprint, a bitmap holding
+  only its bit, the reported flag clear and a credit of 3. The new count is
+  1 and the header crosses if the threshold is 1. When both ways are held
+  and reported the header writes nothing and is untracked, so two refused
+  sources in one set do not evict each other.
 * Miss, not admitted. The header writes nothing and is untracked.
 
 The restamp of a reported slot, the freeing of a slot by a successful retry
@@ -165,6 +166,14 @@ and the write of a crossing are the only writes by a header whose bit is
 already set. Such a header can cross after a commit lowers the threshold or a
 software sketch insert writes the bitmap. There is at most one restamp per
 reported source and window.
+
+The credit keeps a source that is still counting towards the threshold in
+its way. Such a source sets a new bit between the admitted misses of other
+sources in its set and so keeps its credit at 3, while a source that has
+stopped sending loses its way to the fourth admitted miss after its last new
+bit. A way with at most 4 ones is replaced by any admitted miss, so the
+sources that pass through a full set take turns there. The credit changes
+nothing else in the slot, and a hit never reads it.
 
 Admission delays the start of counting, so software converts a threshold of
 D distinct destinations into a ones-count threshold for 128-bit bitmaps as
@@ -454,10 +463,10 @@ salts of their own acceptance.
        not. Result done or not found.
    * - Sketch insert
      - A hit overwrites the bitmap with ``OP_BITMAP``, writes the item's
-       stamp and clears the reported flag. A miss takes the lowest way that
+       stamp, clears the reported flag and sets the credit to 3. A miss takes the lowest way that
        is not held, or else the way with the lower ones-count (way 0 on a
-       tie), without the admission rule or the limit of 4 ones, and writes
-       a slot with the item's stamp. Result done.
+       tie), without the admission rule or the credit, and writes a slot
+       with the item's stamp and a credit of 3. Result done.
    * - Sketch delete
      - A hit is cleared. Result done or not found.
    * - Sketch read
