@@ -42,6 +42,8 @@ package shm_pkg;
   localparam int SALT_W = 64;
   localparam int ADMIT_BITS = 3;
   localparam int SK_REPLACE_ONES = 4;
+  localparam int SK_CREDIT_W = 2;
+  localparam int SK_CREDIT_MAX = 2 ** SK_CREDIT_W - 1;
 
   // pipeline
   localparam int PIPE_LAST = 11;
@@ -154,11 +156,12 @@ package shm_pkg;
 
   // table rows
   typedef struct packed {
-    logic                  valid;
-    logic                  reported;
-    logic [STAMP_BITS-1:0] stamp;
-    logic [FP_BITS-1:0]    fp;
-    logic [BM_BITS-1:0]    bitmap;
+    logic                   valid;
+    logic                   reported;
+    logic [SK_CREDIT_W-1:0] credit;
+    logic [STAMP_BITS-1:0]  stamp;
+    logic [FP_BITS-1:0]     fp;
+    logic [BM_BITS-1:0]     bitmap;
   } sk_slot_t;
 
   typedef sk_slot_t [SK_WAYS-1:0] sk_row_t;
@@ -232,6 +235,7 @@ package shm_pkg;
     logic [15:0]           set;
     logic [CNT_W-1:0]      count;
     logic                  reported;
+    logic [SK_CREDIT_W-1:0] credit;
     logic [STAMP_BITS-1:0] stamp;
     logic [BM_BITS-1:0]    bitmap;
   } sw_resp_t;

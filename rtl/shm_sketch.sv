@@ -128,6 +128,7 @@ module shm_sketch
   logic        [ BM_BITS-1:0] hdr_bitmap;
   logic        [ SK_WAYS-1:0] way_replaceable;
   logic                       tracked;
+  logic                       spare;
   logic                       reported_hit;
   logic                       crossing;
   sk_slot_t                   hdr_slot;
@@ -270,21 +271,26 @@ module shm_sketch
   assign hdr_count = hit_any ? slot_count + CNT_W'(!bit_seen) : CNT_W'(1);
   assign hdr_bitmap = hit_any ? (slot.bitmap | s8_bit_mask_r) : s8_bit_mask_r;
 
-  // A header replaces a held way only while that way has few ones, so sources passing through a
-  // full set do not keep resetting a scanner that is still counting up to the threshold.
+  // A held way with more than a few ones is replaced only once admitted misses have spent its
+  // credit, so passing sources do not reset a source that is still counting, and a source that
+  // has stopped sending does not keep its way for the rest of the window.
   always_comb begin
     for (int w = 0; w < SK_WAYS; w++) begin
-      way_replaceable[w] = !held[w] || (counts[w] <= CNT_W'(SK_REPLACE_ONES));
+      way_replaceable[w] = !held[w] || (counts[w] <= CNT_W'(SK_REPLACE_ONES)) ||
+          (row[w].credit == '0);
     end
   end
 
   assign tracked = hit_any || (i_s8.hash.admit && !(&held_reported) && way_replaceable[way]);
+  assign spare = i_s8.counted && !hit_any && i_s8.hash.admit && !(&held_reported) &&
+      !way_replaceable[way];
   assign reported_hit = hit_any && slot.reported;
   assign crossing = tracked && !reported_hit && (hdr_count >= i_s8_threshold);
 
   always_comb begin
     hdr_slot.valid = 1'b1;
     hdr_slot.reported = crossing && !i_s8_can_insert;
+    hdr_slot.credit = SK_CREDIT_W'(SK_CREDIT_MAX);
     hdr_slot.stamp = i_s8.ctx.epoch;
     hdr_slot.fp = i_s8.hash.fp;
     hdr_slot.bitmap = hdr_bitmap;
@@ -294,6 +300,7 @@ module shm_sketch
   always_comb begin
     sw_slot.valid = 1'b1;
     sw_slot.reported = 1'b0;
+    sw_slot.credit = SK_CREDIT_W'(SK_CREDIT_MAX);
     sw_slot.stamp = i_s8.ctx.epoch;
     sw_slot.fp = i_s8.hash.fp;
     sw_slot.bitmap = i_sw_cmd.bitmap;
@@ -332,6 +339,10 @@ module shm_sketch
         outcome = SK_SKIPPED;
       end else if (!tracked) begin
         outcome = SK_UNTRACKED;
+        if (spare) begin
+          wr_en_nxt = 1'b1;
+          wr_nxt.row[way].credit = slot.credit - 1'b1;
+        end
       end else if (crossing) begin
         outcome = SK_CROSSING;
         insert_req = 1'b1;
@@ -483,6 +494,13 @@ module shm_sketch
 
   a_read_s7 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s7_read |-> $past(access));
+
+  // a spared way loses one credit and nothing else
+  a_spare_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_active && spare |-> wr_en_nxt && (wr_nxt.row[way].credit == slot.credit - 1'b1) &&
+        (wr_nxt.row[way].bitmap == slot.bitmap) && (wr_nxt.row[way].fp == slot.fp) &&
+        (wr_nxt.row[way].stamp == slot.stamp) && (slot.credit != '0));
 
   a_sw_done_sketch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s9_sw_done |-> $past(s8_sw));
