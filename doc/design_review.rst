@@ -272,6 +272,64 @@ specification carries every fix.
      - The examples were recomputed under the new rule.
      - The model's hash self-check
 
+Replacement rule
+----------------
+
+The stress variant of the accuracy trace missed the detection target on
+seeds 11 and 12, because every admitted miss into a full set replaced the
+way with fewer ones, whatever it held. A first change replaced a held way
+only while it had at most 4 ones. It was reviewed by a reviewer who had no
+part in it, who read the requirements, the plan and the specification and
+replayed the model on variants of the trace. Rows RR-01 and RR-02 come from
+that review, and the credit of the Sketch section is the fix of RR-01. A
+second reviewer worked cases through the credit rule (rows from RR-03 on,
+where there are any).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR-00
+     - A set holds a benign source with 15 ones and a scanner with 7. The
+       admitted misses of passing sources replace the scanner, which
+       restarts from one bit each time and ends below the threshold. Stress
+       seeds 11 and 12 block 49 of 50 scanners.
+     - serious
+     - A held way with more than 4 ones is replaced only when its credit is
+       spent (RR-01).
+     - ``make accuracy`` (stress seeds 11 and 12), ``weaker_way_scanner``,
+       ``accuracy_stress_11``
+   * - RR-01
+     - With the limit of 4 ones alone, two sources that count five
+       destinations early in a window and then stop hold their set for the
+       rest of it. A scanner of that set that starts later is never
+       tracked. With every scanner header in the last 20% of the trace, 38
+       of 40 stress seeds miss, and five traces in one window miss up to 17
+       scanners in a segment.
+     - serious
+     - Each slot carries a 2-bit credit, set to 3 by every new bit of its
+       holder. An admitted miss that finds the way above 4 ones with credit
+       left spends one credit and passes. The fourth such miss after the
+       holder's last new bit replaces the way.
+     - ``make accuracy`` (late variant), ``late_scanner_locked_set``
+   * - RR-02
+     - A scanner whose first 74 destinations are all refused by admission
+       counts only its last 54 and reaches 45 ones against the threshold
+       of 46, whatever the replacement rule (stress seed 26). The tail of
+       the admission lead gives about 7e-5 misses per scanner, about 0.4%
+       of traces of 50 scanners.
+     - minor
+     - None. Admitting every miss into a set with a free way blocks that
+       scanner but gives 0.22 sketch writes per benign header on the trace,
+       against the target of 0.15. The README lists the miss among the
+       known issues.
+     - ``make accuracy`` (stress seed 26, missed)
+
 Volumetric meter
 ----------------
 
