@@ -10,11 +10,13 @@ from shm_params import (
 
 M32 = 0xFFFFFFFF
 
-# most ones of a held way that an admitted header miss replaces
+# most ones of a held way that an admitted header miss replaces whatever its credit
 REPLACE_ONES = 4
+# credit of a slot written by an allocation or a new bit
+CREDIT_MAX = 3
 
 # slot fields
-VALID, REPORTED, STAMP, FP, BITMAP = range(5)
+VALID, REPORTED, CREDIT, STAMP, FP, BITMAP = range(6)
 # blacklist entry fields
 KEY, EXPIRY = 1, 2
 
@@ -68,7 +70,7 @@ class Tables:
 
     def clear(self):
         prof = self.prof
-        self.sk = [[[0, 0, 0, 0, 0] for _ in range(prof.sk_ways)] for _ in range(prof.sk_sets)]
+        self.sk = [[[0, 0, 0, 0, 0, 0] for _ in range(prof.sk_ways)] for _ in range(prof.sk_sets)]
         self.bl = [[[0, 0, 0] for _ in range(prof.bl_ways)] for _ in range(prof.bl_sets)]
         self.occupancy = 0
         self.sketch_writes = 0
@@ -97,21 +99,21 @@ class Tables:
 
     @staticmethod
     def victim(row, held, header=False):
-        """Way that a miss takes. A header spares a reported way and takes a held way only while it
-        has at most REPLACE_ONES ones, else it takes none."""
+        """Way that a miss takes and whether it replaces it. A header spares a reported way and
+        replaces a held way only with at most REPLACE_ONES ones or no credit left."""
         for way in range(len(row)):
             if not held[way]:
-                return way
+                return way, True
         counts = [slot[BITMAP].bit_count() for slot in row]
         way = 0 if counts[0] <= counts[1] else 1
         if not header:
-            return way
+            return way, True
         clear = [way for way, slot in enumerate(row) if not slot[REPORTED]]
         if not clear:
-            return None
+            return None, False
         if len(clear) == 1:
             way = clear[0]
-        return way if counts[way] <= REPLACE_ONES else None
+        return way, counts[way] <= REPLACE_ONES or row[way][CREDIT] == 0
 
     # blacklist insert with the precedence of the specification
 
@@ -196,17 +198,23 @@ class Tables:
                 self.crossing(item, slot, bitmap, expiry, gen_now)
                 return
             if bitmap != slot[BITMAP]:
-                slot[BITMAP] = bitmap
+                slot[BITMAP], slot[CREDIT] = bitmap, CREDIT_MAX
                 self.sk_written(item)
             item.reason = RSN_COUNTED
             return
 
-        way = self.victim(row, held, header=True) if item.admit else None
+        way, replace = self.victim(row, held, header=True) if item.admit else (None, False)
         if way is None:
             item.reason = RSN_UNTRACKED
             return
+        if not replace:
+            row[way][CREDIT] -= 1
+            self.sk_written(item)
+            item.reason = RSN_UNTRACKED
+            return
         slot = row[way]
-        slot[VALID], slot[REPORTED], slot[STAMP], slot[FP], slot[BITMAP] = 1, 0, stamp, item.fp, 0
+        slot[VALID], slot[REPORTED], slot[CREDIT] = 1, 0, CREDIT_MAX
+        slot[STAMP], slot[FP], slot[BITMAP] = stamp, item.fp, 0
         if bit.bit_count() >= cfg.threshold:
             self.crossing(item, slot, bit, expiry, gen_now)
             return
@@ -221,8 +229,7 @@ class Tables:
             item.reason = RSN_CROSSING
         else:
             assert result != RES_EXISTS, "crossing header found its own live entry"
-            slot[BITMAP] = bitmap
-            slot[REPORTED] = 1
+            slot[BITMAP], slot[REPORTED], slot[CREDIT] = bitmap, 1, CREDIT_MAX
             item.reason = RSN_REFUSED
         item.block = True
         self.sk_written(item)
@@ -273,11 +280,12 @@ class Tables:
                 if hit is not None:
                     slot = row[hit]
                     slot[BITMAP], slot[REPORTED], slot[STAMP] = item.op_bitmap & mask, 0, item.epoch & 0xFF
+                    slot[CREDIT] = CREDIT_MAX
                     res["way"] = hit
                 else:
-                    way = self.victim(row, held)
+                    way, _ = self.victim(row, held)
                     slot = row[way]
-                    slot[VALID], slot[REPORTED], slot[STAMP] = 1, 0, item.epoch & 0xFF
+                    slot[VALID], slot[REPORTED], slot[CREDIT], slot[STAMP] = 1, 0, CREDIT_MAX, item.epoch & 0xFF
                     slot[FP], slot[BITMAP] = item.fp, item.op_bitmap & mask
                     res["way"] = way
                 self.sk_written(item)
@@ -319,7 +327,7 @@ class Tables:
         elif item.kind == "scan":
             self.scan(item)
         elif item.kind == "init":
-            self.sk[item.init_row] = [[0, 0, 0, 0, 0] for _ in range(self.prof.sk_ways)]
+            self.sk[item.init_row] = [[0, 0, 0, 0, 0, 0] for _ in range(self.prof.sk_ways)]
             if item.init_row < self.prof.bl_sets:
                 self.bl[item.init_row] = [[0, 0, 0] for _ in range(self.prof.bl_ways)]
 
