@@ -111,9 +111,9 @@ test: unit-results tb
 clean:
 	rm -rf $(BUILD)
 
-# accuracy figures of the admission rule on the accuracy trace, every seed
+# accuracy figures of the sketch on the accuracy trace and its variants, every seed
 accuracy:
-	python3 dv/model/accuracy.py --stress
+	python3 dv/model/accuracy.py --stress --late
 
 # one-line faults from the mutant table, each on a copy of the committed tree
 mutants:

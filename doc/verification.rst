@@ -756,7 +756,8 @@ Accuracy trace
 The accuracy trace is defined here before anything is measured on it and is
 built by ``dv/model/accuracy.py`` from a seed. The trace runs on seeds 1, 2,
 3, 4 and 5, and its stress variant (below) on seeds 1, 2, 3, 4, 5, 11, 12 and
-26.
+26. The late variant (below) runs on seeds 1, 2, 3, 4 and 5, of the trace and
+of its stress variant.
 
 * 14,000 distinct IPv4 sources drawn at random. The first 50 in a shuffled
   order are scanners.
@@ -791,6 +792,15 @@ with addresses apart from the trace's. Each sends to each of its destinations
 once, and their headers are placed at random positions in the trace with the
 trace's own order kept, about 394,000 headers in all. The figures are those
 of the trace's own sources and headers.
+
+The late variant (``--late``) keeps the trace or its stress variant, the
+scoring and the targets, and moves every scanner header into the last 20% of
+the headers. The 6,400 scanner headers take random positions there, drawn
+from a further random stream of the seed, and the scanner headers and the
+other headers each keep their own order. Most benign sources of a set have
+then sent their last header before a scanner of that set starts, so the
+variant shows whether a way held by a source that has stopped keeps a late
+scanner untracked.
 
 Accuracy results
 ----------------

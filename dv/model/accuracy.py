@@ -18,6 +18,8 @@ DISTINCT_THRESHOLD = 64
 BITMAP_BITS = 128
 SEEDS = (1, 2, 3, 4, 5)
 STRESS_SEEDS = (1, 2, 3, 4, 5, 11, 12, 26)
+LATE_SEEDS = (1, 2, 3, 4, 5)
+LATE_STRESS_SEEDS = (1, 2, 3, 4, 5)
 TIME_START_NS = 0x0000_1234_5678_0000
 
 TARGET_SCANNERS_BLOCKED = 0.99
@@ -30,6 +32,9 @@ ADMISSION_LEAD = 7
 
 # stress variant: extra benign sources, drawn like the trace's own, raise the sketch occupancy
 STRESS_SOURCES = 55_000
+
+# late variant: every scanner header lies in the last fifth of the trace
+LATE_SHARE = 0.2
 
 
 def ones_threshold(distinct=DISTINCT_THRESHOLD, bits=BITMAP_BITS):
@@ -115,6 +120,21 @@ def add_stress(trace, extra=STRESS_SOURCES):
     return trace
 
 
+def add_late(trace, share=LATE_SHARE):
+    """Scanner headers moved to random positions in the last share of the trace, each kind in its own order."""
+    rng = random.Random(2_000_003 * trace.seed + 1)
+    total = len(trace.headers)
+    scanner_headers = [header for header in trace.headers if trace.scanner[header[0]]]
+    others = iter(header for header in trace.headers if not trace.scanner[header[0]])
+    first = total - int(total * share)
+    if len(scanner_headers) > total - first:
+        raise ValueError("scanner headers exceed the late part of the trace")
+    moved = iter(scanner_headers)
+    slots = set(rng.sample(range(first, total), len(scanner_headers)))
+    trace.headers = [next(moved) if position in slots else next(others) for position in range(total)]
+    return trace
+
+
 def add_to_builder(builder, trace):
     from scenarios import mode_word
     from stimfile import make_desc
@@ -168,7 +188,7 @@ def score(trace, result, start=None, items=None):
     }
 
 
-def measure(seed, stress=False):
+def measure(seed, stress=False, late=False):
     from shm_cycle import CycleModel
     from shm_hash import Hasher
     from scenarios import Builder
@@ -177,6 +197,8 @@ def measure(seed, stress=False):
     trace = build_trace(seed)
     if stress:
         add_stress(trace)
+    if late:
+        add_late(trace)
     builder = Builder(f"accuracy_{seed}", "full", hasher, seed)
     add_to_builder(builder, trace)
     model = CycleModel(prof, hasher, keep_items=True)
@@ -197,27 +219,36 @@ def main():
     parser.add_argument("--stress", action="store_true",
                         help=f"also run the stress variant, {STRESS_SOURCES} extra benign sources, on its own seeds")
     parser.add_argument("--stress-only", action="store_true", help="run only the stress variant")
+    parser.add_argument("--late", action="store_true",
+                        help="also run the late variant of each chosen trace, scanners in the last fifth")
+    parser.add_argument("--late-only", action="store_true", help="run only the late variant of each chosen trace")
     args = parser.parse_args()
-    variants = [] if args.stress_only else [False]
+    kinds = [] if args.stress_only else [False]
     if args.stress or args.stress_only:
-        variants.append(True)
+        kinds.append(True)
+    variants = [] if args.late_only else [(stress, False) for stress in kinds]
+    if args.late or args.late_only:
+        variants += [(stress, True) for stress in kinds]
     print(f"threshold: {DISTINCT_THRESHOLD} distinct is a ones-count of {ones_threshold()}")
     # distinct_per_benign is the write count a header-per-new-bit sketch needs if it tracks every source
-    print("trace   seed  headers  scanners_blocked  benign_blocked  writes_per_benign_header"
+    print("trace        seed  headers  scanners_blocked  benign_blocked  writes_per_benign_header"
           "  distinct_per_benign_header  occupancy_at_end")
     ok = True
-    for stress in variants:
+    names = {(False, False): "trace", (True, False): "stress", (False, True): "late", (True, True): "late-stress"}
+    own_seeds = {(False, False): SEEDS, (True, False): STRESS_SEEDS,
+                 (False, True): LATE_SEEDS, (True, True): LATE_STRESS_SEEDS}
+    for stress, late in variants:
         rows = []
-        name = "stress" if stress else "trace"
-        seeds = args.seeds or (STRESS_SEEDS if stress else SEEDS)
+        name = names[(stress, late)]
+        seeds = args.seeds or own_seeds[(stress, late)]
         for seed in seeds:
-            figures = measure(seed, stress)
+            figures = measure(seed, stress, late)
             rows.append(figures)
-            print(f"{name:6s}  {seed:4d}  {figures['headers']:7d}  {figures['scanners_blocked']:16.4f}"
+            print(f"{name:11s}  {seed:4d}  {figures['headers']:7d}  {figures['scanners_blocked']:16.4f}"
                   f"  {figures['benign_blocked']:14.5f}  {figures['writes_per_benign']:24.4f}"
                   f"  {figures['distinct_per_benign']:26.4f}  {figures['occupancy']:16.3f}", flush=True)
             if stress:
-                print(f"        extra sources blocked {figures['extra_blocked']},"
+                print(f"             extra sources blocked {figures['extra_blocked']},"
                       f" writes per benign header with the extra sources {figures['writes_per_any_benign']:.4f}")
         worst = {
             "scanners_blocked": min(r["scanners_blocked"] for r in rows),
