@@ -693,40 +693,62 @@ so a source cannot have more admitted destinations of distinct bits.
    * - ``weaker_way_scanner``
      - full
      - A benign source with 15 ones holds way 0 of a sketch set and a scanner
-       with 7 ones holds way 1, at a threshold of 20. Admitted misses of two
-       other sources of that set are untracked, four of them at 7 ones and one
-       right behind each later header of the scanner, and a sketch read finds
-       the scanner's slot unchanged. The scanner crosses at its 20th distinct
-       bit with the drop action and one insert record. The third source then
-       takes the freed way, and the fourth replaces it at one bit.
+       with 7 ones holds way 1, at a threshold of 20. Three admitted misses of
+       two passing sources are untracked and spend the scanner's credit, and
+       a sketch read finds the scanner's slot unchanged. Every later header of
+       the scanner sets a new bit and is followed by one to three admitted
+       misses, so the scanner keeps its way and crosses at its 20th distinct
+       bit with the drop action and one insert record. Once the scanner holds
+       as many ones as the benign source, the misses spend the benign slot's
+       credit and the fourth replaces it. A passing source then takes the
+       way freed by the crossing.
    * - ``weaker_way_limit``, ``weaker_way_limit_formal``
      - full, formal
      - One case per window of 1 ms at a threshold of 12, with both ways held
        and clear at 8 and 4, 4 and 8, 5 and 4, 4 and 5, 8 and 5, 5 and 8, 4
-       and 4, and 5 and 5 ones. An admitted miss replaces the weaker way (way
-       0 on a tie) when it has 4 ones and is untracked when it has 5. Sketch
-       reads of the three sources find the replaced slot gone and every other
+       and 4, and 5 and 5 ones. Admitted misses of a third source go to the
+       weaker way (way 0 on a tie). At 4 ones the first miss replaces it.
+       Above 4 ones the first three misses are untracked, a sketch read then
+       finds the slot unchanged, and the fourth replaces it. In three more
+       cases the weaker holder sets a new bit after the third miss, so the
+       seventh miss replaces a way, which at 5 and 5 ones is way 1. In one
+       case the holder repeats a bit after the second miss, which restores
+       no credit, and the fourth replaces it. The generator checks in the
+       model that every miss that spends credit writes the sketch. Sketch
+       reads of the three sources find the replaced slot gone and the other
        slot unchanged.
    * - ``clear_way_limit``
      - full
-     - Four scanners are refused by a full blacklist set at a threshold of 3,
-       two in way 0 and two in way 1, each beside a clear slot of one bit.
-       After a commit to a threshold of 10 the clear slots grow to 4 or 5
-       ones, more than the reported slots hold. An admitted miss takes the
-       clear way at 4 ones and is untracked at 5, and the scanner's next
-       header gets reason 6. Sketch reads find the reported slots unchanged.
+     - Six scanners are refused by a full blacklist set at a threshold of 3,
+       three in way 0 and three in way 1, each beside a clear slot of one
+       bit. After a commit to a threshold of 10 the clear slots grow to 4, 5
+       or 6 ones, more than the reported slots hold. Admitted misses, each
+       followed by a header of the scanner (reason 6), take the clear way at
+       once at 4 ones and at the fourth miss at 5 ones. A clear holder that
+       sets a new bit after the third miss keeps its way until the seventh,
+       and one that repeats a bit after the second loses it at the fourth.
+       Sketch reads find the reported slots unchanged.
    * - ``weaker_way_forwarded``, ``weaker_way_forwarded_formal``
      - full, formal
      - One case per window of 1 ms, with headers one per clock in one set
        whose way 0 holds 7 ones. The header 1 to 7 items ahead of an admitted
        miss sets the fifth bit of way 1, and the miss is untracked. The
-       headers between repeat a bit of way 0 or set new ones, so a younger row
-       of the set is forwarded as well. In the opposite cases the miss takes
-       way 1: the header ahead repeats a bit and leaves 4 ones, takes 13 ones
-       to the threshold of 14 and frees the way (1, 2 and 5 items ahead), or a
-       software op in the free cycle right ahead deletes the slot or rewrites
-       it to 2 ones. A software insert that rewrites way 1 from 4 to 5 ones, 1
-       and 3 items ahead, leaves the miss untracked.
+       headers between repeat a bit of way 0 or set new ones, so a younger
+       row of the set is forwarded as well. In the opposite cases the miss
+       takes way 1: the header ahead repeats a bit and leaves 4 ones, takes
+       13 ones to the threshold of 14 and frees the way (1, 2 and 5 items
+       ahead), or a software op in the free cycle right ahead deletes the
+       slot or rewrites it to 2 ones. A software insert that rewrites way 1
+       from 4 to 5 ones, 1 and 3 items ahead, leaves the miss untracked. The
+       credit of a way 1 of 5 ones is forwarded in the same way. Four
+       admitted misses 1 to 7 cycles apart spend it and the fourth takes the
+       way, with the headers between repeating a bit of way 0, or with the
+       header right behind each miss setting a new bit of way 0, so that its
+       row carries the spent credit. After three misses back to back, a new
+       bit of way 1 (1 to 7 items ahead, with repeated or new bits of way 0
+       between) or a software insert of its unchanged bitmap (1 and 3 items
+       ahead) leaves the fourth miss untracked, and a repeated bit (1 and 4
+       items ahead) lets it take the way.
    * - ``sw_insert_weaker_way``
      - full
      - Four sets whose ways both hold more than 4 ones: 10 and 6, 6 and 10, 6
@@ -735,6 +757,14 @@ so a source cannot have more admitted destinations of distinct bits.
        source is untracked. A software sketch insert of its key with 11 bits
        then replaces the way with fewer ones, way 0 on the tie and the
        reported way in the last set, and the source's next header crosses.
+       Four more sets check the credit of 3 that an insert writes. A way
+       whose credit was spent and that an insert rewrites, and a new slot of
+       7 ones that replaces a way with one credit left, are spared by three
+       admitted misses of a fourth source and replaced by the fourth miss.
+       An insert that rewrites way 0 to the count of way 1 makes the misses
+       spend way 0, although way 1 has less credit left, and an insert that
+       makes way 1 the weaker draws them away from way 0, whose credit is
+       spent.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,

@@ -87,6 +87,7 @@ class Builder(ScenarioBuilder):
         self.done = self.prof.init_done_cycle
         self.checks = []
         self.watch = ()
+        self.keep_items = False
 
     # stimulus
 
@@ -174,7 +175,7 @@ class Builder(ScenarioBuilder):
     # model runs
 
     def model(self):
-        return CycleModel(self.prof, self.hasher, watch=self.watch)
+        return CycleModel(self.prof, self.hasher, keep_items=self.keep_items, watch=self.watch)
 
     def probe(self, until=None):
         return self.model().run(self.stim.sorted_lines(), end=until)
@@ -2621,14 +2622,6 @@ def bits_of(src, dsts):
     return out
 
 
-def slot_headers(plan, src, dsts, cycle):
-    """One counted header per clock from src to each of dsts. Returns the next cycle."""
-    for dst in dsts:
-        plan[cycle] = (src, dst, RSN_COUNTED, 0)
-        cycle += 1
-    return cycle
-
-
 def one_set(b, first, count):
     """first and count partners in its sketch set, with distinct keys and fingerprints."""
     group = [first]
@@ -2661,72 +2654,213 @@ def reported_group(b, count):
     return out, fillers
 
 
+BLOCKING = (RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED)
+
+
+class SetSlots:
+    """Expected ways of one sketch set within one window, item by item. A crossing lists its source,
+    except for the sources in refused, whose crossings are refused and leave the slot reported."""
+
+    def __init__(self, threshold, refused=()):
+        self.threshold = threshold
+        self.refused = {src.key() for src in refused}
+        self.listed = set()
+        self.ways = [None, None]
+
+    def way_of(self, src):
+        for way, slot in enumerate(self.ways):
+            if slot is not None and slot["src"].key() == src.key():
+                return way
+        return None
+
+    def count(self, way):
+        return self.ways[way]["bitmap"].bit_count() if self.ways[way] else 0
+
+    def lower(self):
+        return 0 if self.count(0) <= self.count(1) else 1
+
+    def victim(self):
+        if None in self.ways:
+            return self.ways.index(None)
+        clear = [way for way, slot in enumerate(self.ways) if not slot["reported"]]
+        if len(clear) < 2:
+            return clear[0] if clear else None
+        return self.lower()
+
+    def header(self, src, dst):
+        """Verdict reason of a header and whether it writes the set."""
+        if src.key() in self.listed:
+            return RSN_LISTED, False
+        bit = 1 << src.bit(dst)
+        way = self.way_of(src)
+        if way is not None:
+            slot = self.ways[way]
+            if slot["reported"]:
+                return RSN_REPORTED, False
+            if slot["bitmap"] & bit:
+                return RSN_COUNTED, False
+            slot["bitmap"] |= bit
+            slot["credit"] = 3
+            return self.counted(way)
+        way = self.victim() if src.admitted(dst) else None
+        if way is None:
+            return RSN_UNTRACKED, False
+        slot = self.ways[way]
+        if slot is not None and self.count(way) > 4 and slot["credit"]:
+            slot["credit"] -= 1
+            return RSN_UNTRACKED, True
+        self.ways[way] = {"src": src, "bitmap": bit, "credit": 3, "reported": False}
+        return self.counted(way)
+
+    def counted(self, way):
+        slot = self.ways[way]
+        if self.count(way) < self.threshold:
+            return RSN_COUNTED, True
+        if slot["src"].key() in self.refused:
+            slot["reported"] = True
+            return RSN_REFUSED, True
+        self.listed.add(slot["src"].key())
+        self.ways[way] = None
+        return RSN_CROSSING, True
+
+    def insert(self, src, bitmap):
+        """Software sketch insert. Returns the way it writes."""
+        way = self.way_of(src)
+        if way is None:
+            way = self.ways.index(None) if None in self.ways else self.lower()
+        self.ways[way] = {"src": src, "bitmap": bitmap, "credit": 3, "reported": False}
+        return way
+
+    def delete(self, src):
+        self.ways[self.way_of(src)] = None
+
+    def credit(self, src):
+        return self.ways[self.way_of(src)]["credit"]
+
+    def slot(self, src):
+        """What a sketch read of src finds, in the form of slot_found."""
+        way = self.way_of(src)
+        if way is None:
+            return None
+        return {"way": way, "count": self.count(way), "reported": int(self.ways[way]["reported"]),
+                "bitmap": self.ways[way]["bitmap"]}
+
+
+class SlotPlan:
+    """Headers in acceptance order, each with the verdict and the sketch write that SetSlots expects."""
+
+    def __init__(self, action):
+        self.action = action
+        self.plan = {}
+        self.writes = {}
+        self.last = -1
+
+    def send(self, slots, at, src, dst):
+        if at <= self.last:
+            raise ScenarioError(f"header in cycle {at} planned after cycle {self.last}")
+        self.last = at
+        reason, wrote = slots.header(src, dst)
+        self.plan[at] = (src, dst, reason, self.action if reason in BLOCKING else 0)
+        self.writes[at] = wrote
+        return reason
+
+    def of(self, src, first=0, last=None):
+        return [(at, entry[2]) for at, entry in sorted(self.plan.items())
+                if entry[0] is src and at >= first and (last is None or at < last)]
+
+    def stimulus(self, b):
+        for at, (src, dst, _, _) in sorted(self.plan.items()):
+            b.header(at, src.desc(dst))
+
+    def check(self, b, result):
+        check_plan(b, result, self.plan)
+        items = {item.cycle: item for item in result.items if item.kind == "hdr"}
+        for at, wrote in sorted(self.writes.items()):
+            b.check(items[at].sk_write == wrote,
+                    f"header in cycle {at}: sketch write {items[at].sk_write}, expected {wrote}")
+
+
+def read_slots(b, slots, sources, at):
+    """Sketch reads of sources from cycle at, each with the slot that slots expects now. Returns the
+    reads and the first cycle after them."""
+    reads = []
+    for src in sources:
+        reads.append((src, slot_read(b, src.key(), at), slots.slot(src)))
+        at = b.rnext + 4
+    return reads, at
+
+
+def check_slots(b, result, reads, label):
+    for src, cycles, expected in reads:
+        found = slot_found(result, cycles)
+        b.check(found == expected, f"{label}: sketch read of key {src.key():x} found {found}, expected {expected}")
+
+
+def passing_miss(slots, passers, turn):
+    """The next passing source in turn that holds no way of the set."""
+    for step in range(len(passers)):
+        src = passers[(turn + step) % len(passers)]
+        if slots.way_of(src) is None:
+            return src
+    raise ScenarioError("every passing source holds a way")
+
+
 def weaker_way_scanner(b, threshold=20, benign_ones=15, scanner_ones=7):
-    b.note("a benign source with 15 ones and a scanner with 7 hold one sketch set, admitted misses of two"
-           " other sources are untracked, and the scanner crosses")
+    b.note("a benign source with 15 ones and a scanner with 7 hold one sketch set, and the scanner sets a new"
+           " bit between the admitted misses of two passing sources, keeps its way and crosses")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, mode=mode_word(action=2))
-    benign, scanner, third, fourth = one_set(b, b.source(), 3)
-    benign_dsts = benign.distinct_dsts(benign_ones)
+    b.keep_items = True
+    benign, scanner, *passers = one_set(b, b.source(), 3)
     scanner_dsts = scanner.distinct_dsts(threshold)
-    third_dsts = [third.admitted_addr() for _ in range(threshold)]
-    fourth_dsts = [fourth.admitted_addr() for _ in range(threshold)]
-    misses = [(third, third_dsts), (fourth, fourth_dsts)]
+    slots = SetSlots(threshold)
+    hdrs = SlotPlan(2)
+    turns = []
 
-    # way 0 benign, way 1 scanner, then admitted misses at 7 ones
-    plan = {}
-    cycle = slot_headers(plan, benign, benign_dsts, b.done + 10)
-    cycle = slot_headers(plan, scanner, scanner_dsts[:scanner_ones], cycle)
-    for index in range(4):
-        src, dsts = misses[index % 2]
-        plan[cycle + index] = (src, dsts[index], RSN_UNTRACKED, 0)
-    early = {}
-    at = cycle + 20
-    for name, src in (("scanner", scanner), ("benign", benign), ("third", third)):
-        early[name] = slot_read(b, src.key(), at)
-        at = b.rnext + 4
+    def misses(cycle, count):
+        for _ in range(count):
+            src = passing_miss(slots, passers, len(turns))
+            turns.append(cycle)
+            hdrs.send(slots, cycle, src, src.admitted_addr())
+            cycle += 1
+        return cycle
 
-    # each scanner header up to the crossing has an admitted miss right behind it
+    # way 0 benign, way 1 scanner, and three admitted misses spend the scanner's credit
+    cycle = b.done + 10
+    for src, dsts in ((benign, benign.distinct_dsts(benign_ones)), (scanner, scanner_dsts[:scanner_ones])):
+        for dst in dsts:
+            hdrs.send(slots, cycle, src, dst)
+            cycle += 1
+    cycle = misses(cycle, 3)
+    b.check(slots.way_of(scanner) == 1 and slots.credit(scanner) == 0, "scanner credit not spent")
+    early, at = read_slots(b, slots, [scanner, benign] + passers, cycle + 20)
+
+    # every later scanner header sets a new bit and is followed by one to three admitted misses
     cycle = at + 20
+    crossing = None
     for index, dst in enumerate(scanner_dsts[scanner_ones:]):
-        if scanner_ones + index == threshold - 1:
+        if hdrs.send(slots, cycle, scanner, dst) == RSN_CROSSING:
             crossing = cycle
-            plan[cycle] = (scanner, dst, RSN_CROSSING, 2)
             break
-        plan[cycle] = (scanner, dst, RSN_COUNTED, 0)
-        src, dsts = misses[index % 2]
-        plan[cycle + 1] = (src, dsts[4 + index], RSN_UNTRACKED, 0)
-        cycle += 2
-    plan[crossing + 1] = (scanner, scanner_dsts[0], RSN_LISTED, 2)
-    plan[crossing + 2] = (scanner, b.random_addr(True), RSN_LISTED, 2)
+        cycle = misses(cycle + 1, 1 + index % 3)
+    b.check(crossing is not None, "scanner does not cross")
+    b.check(all(reason == RSN_COUNTED for _, reason in hdrs.of(scanner, last=crossing)), "scanner lost its way")
+    b.check(slots.way_of(benign) is None, "benign source kept its way after the scanner outgrew it")
 
-    # the freed way takes the third source, and the fourth replaces it at one bit
-    plan[crossing + 3] = (third, third_dsts[-1], RSN_COUNTED, 0)
-    plan[crossing + 4] = (fourth, fourth_dsts[-1], RSN_COUNTED, 0)
-    late = {}
-    at = crossing + 30
-    for name, src in (("benign", benign), ("third", third), ("fourth", fourth), ("scanner", scanner)):
-        late[name] = slot_read(b, src.key(), at)
-        at = b.rnext + 4
+    # listed after the crossing, and a passing source takes the freed way
+    hdrs.send(slots, crossing + 1, scanner, scanner_dsts[0])
+    hdrs.send(slots, crossing + 2, scanner, b.random_addr(True))
+    cycle = misses(crossing + 3, 1)
+    b.check(slots.ways[1] is not None, "freed way not taken")
+    late, at = read_slots(b, slots, [benign, scanner] + passers, cycle + 30)
     b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], at)
-    for at, (src, dst, _, _) in sorted(plan.items()):
-        b.header(at, src.desc(dst))
+    hdrs.stimulus(b)
 
     def check(result):
-        check_plan(b, result, plan)
-        found = slot_found(result, early["scanner"])
-        b.check(found and found["way"] == 1 and found["count"] == scanner_ones
-                and found["bitmap"] == bits_of(scanner, scanner_dsts[:scanner_ones]), "scanner slot changed")
-        for reads in (early["benign"], late["benign"]):
-            found = slot_found(result, reads)
-            b.check(found and found["way"] == 0 and found["bitmap"] == bits_of(benign, benign_dsts),
-                    "benign slot changed")
-        b.check(slot_found(result, early["third"]) is None, "third source tracked before the crossing")
-        b.check(slot_found(result, late["third"]) is None, "third source not replaced")
-        found = slot_found(result, late["fourth"])
-        b.check(found and found["way"] == 1 and found["count"] == 1, "fourth source not in way 1")
-        b.check(slot_found(result, late["scanner"]) is None, "scanner slot not freed")
+        hdrs.check(b, result)
+        check_slots(b, result, early, "before the crossing")
+        check_slots(b, result, late, "after the crossing")
         fields = [record_fields(value) for value in records(result)]
         b.check(len(fields) == 1, "records other than the scanner's insert")
         insert = fields[0]
@@ -2736,62 +2870,77 @@ def weaker_way_scanner(b, threshold=20, benign_ones=15, scanner_ones=7):
     b.checks.append(check)
 
 
-def weaker_way_limit(b, strong=8, threshold=12, cycles_per_ms=300):
-    b.note("an admitted miss into two held clear ways replaces the weaker way at 4 ones and not at 5, way 0"
-           " on a tie, one case per window")
+def weaker_way_limit(b, strong=8, threshold=12, cycles_per_ms=400):
+    b.note("admitted misses into two held clear ways, one case per window: the weaker way (way 0 on a tie) is"
+           " replaced at once at 4 ones, and above 4 ones by the fourth miss after its holder's last new bit")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, window_ms=1, mode=mode_word(action=2))
-    cases = [(strong, 4), (4, strong), (5, 4), (4, 5), (strong, 5), (5, strong), (4, 4), (5, 5)]
+    b.keep_items = True
+    # ones of way 0 and way 1, a header of the weaker holder among the misses, the misses and the way taken
+    cases = [
+        (strong, 4, None, 1, 1), (4, strong, None, 1, 0), (5, 4, None, 1, 1), (4, 5, None, 1, 0),
+        (strong, 5, None, 4, 1), (5, strong, None, 4, 0), (4, 4, None, 1, 0), (5, 5, None, 4, 0),
+        (strong, 5, "new", 7, 1), (5, strong, "new", 7, 0), (5, 5, "new", 7, 1), (strong, 5, "repeat", 4, 1),
+    ]
+    event_after = {"new": 3, "repeat": 2}
     ends = window_starts(b, len(cases), cycles_per_ms)
-    plan = {}
+    hdrs = SlotPlan(2)
     outcomes = []
-    for index, ones in enumerate(cases):
+    for index, (ones0, ones1, event, misses, taken) in enumerate(cases):
         group = one_set(b, b.source(), 2)
         holders, newcomer = group[:2], group[2]
+        slots = SetSlots(threshold)
         cycle = ends[index] + 2
         dsts = []
-        for src, count in zip(holders, ones):
-            dsts.append(src.distinct_dsts(count))
-            cycle = slot_headers(plan, src, dsts[-1], cycle)
-        weaker = 0 if ones[0] <= ones[1] else 1
-        taken = weaker if ones[weaker] <= 4 else None
-        plan[cycle + 2] = (newcomer, newcomer.admitted_addr(), RSN_UNTRACKED if taken is None else RSN_COUNTED, 0)
-        reads = [slot_read(b, holders[0].key(), cycle + 10)]
-        for src in (holders[1], newcomer):
-            reads.append(slot_read(b, src.key(), b.rnext + 4))
+        for src, count in zip(holders, (ones0, ones1)):
+            dsts.append(src.distinct_dsts(count + 1))
+            for dst in dsts[-1][:count]:
+                hdrs.send(slots, cycle, src, dst)
+                cycle += 1
+        weaker = slots.lower()
+
+        # misses two cycles apart, a read of the weaker way after three of them, the holder's header
+        reads = []
+        sent = 0
+        while slots.way_of(newcomer) is None:
+            b.check(sent < misses, f"case {index}: newcomer not tracked after {sent} misses")
+            if sent == event_after.get(event):
+                hdrs.send(slots, cycle, holders[weaker], dsts[weaker][-1 if event == "new" else 0])
+                cycle += 2
+            if sent == 3 and event is None:
+                mid, cycle = read_slots(b, slots, [holders[weaker]], cycle + 4)
+                reads += mid
+            hdrs.send(slots, cycle, newcomer, newcomer.admitted_addr())
+            cycle += 2
+            sent += 1
+        b.check(sent == misses and slots.way_of(newcomer) == taken, f"case {index}: newcomer took way"
+                f" {slots.way_of(newcomer)} at miss {sent}")
+        final, _ = read_slots(b, slots, holders + [newcomer], cycle + 8)
         b.check(b.rnext < ends[index + 1], f"case {index} runs past its window")
-        outcomes.append((index, holders, dsts, taken, reads))
-    for at, (src, dst, _, _) in sorted(plan.items()):
-        b.header(at, src.desc(dst))
+        outcomes.append(reads + final)
+    hdrs.stimulus(b)
 
     def check(result):
         b.check(all(end in result.trace["window_end"] for end in ends[:-1]), "window ends moved")
-        check_plan(b, result, plan)
-        for index, holders, dsts, taken, reads in outcomes:
-            for way, src in enumerate(holders):
-                found = slot_found(result, reads[way])
-                if way == taken:
-                    b.check(found is None, f"case {index}: way {way} not replaced")
-                else:
-                    b.check(found and found["way"] == way and found["count"] == len(dsts[way])
-                            and found["bitmap"] == bits_of(src, dsts[way]), f"case {index}: way {way} changed")
-            found = slot_found(result, reads[2])
-            if taken is None:
-                b.check(found is None, f"case {index}: untracked source holds a slot")
-            else:
-                b.check(found and found["way"] == taken and found["count"] == 1, f"case {index}: newcomer slot")
+        hdrs.check(b, result)
+        for index, reads in enumerate(outcomes):
+            check_slots(b, result, reads, f"case {index}")
         b.check(not records(result), "records")
     b.checks.append(check)
 
 
 def clear_way_limit(b, low=3, threshold=10):
-    b.note("a reported slot with 3 ones beside a clear way, and an admitted miss takes the clear way at 4 ones"
-           " and not at 5")
+    b.note("a reported slot with 3 ones beside a clear way of 4 to 6 ones, and an admitted miss takes the clear"
+           " way at once at 4 ones, and above 4 ones at the fourth miss after the clear holder's last new bit")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=low, mode=mode_word(action=3))
-    cases = [(0, 4), (0, 5), (1, 4), (1, 5)]
+    b.keep_items = True
+    # reported way, ones of the clear way, a header of the clear holder among the misses, and the misses
+    cases = [(0, 4, None, 1), (0, 5, None, 4), (1, 4, None, 1), (1, 5, None, 4), (0, 6, "new", 7),
+             (1, 6, "repeat", 4)]
+    event_after = {"new": 3, "repeat": 2}
     reporters, fillers = reported_group(b, len(cases))
     groups = [one_set(b, src, 2) for src in reporters]
     keys = {src.key() for group in groups for src in group} | {src.key() for src in fillers}
@@ -2800,67 +2949,57 @@ def clear_way_limit(b, low=3, threshold=10):
     b.read("BL_OCCUPANCY", filled)
 
     # at the low threshold each reporter is refused, with a one-bit clear slot beside it
-    plan = {}
+    hdrs = SlotPlan(3)
+    tracks = [SetSlots(low, refused=[reporter]) for reporter in reporters]
     cycle = filled + 10
-    dsts = []
-    for (reported_way, ones), (reporter, clear, _) in zip(cases, groups):
-        reporter_dsts = reporter.distinct_dsts(low)
-        clear_dsts = clear.distinct_dsts(ones)
-        dsts.append((reporter_dsts, clear_dsts))
-        if reported_way == 1:
-            cycle = slot_headers(plan, clear, clear_dsts[:1], cycle)
-        cycle = slot_headers(plan, reporter, reporter_dsts[:-1], cycle)
-        plan[cycle] = (reporter, reporter_dsts[-1], RSN_REFUSED, 3)
-        cycle += 1
-        if reported_way == 0:
-            cycle = slot_headers(plan, clear, clear_dsts[:1], cycle)
+    clear_dsts = []
+    for (reported_way, ones, _, _), (reporter, clear, _), slots in zip(cases, groups, tracks):
+        sends = [(reporter, dst) for dst in reporter.distinct_dsts(low)]
+        clear_dsts.append(clear.distinct_dsts(ones + 1))
+        sends.insert(len(sends) if reported_way == 0 else 0, (clear, clear_dsts[-1][0]))
+        for src, dst in sends:
+            hdrs.send(slots, cycle, src, dst)
+            cycle += 1
+        b.check(slots.slot(reporter)["reported"] and slots.way_of(reporter) == reported_way, "reporter not refused")
     commit = b.configure(at=cycle + 20, threshold=threshold)
     probe = b.probe(commit + 100)
     applied = [at for at in probe.trace["commit"] if at > commit]
     b.check(applied, "threshold commit not applied")
+    for slots in tracks:
+        slots.threshold = threshold
 
-    # the clear slot grows to 4 or 5 ones, then an admitted miss and a reported hit
+    # the clear slot grows, then admitted misses, each with a reported hit behind it
     cycle = applied[0] + 10
-    outcomes = []
-    for (reported_way, ones), (reporter, clear, newcomer), (reporter_dsts, clear_dsts) in zip(cases, groups, dsts):
-        cycle = slot_headers(plan, clear, clear_dsts[1:], cycle)
-        taken = ones <= 4
-        plan[cycle] = (newcomer, newcomer.admitted_addr(), RSN_COUNTED if taken else RSN_UNTRACKED, 0)
-        plan[cycle + 1] = (reporter, b.random_addr(True), RSN_REPORTED, 3)
-        cycle += 4
-        outcomes.append((reported_way, taken, reporter, reporter_dsts, clear, clear_dsts, newcomer))
-    at = cycle + 20
+    for index, (case, group, slots, dsts) in enumerate(zip(cases, groups, tracks, clear_dsts)):
+        reported_way, ones, event, misses = case
+        reporter, clear, newcomer = group
+        for dst in dsts[1:ones]:
+            hdrs.send(slots, cycle, clear, dst)
+            cycle += 1
+        sent = 0
+        while slots.way_of(newcomer) is None:
+            b.check(sent < misses, f"case {index}: newcomer not tracked after {sent} misses")
+            if sent == event_after.get(event):
+                hdrs.send(slots, cycle, clear, dsts[-1 if event == "new" else 0])
+                cycle += 2
+            hdrs.send(slots, cycle, newcomer, newcomer.admitted_addr())
+            hdrs.send(slots, cycle + 1, reporter, b.random_addr(True))
+            cycle += 3
+            sent += 1
+        b.check(sent == misses and slots.way_of(newcomer) == 1 - reported_way, f"case {index}: clear way")
     reads = []
-    for _, _, reporter, _, clear, _, newcomer in outcomes:
-        group_reads = []
-        for src in (reporter, clear, newcomer):
-            group_reads.append(slot_read(b, src.key(), at))
-            at = b.rnext + 4
+    at = cycle + 20
+    for group, slots in zip(groups, tracks):
+        group_reads, at = read_slots(b, slots, group, at)
         reads.append(group_reads)
     b.reads(["CNT_OVERFLOW", "CNT_INSERT", "CNT_MIRROR"], at)
-    for at, (src, dst, _, _) in sorted(plan.items()):
-        b.header(at, src.desc(dst))
+    hdrs.stimulus(b)
 
     def check(result):
         b.check(applied[0] in result.trace["commit"], "threshold commit moved")
-        check_plan(b, result, plan)
-        for index, (outcome, group_reads) in enumerate(zip(outcomes, reads)):
-            reported_way, taken, reporter, reporter_dsts, clear, clear_dsts, _ = outcome
-            found = slot_found(result, group_reads[0])
-            b.check(found and found["way"] == reported_way and found["reported"] and found["count"] == low
-                    and found["bitmap"] == bits_of(reporter, reporter_dsts), f"case {index}: reported slot changed")
-            found = slot_found(result, group_reads[1])
-            if taken:
-                b.check(found is None, f"case {index}: clear way not replaced")
-            else:
-                b.check(found and found["way"] == 1 - reported_way and found["count"] == len(clear_dsts)
-                        and not found["reported"], f"case {index}: clear slot changed")
-            found = slot_found(result, group_reads[2])
-            if taken:
-                b.check(found and found["way"] == 1 - reported_way and found["count"] == 1,
-                        f"case {index}: newcomer not in the clear way")
-            else:
-                b.check(found is None, f"case {index}: untracked source holds a slot")
+        hdrs.check(b, result)
+        for index, group_reads in enumerate(reads):
+            check_slots(b, result, group_reads, f"case {index}")
         overflows = [record_key(value) for value in records(result, REC_OVERFLOW)]
         b.check(overflows == [src.key() for src in reporters], "overflow records")
         b.check(len(records(result, REC_INSERT)) == 4 and not records(result, REC_RELEASE), "insert records")
@@ -2868,165 +3007,210 @@ def clear_way_limit(b, low=3, threshold=10):
 
 
 def weaker_way_forwarded(b, strong=7, threshold=14, cycles_per_ms=200):
-    b.note("headers one per clock in one set, where the item 1 to 7 ahead of an admitted miss takes the weaker"
-           " way from 4 to 5 ones, leaves it at 4, frees it by a crossing, or deletes or rewrites it by software")
+    b.note("headers one per clock in one set, where the ones-count and the credit of the weaker way reach an"
+           " admitted miss from the item 1 to 7 ahead, written by a header, an earlier miss or a software op")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, window_ms=1, mode=mode_word(action=2))
+    b.keep_items = True
     cases = [("count", 1, None), ("same", 1, None)]
     for distance in range(2, 8):
         cases += [("count", distance, "repeat"), ("count", distance, "write")]
     cases += [("same", 3, "write"), ("free", 1, None), ("free", 2, "write"), ("free", 5, "repeat"),
               ("delete", 1, None), ("lower", 1, None), ("raise", 1, None), ("raise", 3, "repeat")]
-    weak_ones = {"count": 4, "same": 4, "free": threshold - 1, "delete": 5, "lower": 5, "raise": 4}
+    cases += [("drain", 1, None)]
+    for distance in range(2, 8):
+        cases += [("drain", distance, "repeat"), ("drain", distance, "write")]
+    cases += [("new", 1, None)] + [("new", distance, "repeat") for distance in range(2, 8)]
+    cases += [("new", 2, "write"), ("new", 3, "write"), ("new", 5, "write"), ("stale", 1, None),
+              ("stale", 4, "repeat"), ("reinsert", 1, None), ("reinsert", 3, "repeat")]
+    weak_ones = {"count": 4, "same": 4, "free": threshold - 1, "delete": 5, "lower": 5, "raise": 4,
+                 "drain": 5, "new": 5, "stale": 5, "reinsert": 5}
+    replaced = ("same", "free", "delete", "lower", "drain", "stale")
     ends = window_starts(b, len(cases), cycles_per_ms)
-    plan = {}
+    hdrs = SlotPlan(2)
     outcomes = []
     gaps = []
     for index, (kind, distance, fill) in enumerate(cases):
         strong_src, weak, newcomer = one_set(b, b.source(), 2)
-        strong_dsts = strong_src.distinct_dsts(strong + distance - 1)
+        strong_dsts = strong_src.distinct_dsts(strong + 6)
+        fresh = iter(strong_dsts[strong:])
         weak_dsts = weak.distinct_dsts(weak_ones[kind] + 1)
+        slots = SetSlots(threshold)
         start = ends[index] + 2
-        cycle = slot_headers(plan, strong_src, strong_dsts[:strong], start)
-        cycle = slot_headers(plan, weak, weak_dsts[:weak_ones[kind]], cycle)
-        weak_bitmap = bits_of(weak, weak_dsts[:weak_ones[kind]])
-
-        # the item ahead is a header of the weak source, or a software op in the first free cycle
-        if kind in ("delete", "lower", "raise"):
-            if kind == "delete":
-                command = b.sw(OP_SK_DELETE, weak.key(), start)
-            else:
-                weak_bitmap = bits_of(weak, weak_dsts[:2] if kind == "lower" else weak_dsts)
-                command = b.sw(OP_SK_INSERT, weak.key(), start, bitmap=weak_bitmap)
-            while cycle <= command:
-                plan[cycle] = (strong_src, strong_dsts[0], RSN_COUNTED, 0)
+        cycle = start
+        for src, dsts in ((strong_src, strong_dsts[:strong]), (weak, weak_dsts[:weak_ones[kind]])):
+            for dst in dsts:
+                hdrs.send(slots, cycle, src, dst)
                 cycle += 1
-            gaps.append(cycle)
-        elif kind == "same":
-            plan[cycle] = (weak, weak_dsts[1], RSN_COUNTED, 0)
-        elif kind == "free":
-            plan[cycle] = (weak, weak_dsts[-1], RSN_CROSSING, 2)
-        else:
-            plan[cycle] = (weak, weak_dsts[-1], RSN_COUNTED, 0)
-            weak_bitmap = bits_of(weak, weak_dsts)
 
-        # headers of the strong source between, repeating a set bit or setting new ones
-        for offset in range(1, distance):
-            dst = strong_dsts[0] if fill == "repeat" else strong_dsts[strong + offset - 1]
-            plan[cycle + offset] = (strong_src, dst, RSN_COUNTED, 0)
-        taken = kind in ("same", "free", "delete", "lower")
-        plan[cycle + distance] = (newcomer, newcomer.admitted_addr(), RSN_COUNTED if taken else RSN_UNTRACKED, 0)
-        reads = [slot_read(b, weak.key(), cycle + distance + 10)]
-        reads.append(slot_read(b, newcomer.key(), b.rnext + 4))
+        # headers of the strong source between, setting a new bit where new says so, else repeating one
+        def between(cycle, count, new):
+            for offset in range(count):
+                hdrs.send(slots, cycle + offset, strong_src, next(fresh) if new(offset) else strong_dsts[0])
+            return cycle + count
+
+        def miss(cycle):
+            hdrs.send(slots, cycle, newcomer, newcomer.admitted_addr())
+            return cycle + 1
+
+        if kind == "drain":
+            # four misses, and for write the header right behind each one writes the row
+            for number in range(4):
+                if number:
+                    cycle = between(cycle, distance - 1, lambda offset: fill == "write" and offset == 0)
+                cycle = miss(cycle)
+        else:
+            if kind in ("new", "stale", "reinsert"):
+                for _ in range(3):
+                    cycle = miss(cycle)
+
+            # the item ahead is a header of the weak source, or a software op in the first free cycle
+            if kind in ("delete", "lower", "raise", "reinsert"):
+                if kind == "delete":
+                    command = b.sw(OP_SK_DELETE, weak.key(), start)
+                    slots.delete(weak)
+                else:
+                    bitmap = bits_of(weak, {"lower": weak_dsts[:2], "raise": weak_dsts,
+                                            "reinsert": weak_dsts[:-1]}[kind])
+                    command = b.sw(OP_SK_INSERT, weak.key(), start, bitmap=bitmap)
+                while cycle <= command:
+                    cycle = between(cycle, 1, lambda offset: False)
+                if kind != "delete":
+                    slots.insert(weak, bitmap)
+                gaps.append(cycle)
+                cycle += 1
+            else:
+                dst = weak_dsts[1] if kind in ("same", "stale") else weak_dsts[-1]
+                hdrs.send(slots, cycle, weak, dst)
+                cycle += 1
+            cycle = between(cycle, distance - 1, lambda offset: fill == "write")
+            cycle = miss(cycle)
+        b.check((slots.way_of(newcomer) == 1) == (kind in replaced), f"case {index} ({kind}): outcome")
+        reads, _ = read_slots(b, slots, [weak, newcomer], cycle + 10)
         b.check(b.rnext < ends[index + 1], f"case {index} runs past its window")
-        outcomes.append((index, kind, weak_bitmap, taken, reads))
-    for at, (src, dst, _, _) in sorted(plan.items()):
-        b.header(at, src.desc(dst))
+        outcomes.append((index, kind, reads))
+    hdrs.stimulus(b)
 
     def check(result):
         b.check(all(end in result.trace["window_end"] for end in ends[:-1]), "window ends moved")
         b.check(all(gap in result.trace["sw"] for gap in gaps), "software op not right behind the headers")
-        check_plan(b, result, plan)
-        for index, kind, weak_bitmap, taken, reads in outcomes:
-            found = slot_found(result, reads[0])
-            if taken:
-                b.check(found is None, f"case {index} ({kind}): weak slot still found")
-            else:
-                b.check(found and found["way"] == 1 and found["count"] == 5 and found["bitmap"] == weak_bitmap,
-                        f"case {index} ({kind}): weak slot")
-            found = slot_found(result, reads[1])
-            if taken:
-                b.check(found and found["way"] == 1 and found["count"] == 1, f"case {index} ({kind}): newcomer slot")
-            else:
-                b.check(found is None, f"case {index} ({kind}): untracked source holds a slot")
+        hdrs.check(b, result)
+        for index, kind, reads in outcomes:
+            check_slots(b, result, reads, f"case {index} ({kind})")
     b.checks.append(check)
 
 
 def sw_insert_weaker_way(b, low=3, threshold=12, held=6, strong=10):
-    b.note("software sketch inserts into sets whose ways both hold more than 4 ones replace the way with fewer"
-           " ones, way 0 on a tie, a reported way too, where an admitted header miss is untracked")
+    b.note("software sketch inserts replace the way with fewer ones (way 0 on a tie) whatever its credit or"
+           " reported flag, and give the slot they write a credit of 3 that admitted misses must spend first")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=low, mode=mode_word(action=2))
-    # ones of way 0 and way 1, the reported way, and the way the insert takes
-    cases = [(strong, held, None, 1), (held, strong, None, 0), (held, held, None, 0), (held, low, 1, 1)]
+    b.keep_items = True
+    # ones of both ways, the reported way, misses before the insert, the way of the key inserted (None for
+    # a new source), its ones and the way written, misses after it and the way the last one takes
+    cases = [
+        (strong, held, None, 1, None, 11, 1, 0, None),
+        (held, strong, None, 1, None, 11, 0, 0, None),
+        (held, held, None, 1, None, 11, 0, 0, None),
+        (held, low, 1, 1, None, 11, 1, 0, None),
+        (8, held, None, 3, 1, 7, 1, 4, 1),
+        (8, held, None, 2, 0, held, 0, 4, 0),
+        (7, 8, None, 3, 1, held, 1, 4, 1),
+        (held, strong, None, 2, None, 7, 0, 4, 0),
+    ]
     (reporter,), fillers = reported_group(b, 1)
     used = {reporter.sketch_set()}
     groups = []
-    for _, _, reported_way, _ in cases:
+    for case in cases:
+        reported_way = case[2]
         first = reporter if reported_way is not None else b.find(lambda s: s.sketch_set() not in used)
         used.add(first.sketch_set())
-        group = one_set(b, first, 2)
-        groups.append([group[1], group[0], group[2]] if reported_way == 1 else group)
+        group = one_set(b, first, 3)
+        groups.append([group[1], group[0]] + group[2:] if reported_way == 1 else group)
     keys = {src.key() for group in groups for src in group} | {src.key() for src in fillers}
-    b.check(len(keys) == 3 * len(cases) + 4, "keys not distinct")
+    b.check(len(keys) == 4 * len(cases) + 4, "keys not distinct")
+    b.check(all(group[2].bl_set() != reporter.bl_set() for group in groups), "newcomer in the full blacklist set")
     filled = full_blacklist_set(b, b.done, fillers)
     b.read("BL_OCCUPANCY", filled)
 
     # the reporter is refused at the low threshold beside a one-bit clear slot
-    plan = {}
-    dsts = [[src.distinct_dsts(ones) for src, ones in zip(group, case[:2])] for group, case in zip(groups, cases)]
+    hdrs = SlotPlan(2)
+    tracks = [SetSlots(low, refused=[reporter]) for _ in cases]
+    dsts = [[src.distinct_dsts(max(ones, case[5])) for src, ones in zip(group, case[:2])]
+            for group, case in zip(groups, cases)]
     cycle = filled + 10
-    for group, case, (dsts0, dsts1) in zip(groups, cases, dsts):
+    for group, case, (dsts0, dsts1), slots in zip(groups, cases, dsts, tracks):
         if case[2] is not None:
-            cycle = slot_headers(plan, group[0], dsts0[:1], cycle)
-            cycle = slot_headers(plan, group[1], dsts1[:-1], cycle)
-            plan[cycle] = (group[1], dsts1[-1], RSN_REFUSED, 2)
-            cycle += 1
+            for src, dst in [(group[0], dsts0[0])] + [(group[1], dst) for dst in dsts1[:case[1]]]:
+                hdrs.send(slots, cycle, src, dst)
+                cycle += 1
+            b.check(slots.slot(group[1])["reported"], "reporter not refused")
     commit = b.configure(at=cycle + 20, threshold=threshold)
     probe = b.probe(commit + 100)
     applied = [at for at in probe.trace["commit"] if at > commit]
     b.check(applied, "threshold commit not applied")
+    for slots in tracks:
+        slots.threshold = threshold
 
-    # both ways filled, then an untracked miss, the insert, sketch reads and a crossing
+    # both ways filled, admitted misses, the insert, sketch reads, then a crossing or more misses
     cycle = applied[0] + 10
     outcomes = []
-    for group, case, (dsts0, dsts1) in zip(groups, cases, dsts):
-        holder0, holder1, newcomer = group
-        if case[2] is None:
-            cycle = slot_headers(plan, holder0, dsts0, cycle)
-            cycle = slot_headers(plan, holder1, dsts1, cycle)
-        else:
-            cycle = slot_headers(plan, holder0, dsts0[1:], cycle)
+    for index, (group, case, (dsts0, dsts1), slots) in enumerate(zip(groups, cases, dsts, tracks)):
+        ones0, ones1, reported_way, before, target, bits, way, after, taken = case
+        holder0, holder1, newcomer, passer = group
+        sends = [(holder0, dst) for dst in dsts0[:ones0]]
+        if reported_way is None:
+            sends += [(holder1, dst) for dst in dsts1[:ones1]]
+        for src, dst in sends[1:] if reported_way is not None else sends:
+            hdrs.send(slots, cycle, src, dst)
+            cycle += 1
         newcomer_dsts = newcomer.distinct_dsts(threshold)
-        plan[cycle] = (newcomer, newcomer_dsts[0], RSN_UNTRACKED, 0)
-        bitmap = bits_of(newcomer, newcomer_dsts[1:])
-        b.sw(OP_SK_INSERT, newcomer.key(), cycle + 10, bitmap=bitmap)
+        for _ in range(before):
+            b.check(hdrs.send(slots, cycle, newcomer, newcomer.admitted_addr()) == RSN_UNTRACKED,
+                    f"case {index}: miss before the insert tracked")
+            cycle += 1
+        if target is None:
+            inserted, bitmap = newcomer, bits_of(newcomer, newcomer_dsts[1:1 + bits])
+        else:
+            inserted = group[target]
+            bitmap = bits_of(inserted, (dsts0, dsts1)[target][:bits])
+        b.sw(OP_SK_INSERT, inserted.key(), cycle + 10, bitmap=bitmap)
+        b.check(slots.insert(inserted, bitmap) == way, f"case {index}: inserted way")
         status = b.read("OP_STATUS", b.wnext + 20)
-        reads = []
-        for src in group:
-            reads.append(slot_read(b, src.key(), b.rnext + 4))
-        crossing = b.rnext + 10
-        plan[crossing] = (newcomer, newcomer_dsts[0], RSN_CROSSING, 2)
-        outcomes.append((case, group, (dsts0, dsts1), bitmap, status, reads))
-        cycle = crossing + 10
+        reads, at = read_slots(b, slots, group, b.rnext + 4)
+        cycle = at + 6
+        if after:
+            sent = 0
+            while slots.way_of(passer) is None:
+                b.check(sent < after, f"case {index}: passing source not tracked after {sent} misses")
+                hdrs.send(slots, cycle, passer, passer.admitted_addr())
+                cycle += 2
+                sent += 1
+            b.check(sent == after and slots.way_of(passer) == taken, f"case {index}: passing source")
+            late, at = read_slots(b, slots, group, cycle + 10)
+            reads += late
+            cycle = at + 6
+        else:
+            b.check(hdrs.send(slots, cycle, newcomer, newcomer_dsts[0]) == RSN_CROSSING, f"case {index}: crossing")
+            cycle += 10
+        outcomes.append((index, way, status, reads))
     b.reads(["CNT_INSERT", "CNT_OVERFLOW", "BL_OCCUPANCY"], cycle + 20)
-    for at, (src, dst, _, _) in sorted(plan.items()):
-        b.header(at, src.desc(dst))
+    hdrs.stimulus(b)
 
     def check(result):
         b.check(applied[0] in result.trace["commit"], "threshold commit moved")
-        check_plan(b, result, plan)
-        for index, (case, group, holder_dsts, bitmap, status, reads) in enumerate(outcomes):
-            taken = case[3]
+        hdrs.check(b, result)
+        for index, way, status, reads in outcomes:
             value = read_value(result, status)
-            b.check(value & 3 == 2 and op_result(value) == RES_OK and value >> 8 & 3 == taken,
+            b.check(value & 3 == 2 and op_result(value) == RES_OK and value >> 8 & 3 == way,
                     f"case {index}: insert result")
-            for way in (0, 1):
-                found = slot_found(result, reads[way])
-                if way == taken:
-                    b.check(found is None, f"case {index}: way {way} not replaced")
-                else:
-                    b.check(found and found["way"] == way and found["count"] == len(holder_dsts[way])
-                            and found["bitmap"] == bits_of(group[way], holder_dsts[way])
-                            and found["reported"] == (case[2] == way), f"case {index}: way {way} changed")
-            found = slot_found(result, reads[2])
-            b.check(found and found["way"] == taken and found["bitmap"] == bitmap and not found["reported"],
-                    f"case {index}: inserted slot")
+            check_slots(b, result, reads, f"case {index}")
         inserts = [record_fields(value) for value in records(result, REC_INSERT)]
-        b.check([(field["cause"], field["key"]) for field in inserts[4:]]
-                == [(0, group[2].key()) for group in groups], "crossing inserts")
+        crossed = [group[2].key() for group, case in zip(groups, cases) if not case[7]]
+        b.check([(field["cause"], field["key"]) for field in inserts[4:]] == [(0, key) for key in crossed],
+                "crossing inserts")
         overflows = [record_key(value) for value in records(result, REC_OVERFLOW)]
         b.check(overflows == [reporter.key()], "overflow records")
     b.checks.append(check)
