@@ -765,6 +765,20 @@ so a source cannot have more admitted destinations of distinct bits.
        spend way 0, although way 1 has less credit left, and an insert that
        makes way 1 the weaker draws them away from way 0, whose credit is
        spent.
+   * - ``late_scanner_locked_set``
+     - full
+     - Two benign sources of one sketch set count 8 and 6 destinations at the
+       start of a window and stop. 30 ms later in the same window a scanner
+       of that set sends 128 destinations of distinct bits, one every second
+       cycle, at a threshold of 46. Three passing sources of the set send an
+       admitted destination behind every third scanner header, except while
+       the scanner holds a way of at most 4 ones. The fourth admitted miss
+       into the set, from the scanner or a passing source, replaces the slot
+       of 6 ones, and the scanner takes a way with its next admitted header.
+       It keeps that way, crosses with the drop action and one insert
+       record, and its later headers are listed. Once the scanner holds more
+       ones than the slot of 8, the passing sources spend that slot's credit
+       and replace it as well.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,

@@ -3216,6 +3216,80 @@ def sw_insert_weaker_way(b, low=3, threshold=12, held=6, strong=10):
     b.checks.append(check)
 
 
+def late_scanner_locked_set(b, threshold=46, ones=(8, 6), destinations=128, passing=3, gap_ms=30,
+                            cycles_per_ms=100):
+    b.note("two benign sources count early in a window and stop, and a scanner of their set that starts later"
+           " in the window takes a way once the weaker holder's credit is spent, crosses and is blocked")
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=2))
+    b.keep_items = True
+    first, second, scanner, *passers = one_set(b, b.source(), 2 + passing)
+    slots = SetSlots(threshold)
+    hdrs = SlotPlan(2)
+    cycle = b.done + 10
+    for src, count in zip((first, second), ones):
+        for dst in src.distinct_dsts(count):
+            hdrs.send(slots, cycle, src, dst)
+            cycle += 1
+    early, at = read_slots(b, slots, [first, second, scanner], cycle + 10)
+
+    # the scanner sends every second cycle, and a passing source sends an admitted destination behind every
+    # third scanner header unless the scanner holds a way with at most 4 ones
+    scanner_dsts = scanner.distinct_dsts(destinations, admitted=())
+    cycle = at + gap_ms * cycles_per_ms
+    started = cycle
+    turn = 0
+    spent = 0
+    replaced = None
+
+    def send(at, src, dst):
+        nonlocal spent, replaced
+        reason = hdrs.send(slots, at, src, dst)
+        if replaced is None:
+            if slots.way_of(second) is None:
+                replaced = at
+            elif reason == RSN_UNTRACKED and hdrs.writes[at]:
+                spent += 1
+
+    for index, dst in enumerate(scanner_dsts):
+        send(cycle, scanner, dst)
+        way = slots.way_of(scanner)
+        if index % 3 == 2 and (way is None or slots.count(way) > 4):
+            src = passing_miss(slots, passers, turn)
+            turn += 1
+            send(cycle + 1, src, src.admitted_addr())
+        cycle += 2
+    scanner_hdrs = hdrs.of(scanner, first=started)
+    crossings = [at for at, reason in scanner_hdrs if reason == RSN_CROSSING]
+    b.check(replaced is not None and spent == 3, f"second source replaced after {spent} spent credits")
+    b.check(slots.way_of(first) is None, "first source kept its way after the scanner outgrew it")
+    b.check(len(crossings) == 1, "scanner does not cross once")
+    crossing = crossings[0]
+    taken = next(at for at, reason in scanner_hdrs if reason != RSN_UNTRACKED)
+    b.check(taken >= replaced, "scanner tracked before the second source lost its way")
+    b.check(all(reason in (RSN_COUNTED, RSN_CROSSING) for at, reason in scanner_hdrs if taken <= at <= crossing)
+            and all(reason == RSN_LISTED for at, reason in scanner_hdrs if at > crossing), "scanner verdicts")
+    late, at = read_slots(b, slots, [first, second, scanner] + passers, cycle + 20)
+    b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], at)
+    hdrs.stimulus(b)
+    b.note(f"the second source loses its way in cycle {replaced}, the scanner is tracked from cycle {taken}"
+           f" and crosses in cycle {crossing}")
+
+    def check(result):
+        b.check(not [end for end in result.trace["window_end"] if end > b.done], "window end during the test")
+        hdrs.check(b, result)
+        check_slots(b, result, early, "early in the window")
+        check_slots(b, result, late, "after the scanner")
+        fields = [record_fields(value) for value in records(result)]
+        b.check(len(fields) == 1, "records other than the scanner's insert")
+        insert = fields[0]
+        b.check(insert["kind"] == REC_INSERT and insert["cause"] == 0 and insert["key"] == scanner.key()
+                and insert["set"] == scanner.bl_set() and insert["way"] == 0
+                and insert["expiry"] == ms_before(result, crossing) + 60000, "insert record")
+    b.checks.append(check)
+
+
 GENERATORS = {
     "stream": stream,
     "rollover": rollover,
@@ -3268,6 +3342,7 @@ GENERATORS = {
     "clear_way_limit": clear_way_limit,
     "weaker_way_forwarded": weaker_way_forwarded,
     "sw_insert_weaker_way": sw_insert_weaker_way,
+    "late_scanner_locked_set": late_scanner_locked_set,
 }
 
 
