@@ -185,12 +185,15 @@ with its fingerprint. A reported hit blocks every header, counted or not,
 and frees the slot when the insert succeeds or otherwise restamps it when
 its stamp differs. An admitted miss takes the lowest way that is not held.
 When both ways are held it takes the way whose reported flag is clear, or
-the way with fewer ones (way 0 on a tie) when neither is reported, and only
-while that way has at most ``SK_REPLACE_ONES`` ones, the specification's
-limit of 4, which is the same at the formal size. It is untracked when both
-ways are reported or the way it would take has more ones. A software sketch
-insert that misses takes the lowest way that is not held, or else the way
-with fewer ones, reported or not and whatever its count. Software sketch
+the way with fewer ones (way 0 on a tie) when neither is reported. It
+replaces that way only while the way has at most ``SK_REPLACE_ONES`` ones
+(4, the same at the formal size) or a credit of 0. Otherwise it writes the
+way back with its credit one lower and is untracked, and it is untracked
+with no write when both ways are reported. A header that sets a new bit or
+is refused at a crossing, an allocation and a software sketch insert write
+a credit of ``SK_CREDIT_MAX`` (3). A software sketch insert that misses
+takes the lowest way that is not held, or else the way with fewer ones,
+reported or not and whatever its count or credit. Software sketch
 ops, sketch scans and initialization items are predicted as well. Overdue is
 computed from the sweep position and pass flags that the item carries, as in
 the specification. The blacklist outcome (listed, insert possible) and the

@@ -111,6 +111,7 @@ module shm_shadow
   logic [SK_WAYS-1:0]                     held_reported;
   logic                                   victim;
   logic                                   victim_full;
+  logic                                   victim_kept;
   logic                                   sw_victim;
   logic                                   target;
   logic                                   sw_target;
@@ -152,6 +153,7 @@ module shm_shadow
     end
     victim = (&held && (^held_reported)) ? held_reported[0] : sw_victim;
     victim_full = held[victim] && (held_count[victim] > CNT_W'(SK_REPLACE_ONES));
+    victim_kept = victim_full && (o_sk_row[victim].credit != '0);
     target = (|hit) ? hit_way : victim;
     sw_target = (|hit) ? hit_way : sw_victim;
   end
@@ -165,6 +167,7 @@ module shm_shadow
   always_comb begin
     new_slot.valid = 1'b1;
     new_slot.reported = 1'b0;
+    new_slot.credit = SK_CREDIT_W'(SK_CREDIT_MAX);
     new_slot.stamp = i_s8.ctx.epoch;
     new_slot.fp = i_s8.hash.fp;
     new_slot.bitmap = bit_mask;
@@ -174,6 +177,11 @@ module shm_shadow
       new_count = i_s8_counts[hit_way] + CNT_W'(!(|(o_sk_row[hit_way].bitmap & bit_mask)));
     end
     crossing = new_count >= i_s8_threshold;
+
+    // a hit that sets no new bit and does not cross keeps its credit
+    if ((|hit) && (new_slot.bitmap == o_sk_row[hit_way].bitmap) && !crossing) begin
+      new_slot.credit = o_sk_row[hit_way].credit;
+    end
   end
 
   // may_write covers the one case with no rule: a crossing miss whose insert succeeds frees a
@@ -198,7 +206,7 @@ module shm_shadow
         end
       end else if (!i_s8.counted) begin
         o_sk_outcome = SK_SKIPPED;
-      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported) && !victim_full)) begin
+      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported) && !victim_kept)) begin
         o_sk_outcome = crossing ? SK_CROSSING : SK_COUNTED;
         o_sk_insert_req = crossing;
         if (crossing && i_s8_can_insert) begin
@@ -211,12 +219,17 @@ module shm_shadow
         end
       end else begin
         o_sk_outcome = SK_UNTRACKED;
+        if (i_s8.hash.admit && !(&held_reported)) begin
+          rule_row[victim].credit = o_sk_row[victim].credit - SK_CREDIT_W'(1);
+          rule_write = 1'b1;
+        end
       end
     end
 
     if (sw_active) begin
       if (i_sw_cmd.op == OP_SK_INSERT) begin
         rule_row[sw_target] = new_slot;
+        rule_row[sw_target].credit = SK_CREDIT_W'(SK_CREDIT_MAX);
         rule_row[sw_target].bitmap = i_sw_cmd.bitmap;
         rule_write = 1'b1;
       end else if ((i_sw_cmd.op == OP_SK_DELETE) && (|hit)) begin
