@@ -805,10 +805,11 @@ scanner untracked.
 Accuracy results
 ----------------
 
-``make accuracy`` runs ``python3 dv/model/accuracy.py --stress`` on the model,
-the trace on its five seeds and then the stress variant on its eight, and
-fails when a target is missed on any seed. Occupancy is the share of the
-16,384 sketch slots that are valid at the end.
+``make accuracy`` runs ``python3 dv/model/accuracy.py --stress --late`` on the
+model, the trace on its five seeds, the stress variant on its eight, and the
+late variant of both on five each. It fails when a target is missed on any
+seed. Occupancy is the share of the 16,384 sketch slots that are valid at the
+end.
 
 .. list-table::
    :header-rows: 1
@@ -823,94 +824,164 @@ fails when a target is missed on any seed. Occupancy is the share of the
      - 1
      - 100%
      - 0
-     - 0.1099
+     - 0.1102
      - 27.1%
    * - Accuracy
      - 2
      - 100%
      - 0
-     - 0.1127
+     - 0.1130
      - 27.6%
    * - Accuracy
      - 3
      - 100%
      - 0
-     - 0.1141
+     - 0.1142
      - 27.7%
    * - Accuracy
      - 4
      - 100%
      - 0
-     - 0.1127
+     - 0.1130
      - 27.1%
    * - Accuracy
      - 5
      - 100%
      - 0
-     - 0.1145
+     - 0.1147
      - 27.7%
    * - Stress
      - 1
      - 100%
      - 0
-     - 0.1185
+     - 0.1190
      - 86.0%
    * - Stress
      - 2
      - 100%
      - 0
-     - 0.1215
+     - 0.1222
      - 85.7%
    * - Stress
      - 3
      - 100%
      - 0
-     - 0.1221
+     - 0.1226
      - 85.5%
    * - Stress
      - 4
      - 100%
      - 0
-     - 0.1204
+     - 0.1212
      - 86.0%
    * - Stress
      - 5
      - 100%
      - 0
-     - 0.1236
+     - 0.1242
      - 86.1%
    * - Stress
      - 11
      - 100%
      - 0
-     - 0.1201
+     - 0.1206
      - 85.1%
    * - Stress
      - 12
      - 100%
      - 0
-     - 0.1220
+     - 0.1225
      - 85.3%
    * - Stress
      - 26
      - 98%
      - 0
-     - 0.1218
+     - 0.1224
      - 85.1%
+   * - Late
+     - 1
+     - 100%
+     - 0
+     - 0.1101
+     - 27.1%
+   * - Late
+     - 2
+     - 100%
+     - 0
+     - 0.1131
+     - 27.6%
+   * - Late
+     - 3
+     - 100%
+     - 0
+     - 0.1142
+     - 27.7%
+   * - Late
+     - 4
+     - 100%
+     - 0
+     - 0.1131
+     - 27.1%
+   * - Late
+     - 5
+     - 100%
+     - 0
+     - 0.1147
+     - 27.7%
+   * - Late stress
+     - 1
+     - 100%
+     - 0
+     - 0.1189
+     - 85.8%
+   * - Late stress
+     - 2
+     - 100%
+     - 0
+     - 0.1223
+     - 85.5%
+   * - Late stress
+     - 3
+     - 100%
+     - 0
+     - 0.1227
+     - 85.4%
+   * - Late stress
+     - 4
+     - 100%
+     - 0
+     - 0.1212
+     - 85.9%
+   * - Late stress
+     - 5
+     - 100%
+     - 0
+     - 0.1243
+     - 86.0%
 
-The trace meets every target on every seed. The stress variant meets the
-benign and sketch-write targets on every seed, and the scanner target on
-every seed but 26, where 49 of the 50 scanners are blocked, so
-``make accuracy`` fails. The missed scanner of seed 26 is never replaced.
+The trace and both late variants meet every target on every seed. The stress
+variant meets the benign and sketch-write targets on every seed, and the
+scanner target on every seed but 26, where 49 of the 50 scanners are blocked,
+so ``make accuracy`` fails. The missed scanner of seed 26 is never replaced.
 Only 9 of its 128 destinations pass admission and the first of them is its
 75th, so its slot counts only its last 54 destinations and ends with a
-ones-count of 45 against the threshold of 46. The worst figures are 98% of the scanners
-blocked (stress variant, seed 26), no benign source blocked, and 0.1145
-sketch writes per benign header on the trace and 0.1236 under stress. No
-extra source of the stress variant is blocked either. Counted over every
-benign header of the stress variant, the extra ones included, the writes are
-0.195 to 0.197 per header, because an extra source sends to each destination
-once and repeats none.
+ones-count of 45 against the threshold of 46. The worst figures are 98% of
+the scanners blocked (stress variant, seed 26), no benign source blocked, and
+0.1147 sketch writes per benign header on the trace and its late variant and
+0.1243 on the stress variants (late stress variant, seed 5). No extra source
+of a stress variant is blocked either. Counted over every benign header of the stress variant, the extra
+ones included, the writes are 0.196 to 0.199 per header, because an extra
+source sends to each destination once and repeats none.
+
+Outside the target, the trace was also run on seeds 6 to 30 and the stress
+variant on seeds 31 to 60. Two miss, each with 49 of 50 scanners blocked. The
+trace of seed 26 misses the same scanner as its stress variant, for the same
+reason. The stress variant of seed 58 misses a scanner that only 5 of
+its 128 destinations admit. Its first admitted destination is its 37th, and
+its slot is replaced by a passing source while it holds 2 ones, which the
+limit of 4 ones allows. It is admitted again at its 71st destination and
+ends with 44 ones. Every other seed meets every target, with at most 0.1167
+sketch writes per benign header on the trace and 0.1241 under stress.
 
 The RTL ran the trace of seed 1 (``accuracy_1``) and the stress variant of
 seed 11 (``accuracy_stress_11``) with every verdict equal to the model's, so

@@ -305,7 +305,7 @@ therefore not met either.
 | `make coverage` | Line and branch coverage of the RTL and the cover points, over every scenario and unit run |
 | `make formal` | SymbiYosys at the formal size, every group |
 | `make mutants` | The 30 one-line faults of the mutant table |
-| `make accuracy` | Detection accuracy and sketch writes on the accuracy trace and its stress variant, every seed (model) |
+| `make accuracy` | Detection accuracy and sketch writes on the accuracy trace, its stress variant and the late variant of both, every seed (model) |
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, full size (not in CI) |
 | `make pnr` | OpenROAD flow on ASAP7 at both corners, unit by unit at the layout size, and the report check (not in CI) |
 | `make pnr-paths`, `make vol-pnr-paths` | The budgets of the paths between units, from a synthesis of each block with its units kept apart (not in CI) |
@@ -334,10 +334,10 @@ above.
 | --- | --- | --- | --- |
 | Verdict latency | fixed, at most 14 cycles | 11 cycles for every header | `make test` (scenario checks and the `fixed_latency` assertion) |
 | Upstream stall | none over 200,000 headers with verdict ready high | none | `make test` (`latency_200k`) |
-| Scanners blocked | at least 99% | missed: 100% on every seed of the trace and on stress seeds 1 to 5, 11 and 12, 98% (49 of 50) on stress seed 26 | `make accuracy` |
-| Benign sources blocked | at most 0.1% | 0% on every seed of both variants | `make accuracy` |
-| Sketch writes per benign header | at most 0.15 | 0.1099 to 0.1145 (stress variant 0.1185 to 0.1236) | `make accuracy` |
-| Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7% (stress variant 85.1% to 86.1%) | `make accuracy` |
+| Scanners blocked | at least 99% | missed: 100% on every seed of the trace, of its late variant and of the late stress variant, and on stress seeds 1 to 5, 11 and 12, 98% (49 of 50) on stress seed 26 | `make accuracy` |
+| Benign sources blocked | at most 0.1% | 0% on every seed of every variant | `make accuracy` |
+| Sketch writes per benign header | at most 0.15 | 0.1102 to 0.1147, the same with the late variant (stress variant 0.1190 to 0.1242, late stress variant 0.1189 to 0.1243) | `make accuracy` |
+| Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7%, the same with the late variant (stress variant 85.1% to 86.1%, late stress variant 85.4% to 86.0%) | `make accuracy` |
 | Line and branch coverage | 90% | 100% of 305 line points and 312 branch points, all 43 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
@@ -347,7 +347,8 @@ above.
 
 The stress variant adds 55,000 benign sources that send to each destination
 once, to bring the sketch to about 85% occupancy. Its figures are scored on
-the trace's own sources.
+the trace's own sources. The late variant moves every scanner header into the
+last 20% of the trace, after most benign sources of a set have stopped.
 
 ## Layout
 
@@ -431,17 +432,22 @@ and corner are in `doc/synthesis.rst`.
   describes, because admission leaves most benign sources untracked. The
   stress variant of `make accuracy` reaches 85.1% to 86.1%.
 - The stress variant of `make accuracy` misses the detection target on seed
-  26, where 49 of the 50 scanners are blocked, so `make accuracy` fails. Of
-  stress seeds 31 to 60, run on the model outside the target, seed 58 misses
-  in the same way. Both missed scanners pass admission late. The one of seed
-  26 is never replaced, but its first admitted destination is its 75th, so
-  its slot ends with 45 ones against the threshold of 46. The one of seed 58
-  is first admitted at its 37th destination, replaced by a passing source
-  while it has 2 ones, within the replacement limit, and admitted again at
-  its 75th, ending with 44 ones. Admitting every miss into a set with a way
-  that is not held blocks the scanner of seed 26, but gives 0.22 sketch
-  writes per benign header on the trace (target 0.15) and fills the sketch
-  to 99.8% under stress, so the admission rule was kept.
+  26, where 49 of the 50 scanners are blocked, so `make accuracy` fails. The
+  missed scanner has its first 74 destinations refused by admission, so its
+  slot counts only its last 54 and ends with 45 ones against the threshold
+  of 46, although it is never replaced. This admission delay gives a floor of
+  about 7e-5 misses per scanner, so about 0.4% of traces of 50
+  scanners miss the target whatever the replacement rule. Admitting every
+  miss into a set with a way that is not held blocks this scanner, but gives
+  0.22 sketch writes per benign header on the trace (target 0.15) and fills
+  the sketch to 99.8% under stress, so the admission rule is kept. Of the
+  trace on seeds 6 to 30 and the stress variant on seeds 31 to 60, run on
+  the model outside the target, two seeds miss with 49 of 50 scanners
+  blocked. The trace of seed 26 misses the same scanner as its stress
+  variant. Stress seed 58 misses by replacement. Its scanner is first
+  admitted at its 37th destination, loses its slot to a passing source
+  while it holds 2 ones, which the limit of 4 ones allows, and is admitted
+  again at its 71st, ending with 44 ones.
 - The gate-level runs are zero-delay and check no timing.
 - `make ci` misses its budget after two attempts at cutting its time. The
   last `.ci/run` on 8 cores took 13,812 s of processor time against 10,000 s
