@@ -322,13 +322,17 @@ where there are any).
        counts only its last 54 and reaches 45 ones against the threshold
        of 46, whatever the replacement rule (stress seed 26). The tail of
        the admission lead gives about 7e-5 misses per scanner, about 0.4%
-       of traces of 50 scanners.
+       of traces of 50 scanners. A late admission also leaves a scanner
+       below the limit of 4 ones for long. On stress seed 58, run outside
+       the target, a scanner first admitted at its 37th destination loses
+       its way at 2 ones, is admitted again at its 71st and ends with 44.
      - minor
      - None. Admitting every miss into a set with a free way blocks that
        scanner but gives 0.22 sketch writes per benign header on the trace,
        against the target of 0.15. The README lists the miss among the
        known issues.
-     - ``make accuracy`` (stress seed 26, missed)
+     - ``make accuracy`` (stress seed 26, missed), stress seed 58 on the
+       model (missed)
 
 Volumetric meter
 ----------------
