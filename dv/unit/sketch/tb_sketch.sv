@@ -8,7 +8,7 @@ module tb_sketch;
   localparam int PHASE_CYCLES = 2500;
   localparam int REPORT_LIMIT = 20;
   localparam int RAM_DISTANCE = HOPS + 1;
-  localparam sk_case_e HELD_CASES[17] = '{
+  localparam sk_case_e HELD_CASES[18] = '{
       CASE_HIT_REPORTED,
       CASE_HIT_REPORTED_OLD,
       CASE_ALLOC_FREE,
@@ -16,8 +16,9 @@ module tb_sketch;
       CASE_REFUSED_FREE,
       CASE_SPARED_REPORTED,
       CASE_BOTH_REPORTED,
-      CASE_LIMIT_REFUSED,
-      CASE_LIMIT_REPLACED,
+      CASE_CREDIT_SPENT,
+      CASE_CREDIT_GONE,
+      CASE_FEW_ONES,
       CASE_UNCOUNTED_REPORTED,
       CASE_RETRY_INSERTED,
       CASE_RETRY_RESTAMP,
@@ -44,7 +45,7 @@ module tb_sketch;
   localparam int FAST_WINDOWS = 4;
   localparam int SLOW_WINDOWS = 2;
 `endif
-  localparam int WATCHDOG_CYCLES = RANDOM_CYCLES + 56 * SK_SETS + 40_000;
+  localparam int WATCHDOG_CYCLES = RANDOM_CYCLES + 64 * SK_SETS + 40_000;
   localparam logic [FP_BITS-1:0] FP_POOL[5] = '{
       32'h1234_5678,
       32'h1234_5679,
@@ -86,6 +87,7 @@ module tb_sketch;
     logic        wrote;
     logic        sw_done;
     sw_resp_t    sw_resp;
+    sk_row_t     row;
   } seen_t;
 
   typedef struct {
@@ -253,7 +255,10 @@ module tb_sketch;
              e.set,
              want
              ));
-      if (seen.exists(tag)) seen[tag].wrote = wr_en;
+      if (seen.exists(tag)) begin
+        seen[tag].wrote = wr_en;
+        seen[tag].row   = wr_row;
+      end
     end else if (wr_en) begin
       report(0, "write without an item at s9");
     end
@@ -374,6 +379,7 @@ module tb_sketch;
       s.wrote = 0;
       s.sw_done = 0;
       s.sw_resp = '0;
+      s.row = '0;
       seen[pipe[8].tag] = s;
     end else if (!ok) begin
       report(0, "outcome without an item at s8");
@@ -925,126 +931,210 @@ module tb_sketch;
     pad(list, distance - 1);
   endfunction
 
-  // an admitted miss replaces a held way only while it has at most SK_REPLACE_ONES ones, and the
-  // header that brings the way to its count is distance items ahead of the miss
-  task automatic directed_limit(int distance);
+  // admitted misses of one source on consecutive bits, each distance items behind the item before
+  function automatic void miss_run(ref spec_t list[$], ref int at[$], input int set,
+                                   input logic [FP_BITS-1:0] fp, input int first, input int count,
+                                   input int distance);
+    for (int i = 0; i < count; i++) begin
+      at.push_back(list.size());
+      list.push_back(header(set, fp, first + i, BM_BITS));
+      pad(list, distance - 1);
+    end
+  endfunction
+
+  // the slot that an item wrote in the given way, with its credit
+  function automatic void expect_credit(int tag, int way, logic [FP_BITS-1:0] fp, int credit,
+                                        string name);
+    sk_slot_t slot;
+    bit ok = seen.exists(tag) && seen[tag].wrote;
+    if (ok) begin
+      slot = seen[tag].row[way];
+      ok   = slot.valid && (slot.fp == fp) && (slot.credit == SK_CREDIT_W'(credit));
+    end
+    report(ok, $sformatf(
+           "%s: tag %0d expected a write of way %0d fp %08x credit %0d", name, tag, way, fp, credit
+           ));
+  endfunction
+
+  // admitted misses that find their way held spend its credit, one write each, while it has more
+  // than SK_REPLACE_ONES ones, and the item that wrote the credit is distance items ahead
+  task automatic directed_credit(int distance);
     spec_t list[$];
     int tags[$];
-    int at[7];
-    int reads;
+    int at[$];
+    int first;
     string name;
     string what;
-    localparam int LIMIT = SK_REPLACE_ONES;
+    localparam int FEW = SK_REPLACE_ONES;
     localparam logic [FP_BITS-1:0] KEY_A = 32'h11aa_0001;
     localparam logic [FP_BITS-1:0] KEY_B = 32'h22bb_0002;
     localparam logic [FP_BITS-1:0] KEY_C = 32'h33cc_0003;
     localparam logic [FP_BITS-1:0] KEY_D = 32'h44dd_0004;
 
-    name = $sformatf("limit at distance %0d", distance);
+    name = $sformatf("credit at distance %0d", distance);
     restart();
 
-    // weaker way 0 at the limit is replaced
-    count_source(list, 0, KEY_A, 0, LIMIT - 1, 1);
-    count_source(list, 0, KEY_B, 0, LIMIT + 2, 1);
-    count_source(list, 0, KEY_A, LIMIT - 1, 1, distance);
-    at[0] = list.size();
-    list.push_back(header(0, KEY_C, 8, BM_BITS));
+    // three misses spare the weaker way and the fourth replaces it
+    count_source(list, 0, KEY_A, 0, FEW + 1, 1);
+    count_source(list, 0, KEY_B, 0, FEW + 2, distance);
+    miss_run(list, at, 0, KEY_C, 8, 4, distance);
 
-    // weaker way 1 one above the limit
-    count_source(list, 1, KEY_A, 0, LIMIT + 2, 1);
-    count_source(list, 1, KEY_B, 0, LIMIT + 1, distance);
-    at[1] = list.size();
-    list.push_back(header(1, KEY_C, 8, BM_BITS));
+    // a new bit of the holder renews the credit, a bit already set does not
+    count_source(list, 1, KEY_A, 0, FEW + 1, 1);
+    count_source(list, 1, KEY_B, 0, FEW + 3, distance);
+    miss_run(list, at, 1, KEY_C, 8, 2, distance);
+    count_source(list, 1, KEY_A, FEW + 1, 1, distance);
+    miss_run(list, at, 1, KEY_C, 10, 1, distance);
+    count_source(list, 1, KEY_A, FEW + 1, 1, distance);
+    miss_run(list, at, 1, KEY_C, 11, 3, distance);
 
-    // clear way at the limit beside a reported way with more ones
-    count_source(list, 2, KEY_A, 0, LIMIT + 2, 1, LIMIT + 2, 0);
-    count_source(list, 2, KEY_B, 0, LIMIT, distance);
-    at[2] = list.size();
-    list.push_back(header(2, KEY_C, 8, BM_BITS));
+    // a way at SK_REPLACE_ONES ones or fewer is replaced at once
+    count_source(list, 2, KEY_A, 0, FEW, 1);
+    count_source(list, 2, KEY_B, 0, FEW + 2, distance);
+    miss_run(list, at, 2, KEY_C, 8, 1, distance);
+    miss_run(list, at, 2, KEY_D, 8, 1, distance);
 
-    // clear way above the limit beside a reported way with fewer ones
+    // the clear way beside a reported one, above and then at few ones
     report_source(list, 3, KEY_A, 0);
-    count_source(list, 3, KEY_B, 0, LIMIT + 1, distance);
-    at[3] = list.size();
-    list.push_back(header(3, KEY_C, 8, BM_BITS));
+    count_source(list, 3, KEY_B, 0, FEW + 1, distance);
+    miss_run(list, at, 3, KEY_C, 8, 4, distance);
+    miss_run(list, at, 3, KEY_D, 8, 1, distance);
 
     list.push_back(software(OP_SK_READ, 0, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 0, KEY_B, '0));
+    list.push_back(software(OP_SK_READ, 0, KEY_C, '0));
+    list.push_back(software(OP_SK_READ, 1, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 1, KEY_C, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_C, '0));
+    list.push_back(software(OP_SK_READ, 2, KEY_D, '0));
+    list.push_back(software(OP_SK_READ, 3, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 3, KEY_B, '0));
+    list.push_back(software(OP_SK_READ, 3, KEY_D, '0));
+    run_list(list, tags);
+    first = tags.size() - 10;
+
+    what  = {name, " spent"};
+    for (int i = 0; i < 3; i++) begin
+      expect_outcome(tags[at[i]], SK_UNTRACKED, 0, 0, what);
+      expect_credit(tags[at[i]], 0, KEY_A, 2 - i, what);
+    end
+    expect_outcome(tags[at[3]], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[3]], 0, KEY_C, SK_CREDIT_MAX, what);
+    expect_read(tags[first], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    expect_read(tags[first+1], RES_OK, 1, FEW + 2, 0, bits_from(0, FEW + 1), what);
+    expect_read(tags[first+2], RES_OK, 0, 1, 0, bits_from(11, 11), what);
+
+    what = {name, " renewed"};
+    for (int i = 4; i < 9; i++) expect_outcome(tags[at[i]], SK_UNTRACKED, 0, 0, what);
+    expect_credit(tags[at[4]], 0, KEY_A, 2, what);
+    expect_credit(tags[at[5]], 0, KEY_A, 1, what);
+    expect_credit(tags[at[6]], 0, KEY_A, 2, what);
+    expect_credit(tags[at[7]], 0, KEY_A, 1, what);
+    expect_credit(tags[at[8]], 0, KEY_A, 0, what);
+    expect_outcome(tags[at[9]], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[9]], 0, KEY_C, SK_CREDIT_MAX, what);
+    expect_outcome(tags[at[5]+distance], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[5]+distance], 0, KEY_A, SK_CREDIT_MAX, what);
+    expect_outcome(tags[at[6]+distance], SK_COUNTED, 0, 0, what);
+    expect_writes(tags[at[6]+distance], tags[at[6]+distance], 0, what);
+    expect_read(tags[first+3], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    expect_read(tags[first+4], RES_OK, 0, 1, 0, bits_from(13, 13), what);
+
+    what = {name, " few ones"};
+    expect_outcome(tags[at[10]], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[10]], 0, KEY_C, SK_CREDIT_MAX, what);
+    expect_outcome(tags[at[11]], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[11]], 0, KEY_D, SK_CREDIT_MAX, what);
+    expect_read(tags[first+5], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    expect_read(tags[first+6], RES_OK, 0, 1, 0, bits_from(8, 8), what);
+
+    what = {name, " beside reported"};
+    for (int i = 0; i < 3; i++) begin
+      expect_outcome(tags[at[12+i]], SK_UNTRACKED, 0, 0, what);
+      expect_credit(tags[at[12+i]], 1, KEY_B, 2 - i, what);
+    end
+    expect_outcome(tags[at[15]], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[15]], 1, KEY_C, SK_CREDIT_MAX, what);
+    expect_outcome(tags[at[16]], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[16]], 1, KEY_D, SK_CREDIT_MAX, what);
+    expect_read(tags[first+7], RES_OK, 0, 3, 1, bits_from(0, 2), what);
+    expect_read(tags[first+8], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    expect_read(tags[first+9], RES_OK, 1, 1, 0, bits_from(8, 8), what);
+
+    // ties above and at few ones go to way 0
+    restart();
+    list.delete();
+    at.delete();
+    count_source(list, 0, KEY_A, 0, FEW + 1, 1);
+    count_source(list, 0, KEY_B, 0, FEW + 1, distance);
+    miss_run(list, at, 0, KEY_C, 8, 4, distance);
+    count_source(list, 1, KEY_A, 0, FEW, 1);
+    count_source(list, 1, KEY_B, 0, FEW, distance);
+    miss_run(list, at, 1, KEY_C, 8, 1, distance);
+
+    // software inserts write a credit of 3, on a hit and on a miss
+    count_source(list, 2, KEY_A, 0, FEW + 1, 1);
+    count_source(list, 2, KEY_B, 0, FEW + 3, distance);
+    miss_run(list, at, 2, KEY_C, 8, 2, distance);
+    at.push_back(list.size());
+    list.push_back(software(OP_SK_INSERT, 2, KEY_A, bits_from(0, FEW + 1)));
+    pad(list, distance - 1);
+    miss_run(list, at, 2, KEY_C, 10, 4, distance);
+    count_source(list, 3, KEY_A, 0, FEW + 3, 1);
+    at.push_back(list.size());
+    list.push_back(software(OP_SK_INSERT, 3, KEY_D, bits_from(0, FEW)));
+    pad(list, distance - 1);
+    miss_run(list, at, 3, KEY_C, 8, 4, distance);
+
     list.push_back(software(OP_SK_READ, 0, KEY_B, '0));
     list.push_back(software(OP_SK_READ, 0, KEY_C, '0));
     list.push_back(software(OP_SK_READ, 1, KEY_B, '0));
     list.push_back(software(OP_SK_READ, 1, KEY_C, '0));
     list.push_back(software(OP_SK_READ, 2, KEY_A, '0));
     list.push_back(software(OP_SK_READ, 2, KEY_C, '0));
-    list.push_back(software(OP_SK_READ, 3, KEY_B, '0));
-    list.push_back(software(OP_SK_READ, 3, KEY_C, '0));
+    list.push_back(software(OP_SK_READ, 3, KEY_A, '0));
+    list.push_back(software(OP_SK_READ, 3, KEY_D, '0));
     run_list(list, tags);
-    reads = tags.size() - 9;
-    what  = {name, " weaker way at the limit"};
-    expect_outcome(tags[at[0]], SK_COUNTED, 0, 0, what);
-    expect_writes(tags[at[0]], tags[at[0]], 1, what);
-    expect_read(tags[reads], RES_NOT_FOUND, 0, 0, 0, '0, what);
-    expect_read(tags[reads+1], RES_OK, 1, LIMIT + 2, 0, bits_from(0, LIMIT + 1), what);
-    expect_read(tags[reads+2], RES_OK, 0, 1, 0, bits_from(8, 8), what);
-    what = {name, " weaker way above the limit"};
-    expect_outcome(tags[at[1]], SK_UNTRACKED, 0, 0, what);
-    expect_writes(tags[at[1]], tags[at[1]], 0, what);
-    expect_read(tags[reads+3], RES_OK, 1, LIMIT + 1, 0, bits_from(0, LIMIT), what);
-    expect_read(tags[reads+4], RES_NOT_FOUND, 0, 0, 0, '0, what);
-    what = {name, " beside reported at the limit"};
-    expect_outcome(tags[at[2]], SK_COUNTED, 0, 0, what);
-    expect_writes(tags[at[2]], tags[at[2]], 1, what);
-    expect_read(tags[reads+5], RES_OK, 0, LIMIT + 2, 1, bits_from(0, LIMIT + 1), what);
-    expect_read(tags[reads+6], RES_OK, 1, 1, 0, bits_from(8, 8), what);
-    what = {name, " beside reported above the limit"};
-    expect_outcome(tags[at[3]], SK_UNTRACKED, 0, 0, what);
-    expect_writes(tags[at[3]], tags[at[3]], 0, what);
-    expect_read(tags[reads+7], RES_OK, 1, LIMIT + 1, 0, bits_from(0, LIMIT), what);
-    expect_read(tags[reads+8], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    first = tags.size() - 8;
 
-    // ties above and at the limit
-    restart();
-    list.delete();
-    count_source(list, 0, KEY_A, 0, LIMIT + 1, 1);
-    count_source(list, 0, KEY_B, 0, LIMIT + 1, distance);
-    at[4] = list.size();
-    list.push_back(header(0, KEY_C, 8, BM_BITS));
-    count_source(list, 1, KEY_A, 0, LIMIT, 1);
-    count_source(list, 1, KEY_B, 0, LIMIT, distance);
-    at[5] = list.size();
-    list.push_back(header(1, KEY_C, 8, BM_BITS));
-    list.push_back(software(OP_SK_READ, 0, KEY_A, '0));
-    list.push_back(software(OP_SK_READ, 0, KEY_B, '0));
-    list.push_back(software(OP_SK_READ, 0, KEY_C, '0));
-    list.push_back(software(OP_SK_READ, 1, KEY_A, '0));
-    list.push_back(software(OP_SK_READ, 1, KEY_C, '0));
-    run_list(list, tags);
-    what = {name, " tie above the limit"};
-    expect_outcome(tags[at[4]], SK_UNTRACKED, 0, 0, what);
-    expect_writes(tags[at[4]], tags[at[4]], 0, what);
-    expect_read(tags[at[5]+1], RES_OK, 0, LIMIT + 1, 0, bits_from(0, LIMIT), what);
-    expect_read(tags[at[5]+2], RES_OK, 1, LIMIT + 1, 0, bits_from(0, LIMIT), what);
-    expect_read(tags[at[5]+3], RES_NOT_FOUND, 0, 0, 0, '0, what);
-    what = {name, " tie at the limit"};
-    expect_outcome(tags[at[5]], SK_COUNTED, 0, 0, what);
-    expect_writes(tags[at[5]], tags[at[5]], 1, what);
-    expect_read(tags[at[5]+4], RES_NOT_FOUND, 0, 0, 0, '0, what);
-    expect_read(tags[at[5]+5], RES_OK, 0, 1, 0, bits_from(8, 8), what);
+    what  = {name, " tie"};
+    for (int i = 0; i < 3; i++) begin
+      expect_outcome(tags[at[i]], SK_UNTRACKED, 0, 0, what);
+      expect_credit(tags[at[i]], 0, KEY_A, 2 - i, what);
+      expect_credit(tags[at[i]], 1, KEY_B, SK_CREDIT_MAX, what);
+    end
+    expect_outcome(tags[at[3]], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[3]], 0, KEY_C, SK_CREDIT_MAX, what);
+    expect_read(tags[first], RES_OK, 1, FEW + 1, 0, bits_from(0, FEW), what);
+    expect_read(tags[first+1], RES_OK, 0, 1, 0, bits_from(11, 11), what);
+    what = {name, " tie at few ones"};
+    expect_outcome(tags[at[4]], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[4]], 0, KEY_C, SK_CREDIT_MAX, what);
+    expect_read(tags[first+2], RES_OK, 1, FEW, 0, bits_from(0, FEW - 1), what);
+    expect_read(tags[first+3], RES_OK, 0, 1, 0, bits_from(8, 8), what);
 
-    // a way of the previous window is taken whatever its count
-    list.delete();
-    report_source(list, 2, KEY_A, 0);
-    count_source(list, 2, KEY_B, 0, LIMIT + 2, distance);
-    at[6] = list.size();
-    list.push_back(header(2, KEY_D, 8, BM_BITS));
-    list[$].window_end = 1;
-    list.push_back(software(OP_SK_READ, 2, KEY_B, '0));
-    list.push_back(software(OP_SK_READ, 2, KEY_D, '0));
-    run_list(list, tags);
-    what = {name, " old way beside reported"};
-    expect_outcome(tags[at[6]], SK_COUNTED, 0, 0, what);
-    expect_writes(tags[at[6]], tags[at[6]], 1, what);
-    expect_read(tags[at[6]+1], RES_NOT_FOUND, 0, 0, 0, '0, what);
-    expect_read(tags[at[6]+2], RES_OK, 1, 1, 0, bits_from(8, 8), what);
+    what = {name, " software insert hit"};
+    expect_credit(tags[at[5]], 0, KEY_A, 2, what);
+    expect_credit(tags[at[6]], 0, KEY_A, 1, what);
+    expect_credit(tags[at[7]], 0, KEY_A, SK_CREDIT_MAX, what);
+    for (int i = 0; i < 3; i++) begin
+      expect_outcome(tags[at[8+i]], SK_UNTRACKED, 0, 0, what);
+      expect_credit(tags[at[8+i]], 0, KEY_A, 2 - i, what);
+    end
+    expect_outcome(tags[at[11]], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[11]], 0, KEY_C, SK_CREDIT_MAX, what);
+    expect_read(tags[first+4], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    expect_read(tags[first+5], RES_OK, 0, 1, 0, bits_from(13, 13), what);
+    what = {name, " software insert miss"};
+    expect_credit(tags[at[12]], 1, KEY_D, SK_CREDIT_MAX, what);
+    for (int i = 0; i < 3; i++) begin
+      expect_outcome(tags[at[13+i]], SK_UNTRACKED, 0, 0, what);
+      expect_credit(tags[at[13+i]], 1, KEY_D, 2 - i, what);
+    end
+    expect_outcome(tags[at[16]], SK_COUNTED, 0, 0, what);
+    expect_credit(tags[at[16]], 1, KEY_C, SK_CREDIT_MAX, what);
+    expect_read(tags[first+6], RES_OK, 0, FEW + 3, 0, bits_from(0, FEW + 2), what);
+    expect_read(tags[first+7], RES_NOT_FOUND, 0, 0, 0, '0, what);
   endtask
 
   // a reported slot is hit across windows by counted and uncounted headers, restamped once per
@@ -1336,7 +1426,7 @@ module tb_sketch;
       directed_victim(distance);
       directed_software(distance);
       directed_retire(distance);
-      directed_limit(distance);
+      directed_credit(distance);
     end
     random_run();
 

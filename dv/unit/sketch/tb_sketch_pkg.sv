@@ -14,8 +14,9 @@ package tb_sketch_pkg;
     CASE_REFUSED_FREE,
     CASE_SPARED_REPORTED,
     CASE_BOTH_REPORTED,
-    CASE_LIMIT_REFUSED,
-    CASE_LIMIT_REPLACED,
+    CASE_CREDIT_SPENT,
+    CASE_CREDIT_GONE,
+    CASE_FEW_ONES,
     CASE_UNCOUNTED_REPORTED,
     CASE_UNTRACKED,
     CASE_CROSS_INSERTED,
@@ -69,10 +70,11 @@ package tb_sketch_pkg;
       text = {
         text,
         $sformatf(
-            " w%0d[v%0d r%0d s%02x fp%08x bm%0x]",
+            " w%0d[v%0d r%0d c%0d s%02x fp%08x bm%0x]",
             w,
             r[w].valid,
             r[w].reported,
+            r[w].credit,
             r[w].stamp,
             r[w].fp,
             r[w].bitmap
@@ -109,16 +111,12 @@ package tb_sketch_pkg;
       return ($countones(r[1].bitmap) < $countones(r[0].bitmap)) ? 1 : 0;
     endfunction
 
-    // a header also spares a reported way, and takes a held way only while it has at most
-    // SK_REPLACE_ONES ones, else it takes none
+    // a header also spares a reported way, and takes none when both are reported
     local function int header_victim(sk_row_t r, bit held[SK_WAYS]);
-      int way;
       if (!held[0] || !held[1]) return victim(r, held);
       if (r[0].reported && r[1].reported) return -1;
-      if (r[0].reported != r[1].reported) way = r[0].reported ? 1 : 0;
-      else way = victim(r, held);
-      if ($countones(r[way].bitmap) > SK_REPLACE_ONES) return -1;
-      return way;
+      if (r[0].reported != r[1].reported) return r[0].reported ? 1 : 0;
+      return victim(r, held);
     endfunction
 
     /* verilator lint_off UNUSEDSIGNAL */  // items and commands carry fields of other units
@@ -136,6 +134,7 @@ package tb_sketch_pkg;
       int hit_way;
       int way;
       int count;
+      int ones;
       bit crossing;
 
       e.cases = {};
@@ -168,6 +167,7 @@ package tb_sketch_pkg;
 
       fresh_slot.valid = 1;
       fresh_slot.reported = 0;
+      fresh_slot.credit = SK_CREDIT_W'(SK_CREDIT_MAX);
       fresh_slot.stamp = item.ctx.epoch;
       fresh_slot.fp = item.hash.fp;
       fresh_slot.bitmap = '0;
@@ -210,6 +210,7 @@ package tb_sketch_pkg;
                 if (stamp_old[hit_way]) e.cases.push_back(CASE_SW_INSERT_OLD);
                 r[hit_way].bitmap = cmd.bitmap;
                 r[hit_way].reported = 0;
+                r[hit_way].credit = SK_CREDIT_W'(SK_CREDIT_MAX);
                 r[hit_way].stamp = item.ctx.epoch;
                 e.sw_resp.way = 2'(hit_way);
               end else begin
@@ -269,15 +270,22 @@ package tb_sketch_pkg;
             end else begin
               way = hit_way;
               if ((way < 0) && item.hash.admit) begin
-                way = header_victim(r, held);
+                way  = header_victim(r, held);
+                ones = (way < 0) ? 0 : $countones(r[way].bitmap);
                 if (way < 0) begin
-                  e.cases.push_back(
-                      (r[0].reported && r[1].reported) ? CASE_BOTH_REPORTED : CASE_LIMIT_REFUSED);
+                  e.cases.push_back(CASE_BOTH_REPORTED);
+                end else if (held[way] && (ones > SK_REPLACE_ONES) && (r[way].credit != '0)) begin
+                  // the way is spared and loses one credit
+                  e.cases.push_back(CASE_CREDIT_SPENT);
+                  if (r[1-way].reported) e.cases.push_back(CASE_SPARED_REPORTED);
+                  r[way].credit = r[way].credit - 1'b1;
+                  way = -1;
                 end else begin
                   e.cases.push_back(held[way] ? CASE_ALLOC_REPLACE : CASE_ALLOC_FREE);
                   if (held[way] && r[1-way].reported) e.cases.push_back(CASE_SPARED_REPORTED);
-                  if (held[way] && ($countones(r[way].bitmap) == SK_REPLACE_ONES))
-                    e.cases.push_back(CASE_LIMIT_REPLACED);
+                  if (held[way] && (ones > SK_REPLACE_ONES)) e.cases.push_back(CASE_CREDIT_GONE);
+                  if (held[way] && (ones <= SK_REPLACE_ONES) && (r[way].credit != '0))
+                    e.cases.push_back(CASE_FEW_ONES);
                   r[way] = fresh_slot;
                 end
               end
@@ -291,7 +299,8 @@ package tb_sketch_pkg;
                   e.cases.push_back(
                       r[way].bitmap[item.hash.bit_index] ? CASE_HIT_BIT_SET : CASE_HIT_NEW_BIT);
                 end
-                // every tracked header writes its slot unless its bit was already set
+                // every tracked header writes its slot unless its bit was already set, and every
+                // write of a hit renews the credit
                 e.write_may = (hit_way < 0) || !r[way].bitmap[item.hash.bit_index];
                 r[way].bitmap[item.hash.bit_index] = 1'b1;
                 count = $countones(r[way].bitmap);
@@ -299,6 +308,7 @@ package tb_sketch_pkg;
                 e.outcome = crossing ? SK_CROSSING : SK_COUNTED;
                 e.insert_req = crossing;
                 e.write_may = e.write_may || crossing;
+                if (e.write_may) r[way].credit = SK_CREDIT_W'(SK_CREDIT_MAX);
                 if (crossing)
                   e.cases.push_back(can_insert ? CASE_CROSS_INSERTED : CASE_CROSS_REFUSED);
                 if (crossing && can_insert) r[way].valid = 0;
