@@ -184,20 +184,31 @@ that is not overdue and younger than 128 windows. A header hits a held slot
 with its fingerprint. A reported hit blocks every header, counted or not,
 and frees the slot when the insert succeeds or otherwise restamps it when
 its stamp differs. An admitted miss takes the lowest way that is not held.
-When both ways are held it takes the way whose reported flag is clear, or
-the way with fewer ones (way 0 on a tie) when neither is reported, and only
-while that way has at most ``SK_REPLACE_ONES`` ones, the specification's
-limit of 4, which is the same at the formal size. It is untracked when both
-ways are reported or the way it would take has more ones. A software sketch
-insert that misses takes the lowest way that is not held, or else the way
-with fewer ones, reported or not and whatever its count. Software sketch
-ops, sketch scans and initialization items are predicted as well. Overdue is
-computed from the sweep position and pass flags that the item carries, as in
-the specification. The blacklist outcome (listed, insert possible) and the
-threshold are taken from the RTL, because the expiry and commit groups check
-them. The ones-counts are also taken from the RTL, because
+When both ways are held it chooses the way whose reported flag is clear, or
+the way with fewer ones (way 0 on a tie) when neither is reported. It
+replaces that way when the way has at most ``SK_REPLACE_ONES`` ones (4, the
+same at the formal size) or a credit of 0. Otherwise it writes the way back
+with its credit one lower and everything else unchanged, and is untracked.
+When both ways are reported it is untracked and writes nothing. A software
+sketch insert that misses takes the lowest way that is not held, or else the
+way with fewer ones, reported or not and whatever its count or credit.
+Software sketch ops, sketch scans and initialization items are predicted as
+well. Overdue is computed from the sweep position and pass flags that the
+item carries, as in the specification. The blacklist outcome (listed, insert
+possible) and the threshold are taken from the RTL, because the expiry and
+commit groups check them. The ones-counts are also taken from the RTL, because
 ``f_sketch_counts`` checks them against the row and a popcount on both sides
 is slow to prove equal.
+
+The proofs compare whole rows, so the reference writes the credit exactly. An
+allocation, a software insert and a hit that writes its slot (a new bit or a
+refused crossing) write a credit of 3. A hit whose bit is already set and
+that does not cross writes nothing. A restamp leaves the credit unchanged,
+and a slot freed by a crossing or a retry, deleted or retired keeps every
+field but the valid bit, which is cleared. Initialization writes zero rows.
+The warm start allows every credit with every count, including a credit
+below 3 at 4 ones or fewer, which the design never writes, so the rule is
+checked on a wider set of rows than it meets.
 
 The release bound follows from the scanner rules. Let the last scan op
 before the expiry be injected in cycle x, at most e - 1. Scan ops fall due
@@ -391,35 +402,35 @@ chosen so that every group sees every distance behind a full run:
      - warm
      - smtbmc (bitwuzla)
      - 16 cycles
-     - Pass, 160 s
+     - Pass, 96 s
    * - verdict
      - warm
      - abc bmc3
      - 28 cycles
-     - Pass, 340 s
+     - Pass, 106 s
    * - blkey
      - warm
      - smtbmc (bitwuzla)
      - 19 cycles
-     - Pass, 294 s
+     - Pass, 102 s
    * - expiry
      - warm
      - abc bmc3
      - 20 cycles
-     - Pass, 232 s
+     - Pass, 94 s
    * - release
      - reset
      - smtbmc (bitwuzla)
      - 42 cycles
-     - Pass, 256 s
+     - Pass, 112 s
    * - commit
      - reset
      - abc pdr
      - unbounded
-     - Proved, 49 s
+     - Proved, 17 s
 
-The run times are wall times of one ``make -j2 formal`` run, 711 s in all,
-on a shared host with a load average of 13 to 19 on 8 cores.
+The run times are wall times of one ``make -j2 formal`` run, 310 s in all,
+on a shared host with a load average of 10 to 13 on 8 cores.
 
 forward, blkey and release run smtbmc with bitwuzla, the engine that reached
 the same depth in the least processor time. Each engine was run alone with
@@ -447,11 +458,13 @@ A bounded pass says nothing about cases that the assumptions rule out, so the
 forward harness has a ``REACH`` option that turns one case of the sketch
 rules into an assertion that is expected to fail. Cases 0 to 4 are a header
 at S8 that hits a reported slot with an older stamp while its insert is
-refused (a restamp), cases 5 to 9 an admitted miss whose way 0 is held, and
-cases 10 to 14 an admitted miss left untracked by the limit on the ones of
-the way it would take. Case k, k + 5 and k + 10 also require that the item
-k + 1 ahead wrote the same set, so the row reaches the header through that
-forwarding distance. These runs use the forward script with
+refused (a restamp), cases 5 to 9 an admitted miss whose way 0 is held,
+cases 10 to 14 an admitted miss that lowers the credit of the way it would
+take (more than ``SK_REPLACE_ONES`` ones and a credit above 0), and cases 15
+to 19 an admitted miss that replaces a way with more than
+``SK_REPLACE_ONES`` ones and a credit of 0. Case k, k + 5, k + 10 and k + 15
+also require that the item k + 1 ahead wrote the same set, so the row
+reaches the header through that forwarding distance. These runs use the forward script with
 ``-D REACH=k`` added and are not part of ``make formal``.
 
 .. list-table::
@@ -473,7 +486,7 @@ forwarding distance. These runs use the forward script with
    * - 2, 3, 7, 8
      - 3, 4
      - Not run for lack of time.
-   * - 10 to 14
+   * - 10 to 19
      - 1 to 5
      - Each reached at frame 10 plus its distance.
 

@@ -319,7 +319,7 @@ module shm_formal
 `endif
 
 `ifdef REACH
-  // reachability of three sketch cases at each forwarding distance, run by hand as a bounded check
+  // reachability of four sketch cases at each forwarding distance, run by hand as a bounded check
   // that is expected to fail
   localparam int REACH_CASE = `REACH;
 
@@ -327,8 +327,9 @@ module shm_formal
   logic [4:0] distance;
   logic reported_restamp;
   logic held_victim;
-  logic limit_refused;
-  logic [14:0] reached;
+  logic credit_spent;
+  logic credit_gone;
+  logic [19:0] reached;
 
   always_ff @(posedge i_clk) begin
     s7_match_r <= u_dut.u_sketch.s7_match;
@@ -340,10 +341,16 @@ module shm_formal
       (sk_row[u_shadow.hit_way].stamp != s8_item.ctx.epoch);
   assign held_victim = u_shadow.hdr_active && s8_item.counted && !(|u_shadow.hit) &&
       s8_item.hash.admit && u_shadow.held[0];
-  assign limit_refused = u_shadow.hdr_active && s8_item.counted && !(|u_shadow.hit) &&
-      s8_item.hash.admit && !(&u_shadow.held_reported) && u_shadow.victim_full;
+  assign credit_spent = u_shadow.hdr_active && s8_item.counted && !(|u_shadow.hit) &&
+      s8_item.hash.admit && !(&u_shadow.held_reported) && u_shadow.victim_spare;
+  assign credit_gone = u_shadow.hdr_active && s8_item.counted && !(|u_shadow.hit) &&
+      s8_item.hash.admit && !(&u_shadow.held_reported) && u_shadow.victim_many &&
+      !u_shadow.victim_spare;
   assign reached = {
-    distance & {5{limit_refused}}, distance & {5{held_victim}}, distance & {5{reported_restamp}}
+    distance & {5{credit_gone}},
+    distance & {5{credit_spent}},
+    distance & {5{held_victim}},
+    distance & {5{reported_restamp}}
   };
 
   r_case :

@@ -110,11 +110,13 @@ module shm_shadow
   logic                                   hit_way;
   logic [SK_WAYS-1:0]                     held_reported;
   logic                                   victim;
-  logic                                   victim_full;
+  logic                                   victim_many;
+  logic                                   victim_spare;
   logic                                   sw_victim;
   logic                                   target;
   logic                                   sw_target;
   sk_slot_t                               new_slot;
+  logic                                   new_bit;
   logic [CNT_W-1:0]                       new_count;
   logic                                   crossing;
   logic                                   hdr_active;
@@ -151,7 +153,8 @@ module shm_shadow
       sw_victim = held_count[1] < held_count[0];
     end
     victim = (&held && (^held_reported)) ? held_reported[0] : sw_victim;
-    victim_full = held[victim] && (held_count[victim] > CNT_W'(SK_REPLACE_ONES));
+    victim_many = held[victim] && (held_count[victim] > CNT_W'(SK_REPLACE_ONES));
+    victim_spare = victim_many && (o_sk_row[victim].credit != '0);
     target = (|hit) ? hit_way : victim;
     sw_target = (|hit) ? hit_way : sw_victim;
   end
@@ -165,13 +168,15 @@ module shm_shadow
   always_comb begin
     new_slot.valid = 1'b1;
     new_slot.reported = 1'b0;
+    new_slot.credit = SK_CREDIT_W'(SK_CREDIT_MAX);
     new_slot.stamp = i_s8.ctx.epoch;
     new_slot.fp = i_s8.hash.fp;
     new_slot.bitmap = bit_mask;
+    new_bit = !(|(o_sk_row[hit_way].bitmap & bit_mask));
     new_count = CNT_W'(1);
     if (|hit) begin
       new_slot.bitmap = o_sk_row[hit_way].bitmap | bit_mask;
-      new_count = i_s8_counts[hit_way] + CNT_W'(!(|(o_sk_row[hit_way].bitmap & bit_mask)));
+      new_count = i_s8_counts[hit_way] + CNT_W'(new_bit);
     end
     crossing = new_count >= i_s8_threshold;
   end
@@ -198,19 +203,24 @@ module shm_shadow
         end
       end else if (!i_s8.counted) begin
         o_sk_outcome = SK_SKIPPED;
-      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported) && !victim_full)) begin
+      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported) && !victim_spare)) begin
         o_sk_outcome = crossing ? SK_CROSSING : SK_COUNTED;
         o_sk_insert_req = crossing;
         if (crossing && i_s8_can_insert) begin
           rule_row[target].valid = 1'b0;
           rule_may_write = 1'b1;
-        end else begin
+        end else if (!(|hit) || new_bit || crossing) begin
           rule_row[target] = new_slot;
           rule_row[target].reported = crossing;
           rule_write = !(|hit);
         end
       end else begin
         o_sk_outcome = SK_UNTRACKED;
+        // spared way loses one credit
+        if (i_s8.hash.admit && !(&held_reported)) begin
+          rule_row[victim].credit = o_sk_row[victim].credit - 1'b1;
+          rule_write = 1'b1;
+        end
       end
     end
 
