@@ -97,14 +97,18 @@ the condition holds, summed over every run.
      - Admitted miss left untracked because both ways were held and
        reported
      - 873
-   * - ``c_sk_limit_refused``
-     - Admitted miss left untracked because both ways were held, at most
-       one was reported, and the way it would take had more than
-       ``SK_REPLACE_ONES`` ones
+   * - ``c_sk_credit_spent``
+     - Admitted miss into a set whose ways were both held, at most one
+       reported, left untracked because the way it would take had more than
+       ``SK_REPLACE_ONES`` ones and a credit above 0, which it lowered by one
      - Not measured
-   * - ``c_sk_limit_replaced``
-     - Admitted miss that replaced a held way with exactly
-       ``SK_REPLACE_ONES`` ones
+   * - ``c_sk_credit_replaced``
+     - Admitted miss that replaced a held way with more than
+       ``SK_REPLACE_ONES`` ones and a credit of 0
+     - Not measured
+   * - ``c_sk_few_ones_replaced``
+     - Admitted miss that replaced a held way with at most
+       ``SK_REPLACE_ONES`` ones and a credit above 0
      - Not measured
    * - ``c_sk_uncounted_reported``
      - Header that is not counted blocked by a reported slot
@@ -184,8 +188,8 @@ the condition holds, summed over every run.
      - 14
 
 Every cover point with a count was hit. ``make coverage`` has not been run
-with ``c_sk_limit_refused`` and ``c_sk_limit_replaced``, so they have no
-count.
+with ``c_sk_credit_spent``, ``c_sk_credit_replaced`` and
+``c_sk_few_ones_replaced``, so they have no count.
 
 Results
 ~~~~~~~

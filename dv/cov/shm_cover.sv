@@ -72,18 +72,21 @@ module shm_cover_sketch (
     input logic       i_admitted_miss,
     input logic [1:0] i_held,
     input logic [1:0] i_reported,
+    input logic [1:0][shm_pkg::SK_CREDIT_W-1:0] i_credits,
     input shm_pkg::sk_counts_t i_counts
 );
   import shm_pkg::*;
 
-  logic             limit_way;
-  logic [CNT_W-1:0] limit_count;
-  logic             limit_case;
+  logic             held_way;
+  logic [CNT_W-1:0] held_count;
+  logic             credit_left;
+  logic             held_case;
 
   // way that an admitted miss takes when both ways are held and at most one is reported
-  assign limit_way = (^i_reported) ? i_reported[0] : (i_counts[1] < i_counts[0]);
-  assign limit_count = i_counts[limit_way];
-  assign limit_case = i_admitted_miss && (&i_held) && !(&i_reported);
+  assign held_way = (^i_reported) ? i_reported[0] : (i_counts[1] < i_counts[0]);
+  assign held_count = i_counts[held_way];
+  assign credit_left = i_credits[held_way] != '0;
+  assign held_case = i_admitted_miss && (&i_held) && !(&i_reported);
 
   default clocking @(posedge i_clk);
   endclocking
@@ -125,11 +128,13 @@ module shm_cover_sketch (
   c_sk_scan_retire_reported :
   cover property (i_scan_retire);
 
-  // replacement limit
-  c_sk_limit_refused :
-  cover property (limit_case && (limit_count > CNT_W'(SK_REPLACE_ONES)));
-  c_sk_limit_replaced :
-  cover property (limit_case && (limit_count == CNT_W'(SK_REPLACE_ONES)));
+  // credit of a held way
+  c_sk_credit_spent :
+  cover property (held_case && (held_count > CNT_W'(SK_REPLACE_ONES)) && credit_left);
+  c_sk_credit_replaced :
+  cover property (held_case && (held_count > CNT_W'(SK_REPLACE_ONES)) && !credit_left);
+  c_sk_few_ones_replaced :
+  cover property (held_case && (held_count <= CNT_W'(SK_REPLACE_ONES)) && credit_left);
 endmodule
 
 module shm_cover_bl (
@@ -266,6 +271,7 @@ bind shm_sketch shm_cover_sketch u_cover (
     .i_admitted_miss     (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit),
     .i_held              (held),
     .i_reported          ({row[1].reported, row[0].reported}),
+    .i_credits           ({row[1].credit, row[0].credit}),
     .i_counts            (counts)
 );
 
