@@ -91,6 +91,12 @@ export DIE_AREA = 0 0 $(SHM_DIE)
 export CORE_AREA = 2 2 $(foreach size,$(SHM_DIE),$(shell echo $$(( $(size) - 2 ))))
 export PLACE_DENSITY ?= 0.60
 
+# the bank outputs of the meter's configuration unit need more hold buffers than the default limit
+ifeq ($(UNIT),shm_vol_cfg)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SHM_ROOT)/syn/pnr_cts_repair.tcl
+endif
+
 ifneq ($(filter $(UNIT),shm_sketch shm_bl shm_vol_cms shm_vol_pol),)
 export MACRO_PLACEMENT_TCL = $(SHM_ROOT)/syn/pnr_macros.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
