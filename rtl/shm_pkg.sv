@@ -235,7 +235,6 @@ package shm_pkg;
     logic [15:0]           set;
     logic [CNT_W-1:0]      count;
     logic                  reported;
-    logic [SK_CREDIT_W-1:0] credit;
     logic [STAMP_BITS-1:0] stamp;
     logic [BM_BITS-1:0]    bitmap;
   } sw_resp_t;
