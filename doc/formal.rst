@@ -402,35 +402,35 @@ chosen so that every group sees every distance behind a full run:
      - warm
      - smtbmc (bitwuzla)
      - 16 cycles
-     - Pass, 96 s
+     - Pass, 74 s
    * - verdict
      - warm
      - abc bmc3
      - 28 cycles
-     - Pass, 106 s
+     - Pass, 77 s
    * - blkey
      - warm
      - smtbmc (bitwuzla)
      - 19 cycles
-     - Pass, 102 s
+     - Pass, 79 s
    * - expiry
      - warm
      - abc bmc3
      - 20 cycles
-     - Pass, 94 s
+     - Pass, 76 s
    * - release
      - reset
      - smtbmc (bitwuzla)
      - 42 cycles
-     - Pass, 112 s
+     - Pass, 115 s
    * - commit
      - reset
      - abc pdr
      - unbounded
-     - Proved, 17 s
+     - Proved, 19 s
 
-The run times are wall times of one ``make -j2 formal`` run, 310 s in all,
-on a shared host with a load average of 10 to 13 on 8 cores.
+The run times are wall times of one ``make -j2 formal`` run, 268 s in all,
+on a shared host with a load average of 10 to 11 on 8 cores.
 
 forward, blkey and release run smtbmc with bitwuzla, the engine that reached
 the same depth in the least processor time. Each engine was run alone with
