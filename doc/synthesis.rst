@@ -1755,10 +1755,13 @@ Results
 
 The figures are read by ``syn/pnr_check.py`` from the final reports of
 ``make pnr UNIT=<unit>``, per corner, with the budgets of
-``syn/pnr_budgets.tcl``. Slack is worst / total in picoseconds. Peak memory
-is the largest figure that the flow logged for any of its steps. The last
-column is the clock latency of the reference pin less the median latency of
-the unit's flops at WC (``7_clock_latency.rpt``).
+``syn/pnr_budgets.tcl`` and the clock uncertainty of ``syn/pnr.sdc``, so every
+slack below has the uncertainty taken off. The layouts were made from commit
+4285d9b, whose RTL of these units is that of the present tree. Slack is
+worst / total in picoseconds. Peak memory is the largest figure that the
+flow logged for any of its steps. The last column is the clock latency of
+the reference pin less the median latency of the unit's flops at WC
+(``7_clock_latency.rpt``).
 
 .. list-table::
    :header-rows: 1
@@ -1779,58 +1782,66 @@ the unit's flops at WC (``7_clock_latency.rpt``).
    * - ``shm_age``
      - first
      - pass
-     - 3,535
-     - 411
-     - +2.9 / 0
-     - +41.3 / 0
-     - +157.0 / 0
-     - +17.3 / 0
+     - 3,821
+     - 437
+     - +7.1 / 0
+     - +50.2 / 0
+     - +135.7 / 0
+     - +3.2 / 0
      - 0
      - 0
-     - 2.8
-     - +1.8
+     - 3.2
+     - +3.0
    * - ``shm_cfg``
      - first
-     - miss
-     - 10,035
-     - 1,390
-     - −317.9 / −126,558.4
-     - +20.0 / 0
-     - +67.8 / 0
-     - −1.3 / −1.3
+     - pass
+     - 12,144
+     - 1,542
+     - +144.1 / 0
+     - +59.0 / 0
+     - +328.3 / 0
+     - +12.8 / 0
      - 0
      - 0
-     - not recorded
-     - +0.4
+     - 5.1
+     - +7.9
    * - ``shm_key``
      - first
      - pass
      - 3,599
      - 407
-     - +1,095.9 / 0
-     - +124.0 / 0
-     - +1,477.4 / 0
-     - +84.6 / 0
+     - +1,046.8 / 0
+     - +105.6 / 0
+     - +1,426.7 / 0
+     - +64.7 / 0
      - 0
      - 0
-     - not recorded
+     - 2.3
      - no clock
    * - ``shm_hash``
      - first
      - pass
-     - 8,324
-     - 844
-     - +148.6 / 0
-     - +245.2 / 0
-     - +654.7 / 0
-     - +143.6 / 0
+     - 8,341
+     - 846
+     - +124.5 / 0
+     - +228.5 / 0
+     - +622.7 / 0
+     - +125.1 / 0
      - 0
      - 0
-     - not recorded
+     - 2.3
      - no clock
 
+The worst setup path of ``shm_age`` at WC and its worst hold path at BC are
+both the feed-through from ``i_hdr_accept`` to ``o_scan_wait``. The worst
+setup path of ``shm_cfg`` runs from ``i_window_end`` into the window-salt
+bank registers, and its worst hold path at BC from such a register to
+``o_wsalt``. ``shm_key`` and ``shm_hash`` are timed port to port.
+
 The meter's units are measured by ``make vol-pnr UNIT=<unit>`` at full size,
-in the same form.
+in the same form and from the same commit, except ``shm_vol_cfg``, which was
+laid out from a later commit whose only change to its flow is the hold
+repair described below.
 
 .. list-table::
    :header-rows: 1
@@ -1851,247 +1862,70 @@ in the same form.
    * - ``shm_vol_age``
      - first
      - pass
-     - 5,323
-     - 625
-     - +38.1 / 0
-     - +54.5 / 0
-     - +156.7 / 0
-     - +16.4 / 0
+     - 5,681
+     - 650
+     - +42.1 / 0
+     - +49.3 / 0
+     - +179.9 / 0
+     - +13.5 / 0
      - 0
      - 0
      - 3.2
-     - −0.2
+     - +6.5
+   * - ``shm_vol_cost``
+     - first
+     - pass
+     - 33,750
+     - 3,828
+     - +551.8 / 0
+     - +66.1 / 0
+     - +1,358.2 / 0
+     - +8.7 / 0
+     - 0
+     - 0
+     - 10.7
+     - +9.7
    * - ``shm_vol_key``
      - first
      - pass
      - 1,265
      - 85
-     - +1,266.1 / 0
-     - +98.7 / 0
-     - +1,551.9 / 0
-     - +73.9 / 0
+     - +1,216.1 / 0
+     - +78.7 / 0
+     - +1,501.9 / 0
+     - +53.9 / 0
      - 0
      - 0
-     - not recorded
-     - no clock
-   * - ``shm_vol_hash``
-     - first
-     - pass
-     - 6,072
-     - 642
-     - +580.7 / 0
-     - +222.8 / 0
-     - +1,225.8 / 0
-     - +133.9 / 0
-     - 0
-     - 0
-     - not recorded
+     - 1.4
      - no clock
 
-The ``shm_vol_age`` row was measured before the mode change was armed in
-``shm_vol_cfg`` and gated in ``shm_vol_age``, and before the meter's budgets
-were derived again, so it does not describe the present RTL of that unit.
-Neither change touches ``shm_vol_key`` or ``shm_vol_hash``, which have no
-budgets.
+The worst setup path of ``shm_vol_cost`` at WC runs from ``i_s7_now`` into an
+S8 cost register, and its worst hold path at BC from an S8 cost register to
+its output. In ``shm_vol_age`` the worst setup path is the feed-through from
+``i_hdr_accept`` to ``o_scan_wait`` and the worst hold path runs from
+``i_time_ns`` into the time base.
 
-Layouts that were stopped before the end are listed below with the figures
-of the last step that reported timing. After global route the flow times the
-design with parasitics estimated from the route guides, and it gives the
-worst setup and hold slack over both corners.
+In its first layout with the uncertainty, ``shm_vol_cfg`` stopped in clock
+tree synthesis. The register outputs of its two configuration banks
+(``o_bank_cfg``) each need about 70 ps at BC, the skew of their minimum
+output delay and the hold uncertainty, and hold repair stopped with
+``RSZ-0060`` at its limit of 20% new buffers after 3,636 hold buffers. The
+config therefore skips the repair step of clock tree synthesis for this unit
+and runs the same repair from ``syn/pnr_cts_repair.tcl`` with a limit of 50%,
+followed by detailed placement. The second layout inserted 4,680 hold
+buffers there.
 
-.. list-table::
-   :header-rows: 1
+Stopped layouts
+~~~~~~~~~~~~~~~
 
-   * - Unit
-     - Attempt
-     - Stopped in
-     - Standard cells
-     - Worst setup (ps)
-     - Worst hold (ps)
-     - Peak memory (GB)
-   * - ``shm_cfg``
-     - second
-     - detailed route, third iteration with 366 violations left, to free
-       its slot for ``shm_vol_age``
-     - 10,945
-     - −9.6 (WC), total −751.8
-     - −7.2 (BC)
-     - 4.9
-   * - ``shm_bl``
-     - first
-     - detailed route, first pass at 10% after 12 minutes, at 12.9 GB and
-       rising with 3 GB of the machine left
-     - 46,247
-     - +10.2 (WC)
-     - +20.0 (BC)
-     - 12.9
-   * - ``shm_vol_cfg``
-     - first
-     - global route, at the end of the working time, figures after clock
-       tree synthesis
-     - 20,026
-     - −27.7 (WC)
-     - +14.9 (BC)
-     - 0.7
-   * - ``shm_vol_cfg``
-     - second
-     - detailed route, not finished at the end of the working time,
-       figures after global route
-     - 19,951 after clock tree synthesis
-     - +78.5 (WC)
-     - +20.0 (BC)
-     - 0.9
-   * - ``shm_vol_cost``
-     - first
-     - detailed route, first iteration at 30% with 930 violations and
-       7.8 GB and rising at the end of the working time, figures after
-       global route
-     - 31,216
-     - +526.6 (WC)
-     - +20.5 (BC)
-     - 7.8
-
-The second ``shm_vol_cfg`` layout and the first ``shm_vol_cost`` layout had
-the budgets of the present RTL from their synthesis on. The worst setup path
-of ``shm_vol_cfg`` is the new feed-through from ``i_bank_inflight`` to
-``o_mode_armed``, with +81.4 ps after detailed placement, +81.1 ps after
-clock tree synthesis and +78.5 ps after global route, where the first
-attempt had −56.1 ps and −27.7 ps on the tick. Its worst hold path after
-clock tree synthesis and global route runs from a bank register to
-``o_bank_cfg``. The worst setup path of ``shm_vol_cost`` after
-global route runs from ``i_s7_now`` into an S8 cost register, and hold
-repair inserted 67 buffers on the S8 cost outputs during global route.
-
-``shm_age`` passes with 2.9 ps of setup slack at WC on the feed-through from
-``i_mode_flip`` to ``o_window_end``. Its two budgets leave that path 290 ps,
-of which it takes 287 ps through the input buffer, six gates and the output
-buffer. That layout was made before the armed flag. The same path now starts
-at ``i_mode_armed``, which keeps the budget of ``i_mode_flip``. The new AND
-with the tick is logically redundant on that path, because the time base
-already gates the window end with the same tick, but no layout has timed
-the path since.
-
-The worst path of ``shm_bl`` after global route is the feed-through from
-``i_s8_insert_req`` to ``o_s8_store``, whose budgets leave it 240 ps. The
-S4 lookup from ``i_s4`` to ``o_s4_listed`` missed by 34.4 ps after detailed
-placement, where the set compare of the forwarding selects the row ahead of
-the key compare, and repair closed it during clock tree synthesis.
-
-The first ``shm_cfg`` layout was made against the reference-pin constraint
-before the budgets existed, and its final database was then timed with them.
-The setup miss is the S8 store flag of ``shm_bl`` (``i_bl_store``, 2,350 ps
-budget). In ``shm_cfg_bus`` it refuses a blacklist salt write through
-``o_write_ok``, and ``shm_cfg`` forms the write enable of every
-configuration register from ``o_write_ok`` and ``o_write_target``. After
-placement the flag therefore passes an ``AND5`` and two buffer stages to
-about 250 flop enables and takes 890 ps, where the synthesis of the block
-gave 392 ps. Without the budgets the same database meets setup by 1,219.6
-ps.
-
-The second ``shm_cfg`` layout had the budgets from the start. Repair sized
-and cloned gates on the paths of the store flag from placement on, and
-brought the worst setup slack to +0.4 ps after clock tree synthesis and −9.6
-ps after global route (total −751.8 ps). The worst path still starts at
-``i_bl_store``. The refusal cannot be confined to the two salt enables from
-within ``shm_cfg_bus``, because any change of ``o_write_ok`` or
-``o_write_target`` reaches every enable that ``shm_cfg`` decodes from them.
-
-The RTL has since been changed. ``shm_cfg_bus`` leaves ``i_bl_store`` out of
-``o_write_ok`` and uses it only for the error of the write response, and
-``shm_cfg`` gates the enables of ``BSALT_LO``, ``BSALT_HI`` and the salt
-generation with it. The store flag now reaches 68 flop enables and the
-response flop. A salt write in the cycle of a storing S8 decision is still
-refused with ``SLVERR`` and changes neither the salt nor its generation.
-
-The hold miss of ``shm_cfg`` at BC is the feed-through from ``i_ms_tick`` to
-``o_mode_flip``. Its budgets leave it 130 ps at WC (1,860 ps before and 910
-ps after, each with the 50 ps skew), and it must take at least 50 ps at BC,
-because the skew is folded into both of its ports. Hold repair did not close
-it. The first layout ended 1.3 ps short, and the second was 9.4 ps short
-after clock tree synthesis and 7.2 ps short after global route. The path is
-part of a chain that crosses units three times in one cycle: ``o_ms_tick``
-of ``shm_age`` into ``shm_cfg``, ``o_mode_flip`` back into ``shm_age`` and
-``o_window_end`` into ``shm_cfg`` again.
-
-The RTL now removes the feed-through without delaying the mode change.
-``shm_cfg`` exports ``o_mode_armed``, which is the apply condition of a
-pending commit that changes the key mode or the counted field, less the
-tick. ``shm_age`` ANDs it with its own tick and ends the window there. The
-commit still applies in the tick cycle, and the assertion
-``a_flip_with_armed_tick`` of ``shm_cfg`` checks in simulation that the
-window ends exactly where the bank flips for such a commit. ``i_ms_tick``
-still enters ``shm_cfg``, but it ends there in the pending flag, the bank
-select and the bank copies.
-
-``shm_vol_cfg`` had the same feed-through from ``i_ms_tick`` to
-``o_mode_flip`` in its bank commit. Its budgets left it 140 ps at WC (1,960
-ps before and 800 ps after, each with the 50 ps skew), and the first attempt
-missed setup by 56.1 ps after detailed placement and by 27.7 ps after clock
-tree synthesis and repair.
-
-The feed-through has been removed in the RTL of the meter. ``shm_vol_cfg``
-now drives ``o_mode_armed``, which is the apply condition of a commit that
-changes the key mode or metric without the tick: a commit is pending, it
-changes the mode, and no item of the inactive bank is in flight.
-``shm_vol_age`` ends the window in the cycle in which the flag meets its own
-tick, which is the cycle in which the commit applies, so the bank flips, the
-window ends and the epoch steps exactly as before. The assertion
-``a_flip_with_armed_tick`` of ``shm_vol_cfg`` checks that the commit of a
-mode change applies in exactly the cycles in which the flag and the tick are
-both asserted. ``i_ms_tick`` now reaches only flops of ``shm_vol_cfg``, and
-its crossing needs no budget (1,253.2 ps of slack before placement). The
-flag is the new crossing. It is driven from ``i_bank_inflight`` and the
-commit registers, so ``shm_vol_cfg`` still has a feed-through, but its
-budgets leave it 350 ps at WC (1,190 ps before and 1,360 ps after, each with
-the 50 ps skew).
-
-The change was checked with ``make vol-lint``, ``make vol-elab`` and ``make
-vol-test`` (51 passed, none failed), with the formal groups vol_commit
-(unbounded, passed) and vol_skip (15 cycles, passed), and with the twelve
-mutant rows in ``shm_vol_cfg.sv`` and ``shm_vol_age.sv`` (11 killed, V17
-survived as waived). The other formal groups of ``make vol-formal`` cut the
-flag in the same way as vol_skip and were not run again.
-
-Configuration and age units with the fixes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The first two ``shm_cfg`` layouts, on the RTL before the fixes of the store
-flag and the armed flag, missed (best setup −9.6 ps at WC after global
-route, best hold −1.3 ps at BC). A third layout on the fixed RTL, with the
-scan detector's committed budgets, passes (``make pnr UNIT=shm_cfg``,
-checked by ``make pnr-check``): setup +188.3 ps at WC and +385.3 ps at BC,
-hold +39.0 ps at WC and +17.2 ps at BC, 11,193 cells and 1,473.5 µm², no
-router DRC violation and no unrouted net.
-
-``shm_age`` was laid out again on its RTL with the armed mode flag and the
-scan detector's committed budgets, and passes (``make pnr UNIT=shm_age``,
-checked by ``make pnr-check``): setup +34.2 ps at WC and +174.6 ps at BC,
-hold +41.1 ps at WC and +15.9 ps at BC, 3,583 cells and 420.3 µm², no router
-DRC violation and no unrouted net.
-
-Configuration unit of the meter
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The second ``shm_vol_cfg`` attempt, on the RTL with the armed mode flag and
-the present meter budgets, passes (``make vol-pnr UNIT=shm_vol_cfg``, checked
-by ``make vol-pnr-check``). Its detailed route was resumed from the global
-route of the same run after the first process had ended.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Corner
-     - Setup slack
-     - Hold slack
-   * - WC
-     - +94.2 ps
-     - +45.5 ps
-   * - BC
-     - +236.1 ps
-     - +12.1 ps
-
-The layout has 19,975 cells and 2,710.7 µm², no router DRC violation and no
-unrouted net.
+``shm_bl`` was laid out with the uncertainty once. After global route it
+missed setup by 42.1 ps (total −80.6 ps) on the feed-through from
+``i_s8_insert_req`` to ``o_s8_store``, whose budgets leave it 190 ps (2,110
+ps before it and 650 ps after it, each with the skew, and the 50 ps of
+uncertainty). Its detailed route had 17,312 violations after the first
+iteration and had grown to 20 GB, so it was stopped to keep the machine's
+24 GB for the test runs. A second attempt would need that path out of the
+S8 loop in the RTL.
 
 Known misses
 ~~~~~~~~~~~~
@@ -2104,21 +1938,12 @@ The units below have not passed with the present constraint and budgets.
    * - Unit
      - State
    * - ``shm_bl``
-     - first attempt met setup by 10.2 ps and hold by 20.0 ps after global
-       route. It was stopped in detailed route at 12.9 GB, so it needs the
-       large slot of the machine on its own
+     - missed setup by 42.1 ps after global route and was stopped in
+       detailed route at 20 GB (see above)
    * - ``shm_evt``, ``shm_sketch``, ``shm_vol_cms``, ``shm_vol_pol``
-     - not laid out on their current RTL. Each needs the large slot of the
-       machine on its own (12.7 GB and 17.2 GB in the detailed routes of
-       ``shm_evt`` and ``shm_sketch``), which ``shm_bl`` held
-   * - ``shm_vol_cost``
-     - first attempt on the present RTL met setup by 526.6 ps and hold by
-       20.5 ps after global route. Its detailed route was stopped at 10.3 GB,
-       because a route of that size must run alone and a CI run shared the
-       machine
-   * - ``shm_vol_age``
-     - the pass predates the armed mode change and the present budgets, and
-       the unit has not been laid out again
+     - not laid out on their current RTL. Each needs the machine on its own
+       (12.7 GB and 17.2 GB in earlier detailed routes of ``shm_evt`` and
+       ``shm_sketch``)
    * - ``shm_evt`` of the meter
      - shares the layout of ``shm_evt``
 
@@ -2138,7 +1963,8 @@ part can take much more than its share.
 
 A unit on the middle of a path carries the skew at both of its ports, once
 more than the path has. Its budgets make up for it on setup. On hold, a path
-from an input straight to an output must take at least 50 ps.
+from an input straight to an output must take at least 70 ps, the skew and
+the hold uncertainty.
 
 The macro libraries have a single corner, which is used at both WC and BC.
 At BC, OpenSTA warns (STA-1111) that the arcs of the XOR, XNOR and
@@ -2716,8 +2542,9 @@ placer of the flow places those macros.
 
 A unit is laid out only where its detailed route stays within 10 GB, which
 rules out units above about 30,000 cells. The detailed routes of the scan
-detector's ``shm_evt`` (36,883 cells) and ``shm_bl`` (46,247 cells) took
-12.7 GB and 12.9 GB. The cell counts below come from the flow's synthesis of
+detector's ``shm_evt`` (36,883 cells) and ``shm_bl`` (46,247 cells) reached
+12.7 GB and 20 GB, and that of the meter's ``shm_vol_cost`` (33,750 cells)
+10.7 GB. The cell counts below come from the flow's synthesis of
 each unit alone (``make syn-pnr-cells UNIT=<unit>``) and include the
 macros, except where the synthesis of ``make syn-pnr-paths`` is named.
 
@@ -2789,7 +2616,8 @@ Results
 ^^^^^^^
 
 The figures are read by ``syn/pnr_check.py`` from the final reports of
-``make syn-pnr UNIT=<unit>``, in the form of the other blocks' tables.
+``make syn-pnr UNIT=<unit>``, in the form of the other blocks' tables, with
+the clock uncertainty and from commit 4285d9b.
 
 .. list-table::
    :header-rows: 1
@@ -2807,32 +2635,19 @@ The figures are read by ``syn/pnr_check.py`` from the final reports of
      - Unrouted nets
      - Peak memory (GB)
      - Reference less median (ps)
-   * - ``shm_syn_decide``
-     - first
-     - pass
-     - 1,905
-     - 156
-     - +952.7 / 0
-     - +123.2 / 0
-     - +1,411.6 / 0
-     - +86.1 / 0
-     - 0
-     - 0
-     - 1.6
-     - no clock
    * - ``shm_syn_age``
      - first
      - pass
-     - 4,456
-     - 506
-     - +51.2 / 0
-     - +44.2 / 0
-     - +240.9 / 0
-     - +18.3 / 0
+     - 4,684
+     - 522
+     - +37.5 / 0
+     - +49.9 / 0
+     - +165.9 / 0
+     - +12.6 / 0
      - 0
      - 0
-     - 3.2
-     - +0.7
+     - 3.1
+     - +3.2
 
 ``shm_syn_decide`` has no clock port and no budgets, so it is timed port to
 port in 1,800 ps. In the block it is one part of the commit stage of
@@ -2840,10 +2655,10 @@ port in 1,800 ps. In the block it is one part of the commit stage of
 does not show that the unit fits its share of that stage.
 
 The worst setup path of ``shm_syn_age`` at WC is the feed-through from
-``i_desc_ready`` to ``o_scan_wait``, whose budgets leave it 510 ps (1,300 ps
-before it and 1,090 ps after it, each with the 50 ps skew). Its worst hold
-path at BC runs from the millisecond register of the time base to
-``o_ctx``.
+``i_desc_ready`` to ``o_scan_wait``, whose budgets leave it 460 ps (1,300 ps
+before it and 1,090 ps after it, each with the 50 ps skew, and the
+uncertainty). Its worst hold path at BC runs from ``i_evt_count`` to
+``o_scan_wait``.
 
 Known misses
 ^^^^^^^^^^^^
@@ -2856,9 +2671,8 @@ The units below have not passed a layout.
    * - Unit
      - State
    * - ``shm_evt``, ``shm_syn_class``
-     - not laid out yet, because both layout slots of the machine were
-       taken. Their synthesis in the flow has been made with the present
-       budgets
+     - not laid out, because the layout slots went to the units whose
+       earlier figures had to be measured again with the clock uncertainty
    * - ``shm_syn_sip``, ``shm_syn_cfg``, ``shm_syn_flow``
      - not laid out, because each is more than twice the size whose
        detailed route fits in 10 GB, at full size and at the layout size
