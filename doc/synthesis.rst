@@ -101,9 +101,10 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the full-size design at
-commit 12aca8d. They include the setup clock uncertainty of 50 ps, which moves
-every capture edge 50 ps earlier. The run took 5 minutes 16 seconds on an
-8-core machine shared with layout runs, 254 seconds of it in ``abc``.
+commit 0dfd6d7. They include the setup clock uncertainty of 50 ps, which moves
+every capture edge 50 ps earlier. The run took 6 minutes 15 seconds on an
+8-core machine shared with layout runs at a load average of 12 to 16, 301
+seconds of it in ``abc``.
 
 .. list-table::
    :header-rows: 1
@@ -113,18 +114,18 @@ every capture edge 50 ps earlier. The run took 5 minutes 16 seconds on an
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 134,508
+     - 135,474
    * - macros
      - 105 (72 ``fakeram7_2048x39``, 32 ``fakeram7_256x256``, 1
        ``fakeregfile_128x64``)
    * - area
-     - 348,256.7 µm²
+     - 348,339.9 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +872.3 ps
+     - +901.2 ps
    * - worst slack between registers
-     - +1,315.7 ps
+     - +1,294.0 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -136,21 +137,26 @@ Worst paths
 
    * - Slack
      - Path
-   * - +872.3 ps
+   * - +901.2 ps
      - ``i_time_ns[1]`` through the millisecond compare of ``shm_age`` into
-       ``u_age.u_time.ms_r[31]``
-   * - +1,315.7 ps
-     - the S9 sketch write register (``u_sketch.wr_r[181]``) through the S8
-       decision into the blacklist record register (``u_bl.rec_r[273]``)
-   * - +1,341.6 ps
-     - the S8 loop, from the S9 sketch write register back to itself through
-       the last-hop forwarding, the way choice and the count compare
+       ``u_age.u_time.ms_r[27]``
+   * - +1,294.0 ps
+     - an expiry bit of the S9 blacklist row register (``u_bl.s9_row_r[4]``)
+       through the last-hop forwarding and the S8 decision into an expiry
+       bit of the blacklist record register (``u_bl.rec_r[365]``)
+   * - +1,382.0 ps
+     - the S8 loop, from the set address in the S9 sketch write register
+       (``u_sketch.wr_r[365]``) through the last-hop compare, the slot match
+       and the way choice into a bitmap bit of the next write
+       (``u_sketch.wr_r[140]``), with an arrival of 1,558.8 ps
 
 The first row is the worst path of the run, and the second is the worst path
-between registers that the run reports. The third is the worst path between
-the named registers, queried with OpenSTA on the same netlist. The paths from
-``i_time_ns`` into the boundary, the epoch, and the bank and salt registers of
-``shm_cfg`` that change at a millisecond tick have +876.3 to +1,023.7 ps.
+between registers that the run reports. The third is the worst path from
+``u_sketch.wr_r`` back to ``u_sketch.wr_r``, queried with OpenSTA on the same
+netlist. The paths from ``i_time_ns`` into the millisecond boundary have a
+slack of +979.0 ps or more, and those into the epoch and into the bank and
+salt registers of ``shm_cfg`` that change at a millisecond tick have a slack
+of +1,023.6 to +1,222.3 ps.
 
 The sketch read takes three cycles. The live bit is looked up at S4, the copy
 select is registered per macro bank and copy, and the macros are read at S6
@@ -442,26 +448,19 @@ every 100 cycles and the window and scan logic run during the check. The
    * - Check
      - Result
    * - netlist at layout size
-     - 128,981 cells including 26 macros (18 ``fakeram7_2048x39``, 8
+     - 129,104 cells including 26 macros (18 ``fakeram7_2048x39``, 8
        ``fakeram7_256x256``)
    * - ``sw_interleave_layout`` on the netlist (Verilator)
-     - fails with the default build folder, passes with an absolute
-       ``BUILD``
+     - pass
    * - control outputs after reset from X (Icarus)
      - pass, known in all 2,600 cycles
 
-These results were measured by ``make gls`` at commit 12aca8d. With the
-default build folder the scenario fails before its first cycle, because
-``syn/gls.mk`` gives the runner a relative output folder and the runner
-starts the simulator inside the scenario's folder, so the testbench cannot
-open ``stim.txt`` or the expected files. ``make gls BUILD=<absolute path>``
-runs the scenario on the same netlist and testbench, and it passes.
-
-A run from a clean build folder took 15 minutes on an 8-core machine shared
-with layout runs at a load average of 15 to 23: 4.5 minutes for the netlist
-synthesis, 8.5 minutes to build the netlist testbench in Verilator (run with
-``-j 2`` in place of the ``-j 4`` of ``syn/gls.mk``), 32 seconds for the
-scenario and under 2 minutes for the Icarus run.
+These results were measured by ``make gls`` at commit 0dfd6d7. A run from a
+clean build folder took 16 minutes on an 8-core machine shared with layout
+runs at a load average of 12 to 16: 4.8 minutes for the netlist synthesis,
+8.5 minutes to build the netlist testbench in Verilator (run with ``-j 2`` in
+place of the ``-j 4`` of ``syn/gls.mk``), 34 seconds for the scenario and
+under 2 minutes for the Icarus run.
 
 Note that Icarus compiles the macro models with the ``SYNTHESIS`` define,
 which drops their assertions, because it cannot parse concurrent

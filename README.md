@@ -310,7 +310,7 @@ therefore not met either.
 | `make pnr` | OpenROAD flow on ASAP7 at both corners, unit by unit at the layout size, and the report check (not in CI) |
 | `make pnr-paths`, `make vol-pnr-paths` | The budgets of the paths between units, from a synthesis of each block with its units kept apart (not in CI) |
 | `make vol-pnr`, `make vol-pnr-cells` | The meter's units at full size through the same flow, config and SDC, and their cell counts (not in CI) |
-| `make gls` | Layout-size netlist: one top-level scenario in Verilator and the reset check from X in Icarus Verilog 13 (not in CI, about 15 minutes) |
+| `make gls` | Layout-size netlist: one top-level scenario in Verilator and the reset check from X in Icarus Verilog 13 (not in CI, about 16 minutes) |
 | `make vol-lint`, `make vol-elab` | The same checks on the meter's file list |
 | `make vol-test` | The meter's two unit testbenches and every meter scenario against its model |
 | `make vol-coverage` | The meter's line, branch and cover-point coverage over every meter scenario and unit run |
@@ -341,9 +341,9 @@ above.
 | Line and branch coverage | 90% | 100% of 305 line points and 312 branch points, all 43 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
-| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +872.3 ps (`i_time_ns[1]` to `u_age.u_time.ms_r[31]`), between registers +1,315.7 ps, 134,508 cells, 105 macros, 348,256.7 µm², with the 50 ps setup clock uncertainty included, at commit 12aca8d | `make synth` |
+| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +901.2 ps (`i_time_ns[1]` to `u_age.u_time.ms_r[27]`), between registers +1,294.0 ps (`u_bl.s9_row_r[4]` to `u_bl.rec_r[365]`), S8 loop +1,382.0 ps, 135,474 cells, 105 macros, 348,339.9 µm², with the 50 ps setup clock uncertainty included, at commit 0dfd6d7 | `make synth` |
 | Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,095.9 and +148.6 ps at WC). `shm_age` passes again on its RTL with the armed mode flag (setup +34.2 ps at WC, hold +15.9 ps at BC). `shm_cfg` missed in two attempts on its RTL before the fixes of the store flag and the tick feed-through (best setup −9.6 ps at WC after global route, best hold −1.3 ps at BC), and passes in a third layout on the fixed RTL (setup +188.3 ps at WC, hold +17.2 ps at BC, 11,193 cells). `shm_bl` met setup by 10.2 ps after global route and was stopped in detailed route at 12.9 GB. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
-| Gate-level netlist | one top-level test passes, control outputs known after reset from X | missed at commit 12aca8d: with the default build folder `make gls` fails `sw_interleave_layout`, because the simulator starts in the scenario's folder and cannot open its stimulus by the relative path that `syn/gls.mk` gives. With an absolute `BUILD` the scenario passes on the netlist (128,981 cells at the layout size). Every control output is known in each of the 2,600 cycles after reset from X | `make gls` |
+| Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (129,104 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X, at commit 0dfd6d7 | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
 once, to bring the sketch to about 85% occupancy. Its figures are scored on
