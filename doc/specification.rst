@@ -565,7 +565,7 @@ detector's values are given below and the meter's differ only where noted.
      - ``DEPTH`` (16), ``WIDTH`` (16)
      - Synchronous FIFO, used for verdicts
    * - ``shm_ram_1r1w``
-     - ``DEPTH``, ``WIDTH``, ``LIVE_IN_FLOPS`` (sketch 8,192 x 340 with a
+     - ``DEPTH``, ``WIDTH``, ``LIVE_IN_FLOPS`` (sketch 8,192 x 344 with a
        register-file live table, blacklist 1,024 x 388 with live bits in flops)
      - One-read one-write table built from two single-port copies and a
        live-copy table, with the read ordering given under Tables
