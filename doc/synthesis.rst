@@ -1897,6 +1897,19 @@ repair described below.
      - 0
      - 1.4
      - no clock
+   * - ``shm_vol_hash``
+     - first
+     - pass
+     - 6,074
+     - 642
+     - +491.1 / 0
+     - +200.4 / 0
+     - +1,155.2 / 0
+     - +112.8 / 0
+     - 0
+     - 0
+     - 4.4
+     - no clock
 
 The worst setup path of ``shm_vol_cost`` at WC runs from ``i_s7_now`` into an
 S8 cost register, and its worst hold path at BC from an S8 cost register to
@@ -2634,6 +2647,19 @@ the clock uncertainty and from commit 4285d9b.
      - Unrouted nets
      - Peak memory (GB)
      - Reference less median (ps)
+   * - ``shm_syn_decide``
+     - first
+     - pass
+     - 1,905
+     - 156
+     - +912.5 / 0
+     - +103.3 / 0
+     - +1,361.5 / 0
+     - +66.0 / 0
+     - 0
+     - 0
+     - 1.6
+     - no clock
    * - ``shm_syn_age``
      - first
      - pass

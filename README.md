@@ -138,7 +138,7 @@ Features of the meter:
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | missed: of 48 rows (24 control, 24 data), 45 killed, V11 and V17 waived as equivalent without an eqy proof, and V33 survives as a known issue, equivalent but beyond the two waivers (see Known issues) | `make vol-mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +290.1 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), between registers +624.4 ps, 149,815 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,628.6 µm², at commit 4285d9b with the 50 ps setup uncertainty of `syn/shm.sdc` | `make vol-synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key` and `shm_vol_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,266.1 and +580.7 ps at WC). The `shm_vol_age` pass (+38.1 ps) predates the armed mode change and the present budgets. `shm_vol_cfg` passes in its second attempt, with the armed mode flag (setup +94.2 ps at WC and +236.1 ps at BC, hold +45.5 ps and +12.1 ps, 19,975 cells). `shm_vol_cost` met setup by 526.6 ps and hold by 20.5 ps after global route and was stopped in detailed route at 10.3 GB. `shm_vol_cms` and `shm_vol_pol` have not been laid out (see Known issues) | `make vol-pnr UNIT=<unit>` |
+| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key`, `shm_vol_hash`, `shm_vol_age`, `shm_vol_cost` and `shm_vol_cfg` pass at both corners with no DRC violation and no unrouted net (worst setup at WC +42.1 ps in `shm_vol_age`, worst hold at BC +8.7 ps in `shm_vol_cost`). `shm_vol_cfg` passes in its second attempt, with a higher limit for hold buffers after clock tree synthesis. `shm_vol_cms` and `shm_vol_pol` have not been laid out (see Known issues) | `make vol-pnr UNIT=<unit>` |
 
 
 ## SYN-cookie proxy
@@ -217,7 +217,7 @@ Features of the proxy:
 | Line and branch coverage | 90% (the proxy's stage checks 100%) | 100% of 351 line points and 380 branch points, 59 excluded with reasons, all 123 cover points hit | `make syn-coverage` |
 | Proofs | all properties | ten groups pass at the formal size. Verdict order, atomic commit, phase entry and the cookie decision are proved unbounded by k-induction from reset (`syn_order`, `syn_commit`, `syn_phase`, `syn_cookie`). From an arbitrary table state: forwarded rows (11 cycles), forwarded figures and no match after expiry (9), no flow stored twice (12), records paired per way (10), expired ways cleared by a scan op (12), scan visits and pipeline delay (24), so the release bound holds by composition | `make syn-formal` |
 | Timing at 333 MHz, slow corner, whole block before placement | no negative slack | +112.5 ps (between registers +595.0 ps), 354,091 cells with 101 macros, 231,286.8 µm², at commit 4285d9b with the 50 ps setup uncertainty of `syn/shm.sdc` | `make syn-synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | missed: `shm_syn_decide` and `shm_syn_age` pass (setup at WC +952.7 ps and +51.2 ps, hold at BC +86.1 ps and +18.3 ps), the other units are not laid out (see Known issues) | `make syn-pnr UNIT=<unit>`, `make syn-pnr-check` |
+| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no router DRC violation, no negative setup or hold slack | missed: `shm_syn_decide` and `shm_syn_age` pass (setup at WC +912.5 ps and +37.5 ps, hold at BC +66.0 ps and +12.6 ps), the other units are not laid out (see Known issues) | `make syn-pnr UNIT=<unit>`, `make syn-pnr-check` |
 | Mutants | all killed, at most two waived | of 30 rows (15 control, 15 data), 30 killed and none waived. S14 left the table because it does not build, and S31 was drawn in its place | `make syn-coverage` | The proxy's line, branch and cover-point coverage over every proxy scenario and unit run, passing only at 100% with every cover point hit |
 | `make syn-formal` | The proxy's proofs at its formal size, every group |
 | `make syn-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the proxy at full size (not in CI) |
@@ -342,7 +342,7 @@ above.
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +901.2 ps (`i_time_ns[1]` to `u_age.u_time.ms_r[27]`), between registers +1,294.0 ps (`u_bl.s9_row_r[4]` to `u_bl.rec_r[365]`), S8 loop +1,382.0 ps, 135,474 cells, 105 macros, 348,339.9 µm², with the 50 ps setup clock uncertainty included, at commit 0dfd6d7 | `make synth` |
-| Layout at 333 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key` and `shm_hash` pass at both corners with no DRC violation and no unrouted net (setup +1,095.9 and +148.6 ps at WC). `shm_age` passes again on its RTL with the armed mode flag (setup +34.2 ps at WC, hold +15.9 ps at BC). `shm_cfg` missed in two attempts on its RTL before the fixes of the store flag and the tick feed-through (best setup −9.6 ps at WC after global route, best hold −1.3 ps at BC), and passes in a third layout on the fixed RTL (setup +188.3 ps at WC, hold +17.2 ps at BC, 11,193 cells). `shm_bl` met setup by 10.2 ps after global route and was stopped in detailed route at 12.9 GB. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
+| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key`, `shm_hash`, `shm_age` and `shm_cfg` pass at both corners with no DRC violation and no unrouted net (worst setup at WC +7.1 ps and worst hold at BC +3.2 ps, both in `shm_age`). `shm_bl` missed setup by 42.1 ps after global route and was stopped in detailed route at 20 GB. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (129,104 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X, at commit 0dfd6d7 | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
@@ -367,39 +367,31 @@ and corner are in `doc/synthesis.rst`.
 
 ## Known issues
 
-- Layout (`make pnr UNIT=<unit>`, `make vol-pnr UNIT=<unit>`): `shm_key`,
-  `shm_hash`, `shm_vol_key`, `shm_vol_hash` and `shm_vol_cfg` pass, and
-  `shm_age` passes again on its RTL with the armed mode flag below (setup
-  +34.2 ps at WC, hold +15.9 ps at BC). The `shm_vol_age` pass (+38.1 ps)
-  was measured before that unit took the same flag, so it must be laid out
-  again. `shm_cfg` missed in two attempts on its earlier RTL, with a best
-  setup slack of −9.6 ps at WC on paths from `i_bl_store` and a best hold
-  slack of −1.3 ps at BC on the `i_ms_tick` to `o_mode_flip` feed-through.
-  The RTL now keeps `i_bl_store` out of the write strobe of `shm_cfg_bus`, so
-  it gates only the blacklist salt enables and the write response, and
-  `shm_cfg` exports `o_mode_armed`, which `shm_age` ANDs with its own tick.
-  The meter has the same change in `shm_vol_cfg` and `shm_vol_age`. `shm_cfg`
-  passes in a third layout on the fixed RTL (setup +188.3 ps at WC and
-  +385.3 ps at BC, hold +39.0 ps and +17.2 ps, no DRC violation, no
-  unrouted net). `shm_vol_cfg` passes in its second
-  attempt (setup +94.2 ps at WC, hold +12.1 ps at BC, no DRC violation, no
-  unrouted net). `shm_vol_cost` met setup by 526.6 ps and hold by 20.5 ps
-  after global route, and its detailed route was stopped at 10.3 GB because
-  a route of that size must run alone and the CI run shared the machine. The armed flag still passes `i_bank_inflight`
-  through one AND of each configuration unit. The meter's budgets were
-  derived again on the new RTL (350 ps for that path in `shm_vol_cfg`). The
-  scan detector's were not: a `make pnr-paths` run on the present RTL moves
-  most of its budgets (common margin 0.37) and would leave that path 190 ps,
-  so the renamed mode pair keeps the figures of the pair it replaces and the
-  other entries stay those that the passing layouts were measured with. The
-  first `shm_bl` layout met setup by 10.2 ps and hold by 20.0 ps after global
-  route and was stopped in detailed route at 12.9 GB, because the machine
-  had 3 GB left. `shm_evt`, `shm_sketch`, `shm_vol_cms` and `shm_vol_pol`
-  have not been laid out on their current RTL, and `shm_bl` has had one
-  attempt, because each large detailed route (12.7 GB for `shm_evt`, 17.2 GB
-  for `shm_sketch`) must run alone and the layout slots were taken by the
-  smaller units. The meter's event FIFO is `shm_evt` with the same netlist,
-  so one layout stands for both blocks.
+- Layout (`make pnr UNIT=<unit>`, `make vol-pnr UNIT=<unit>`, `make syn-pnr
+  UNIT=<unit>`), signed off with a clock uncertainty of 50 ps for setup and
+  20 ps for hold: `shm_key`, `shm_hash`, `shm_age`, `shm_cfg`, `shm_vol_key`,
+  `shm_vol_hash`, `shm_vol_age`, `shm_vol_cost`, `shm_vol_cfg`,
+  `shm_syn_decide` and `shm_syn_age` pass at both corners with no router DRC
+  violation and no unrouted net. The least margin is in `shm_age`, setup
+  +7.1 ps at WC and hold +3.2 ps at BC, both on the feed-through from
+  `i_hdr_accept` to `o_scan_wait`. `shm_vol_cfg` stopped in clock tree
+  synthesis in its first attempt, because hold repair of its bank outputs
+  reached the default limit of 20% new buffers, and passes in its second,
+  which repairs with a limit of 50% (`syn/pnr_cts_repair.tcl`). `shm_bl` has
+  one attempt with the uncertainty. It missed setup by 42.1 ps after global
+  route on the feed-through from `i_s8_insert_req` to `o_s8_store`, which
+  its budgets leave 190 ps, and its detailed route was stopped after the
+  first iteration at 20 GB with 17,312 violations to keep the machine for
+  the test runs. A second attempt needs that path out of the S8 loop in the
+  RTL. `shm_evt`, `shm_sketch`, `shm_vol_cms` and `shm_vol_pol` have not
+  been laid out on their current RTL, because each detailed route needs the
+  machine on its own. The meter's event FIFO is `shm_evt` with the same
+  netlist, so one layout stands for both blocks. The armed flag still
+  passes `i_bank_inflight` through one AND of each configuration unit. The
+  meter's budgets were derived on its present RTL. The scan detector's were
+  not: a `make pnr-paths` run on the present RTL moves most of its budgets
+  (common margin 0.37) and would leave that path 190 ps, so its budgets stay
+  those that the passing layouts were measured with.
 - The top-level glue of each block has no layout of its own. Its paths
   between units are timed only before placement, against the budgets
   (worst crossing +1,021.6 ps in `make pnr-paths` and +881.4 ps in `make
