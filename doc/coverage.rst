@@ -64,77 +64,77 @@ the condition holds, summed over every run.
      - Hits
    * - ``c_sk_forward_hop2``
      - Sketch row at S7 taken from the item two ahead
-     - 24,531
+     - 27,478
    * - ``c_sk_forward_hop3``
      - Sketch row at S7 taken from the item three ahead, none younger
-     - 17,438
+     - 17,850
    * - ``c_sk_forward_hop4``
      - Sketch row at S7 taken from the item four ahead, none younger
-     - 14,651
+     - 15,062
    * - ``c_sk_forward_hop5``
      - Sketch row at S7 taken from the item five ahead, none younger
-     - 12,252
+     - 12,905
    * - ``c_sk_forward_last_hop``
      - Sketch row at S8 taken from the item one ahead
-     - 24,616
+     - 27,607
    * - ``c_sk_reported_old_hit``
      - Header hit on a reported slot of an earlier window
-     - 3,556
+     - 3,634
    * - ``c_sk_restamp``
      - Reported slot of an earlier window restamped after a refused retry
-     - 3,113
+     - 3,059
    * - ``c_sk_restamp_last_hop``
      - Restamp of a reported slot whose row came from the item one ahead
-     - 1,593
+     - 1,610
    * - ``c_sk_refused_free``
      - Counted miss not admitted while a way was not held
-     - 290,087
+     - 429,844
    * - ``c_sk_held_victim``
      - Admitted miss into a set that holds a reported slot of an earlier
        window
-     - 1,315
+     - 2,796
    * - ``c_sk_both_reported``
      - Admitted miss left untracked because both ways were held and
        reported
-     - 873
+     - 1,484
    * - ``c_sk_credit_spent``
      - Admitted miss into a set whose ways were both held, at most one
        reported, left untracked because the way it would take had more than
        ``SK_REPLACE_ONES`` ones and a credit above 0, which it lowered by one
-     - Not measured
+     - 1,534
    * - ``c_sk_credit_replaced``
      - Admitted miss that replaced a held way with more than
        ``SK_REPLACE_ONES`` ones and a credit of 0
-     - Not measured
+     - 154
    * - ``c_sk_few_ones_replaced``
      - Admitted miss that replaced a held way with at most
        ``SK_REPLACE_ONES`` ones and a credit above 0
-     - Not measured
+     - 20,696
    * - ``c_sk_uncounted_reported``
      - Header that is not counted blocked by a reported slot
-     - 1,053
+     - 1,409
    * - ``c_sk_scan_retire_reported``
      - Reported slot retired by a scan op at age 128
-     - 25
+     - 26
    * - ``c_bl_s4_from_s9``
      - Blacklist row at S4 merged with the write at S9
-     - 2,630
+     - 2,631
    * - ``c_bl_s4_from_s10``
      - Blacklist row at S4 merged with the write at S10
-     - 2,623
+     - 2,624
    * - ``c_bl_update_s5``, ``c_bl_update_s6``, ``c_bl_update_s7``
      - Carried blacklist row updated by a decision at S8 while at S5, S6
        or S7
      - 2,665, 2,728, 2,811
    * - ``c_bl_last_hop``
      - Blacklist row at S8 taken from the item one ahead
-     - 2,987
+     - 2,991
    * - ``c_crossing_at_window_end``
      - Crossing by a header accepted in a window-end cycle
      - 8
    * - ``c_crossing_refused_full``
      - Crossing insert refused on a full set
-     - 1,623
+     - 1,630
    * - ``c_refresh``
      - Insert refreshes an expired entry of its key
      - 675
@@ -149,10 +149,10 @@ the condition holds, summed over every run.
      - 186
    * - ``c_overdue_read``
      - Header reads an overdue set
-     - 52,077
+     - 34,860
    * - ``c_overdue_cleared``
      - Scan op clears an overdue set
-     - 87
+     - 59
    * - ``c_scan_sketch_only``
      - Scan op injected without its blacklist part
      - 1,691
@@ -187,9 +187,7 @@ the condition holds, summed over every run.
      - Time bus step detected
      - 14
 
-Every cover point with a count was hit. ``make coverage`` has not been run
-with ``c_sk_credit_spent``, ``c_sk_credit_replaced`` and
-``c_sk_few_ones_replaced``, so they have no count.
+Every cover point was hit.
 
 Results
 ~~~~~~~
@@ -227,7 +225,7 @@ run.
      - 0
    * - ``shm_cfg_bus.sv``
      - 68 of 68
-     - 4 of 4
+     - 2 of 2
      - 0
    * - ``shm_evt.sv``
      - 11 of 11
@@ -266,8 +264,8 @@ run.
      - 8 of 8
      - 0
    * - ``shm_sketch.sv``
-     - 44 of 44
      - 46 of 46
+     - 48 of 48
      - 0
    * - ``shm_sweep.sv``
      - 3 of 3
@@ -280,18 +278,15 @@ run.
    * - ``shm_top.sv``
      - 37 of 37
      - 30 of 30
-     - 9
+     - 0
    * - ``shm_verdict_out.sv``
      - 1 of 1
      - 4 of 4
      - 0
    * - Total
-     - 305 of 305 (100.0%)
+     - 307 of 307 (100.0%)
      - 312 of 312 (100.0%)
      - 20
 
-No line or branch point is missed. After the bank commit and the window-salt
-stage moved into ``shm_bank_commit``, the steps of ``make coverage`` were run
-again one by one with two jobs on the same scenarios. The rows of
-``shm_bank_commit.sv`` and ``shm_cfg.sv`` and the totals come from that run.
-Every other row and every cover point count came out unchanged.
+No line or branch point is missed. The figures and the cover point counts
+above come from the coverage stage of one ``.ci/run`` on the present RTL.

@@ -338,7 +338,7 @@ above.
 | Benign sources blocked | at most 0.1% | 0% on every seed of every variant | `make accuracy` |
 | Sketch writes per benign header | at most 0.15 | 0.1102 to 0.1147, the same with the late variant (stress variant 0.1190 to 0.1242, late stress variant 0.1189 to 0.1243) | `make accuracy` |
 | Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7%, the same with the late variant (stress variant 85.1% to 86.1%, late stress variant 85.4% to 86.0%) | `make accuracy` |
-| Line and branch coverage | 90% | 100% of 305 line points and 312 branch points, all 43 cover points hit | `make coverage` |
+| Line and branch coverage | 90% | 100% of 307 line points and 312 branch points, all 46 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +901.2 ps (`i_time_ns[1]` to `u_age.u_time.ms_r[27]`), between registers +1,294.0 ps (`u_bl.s9_row_r[4]` to `u_bl.rec_r[365]`), S8 loop +1,382.0 ps, 135,474 cells, 105 macros, 348,339.9 µm², with the 50 ps setup clock uncertainty included, at commit 0dfd6d7 | `make synth` |
