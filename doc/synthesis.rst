@@ -1871,6 +1871,19 @@ repair described below.
      - 0
      - 3.2
      - +6.5
+   * - ``shm_vol_cfg``
+     - second
+     - pass
+     - 22,895
+     - 2,925
+     - +61.8 / 0
+     - +43.9 / 0
+     - +190.1 / 0
+     - +11.1 / 0
+     - 0
+     - 0
+     - 7.6
+     - +5.6
    * - ``shm_vol_cost``
      - first
      - pass
