@@ -268,34 +268,28 @@ blocks must stay within 10,000 s of processor time and finish within 100
 minutes on 2 cores.
 
 `.ci/run` was run in a fresh clone of this tree with an empty HOME and
-`CI=true` on the 8-core machine, which two layout runs and other builds
-shared for the whole run at a load average of 13 to 20. `make ci` passed
-with 351 checks passed and 0 failed, in 3,983 s of wall time and 13,812 s of
-processor time, so the budget of 10,000 s is missed by 3,812 s.
+`CI=true` on the 8-core machine, which three layout runs and other builds
+shared for the whole run at a load average of 10 to 19. `make ci` passed
+with 360 checks passed and 0 failed, in 3,390 s of wall time and 8,543 s of
+processor time, within the budget of 10,000 s.
 
 | Stage | Wall time | Processor time | Checks |
 | --- | --- | --- | --- |
-| `lint`, `vol-lint`, `syn-lint` | 18 s, 17 s, 18 s | 9 s, 9 s, 8 s | 1, 1, 1 |
-| `elab`, `vol-elab`, `syn-elab` | 11 s, 11 s, 40 s | 5 s, 4 s, 19 s | 1, 1, 1 |
-| `coverage` | 2,545 s | 1,505 s | 61 passed |
-| `vol-coverage` | 2,543 s | 1,352 s | 51 passed |
-| `syn-coverage` | 2,743 s | 1,702 s | 82 passed |
-| `formal` | 1,231 s | 1,010 s | 6 passed |
-| `vol-formal` | 2,326 s | 1,423 s | 11 passed |
-| `syn-formal` | 1,528 s | 776 s | 10 passed |
-| `mutants` | 1,222 s | 2,436 s | 49 passed |
-| `vol-mutants` | 1,200 s | 2,791 s | 45 passed |
-| `syn-mutants` | 841 s | 763 s | 30 passed |
+| `lint`, `vol-lint`, `syn-lint` | 10 s, 12 s, 13 s | 4 s, 4 s, 5 s | 1, 1, 1 |
+| `elab`, `vol-elab`, `syn-elab` | 5 s, 6 s, 16 s | 1 s, 1 s, 6 s | 1, 1, 1 |
+| `coverage` | 2,016 s | 1,086 s | 70 passed |
+| `vol-coverage` | 1,549 s | 767 s | 51 passed |
+| `syn-coverage` | 1,974 s | 983 s | 82 passed |
+| `formal` | 1,239 s | 571 s | 6 passed |
+| `vol-formal` | 1,809 s | 945 s | 11 passed |
+| `syn-formal` | 794 s | 469 s | 10 passed |
+| `mutants` | 1,374 s | 1,662 s | 49 passed |
+| `vol-mutants` | 1,214 s | 1,570 s | 45 passed |
+| `syn-mutants` | 956 s | 469 s | 30 passed |
 
-A run of `make ci` on 2 cores (`taskset -c 0,1 make -j2 ci`) of the same
-machine, on a tree with the scan detector, the meter and the proxy's
-`syn-test` stage but before the formal engine changes and the proxy's
-coverage, formal and mutant stages, was stopped after 103 minutes in its
-formal stage, at a load average of 30 to 50 from other builds. Up to then
-it had passed lint and elab of all three blocks, `syn-test` (2,970 s of wall
-time, 912 s of processor time), `coverage` (3,675 s, 1,174 s) and
-`vol-coverage` (2,683 s, 1,317 s). The 100-minute limit on 2 cores is
-therefore not met either.
+`make ci` has not been run on 2 cores on this tree, so the 100-minute limit
+on 2 cores is not shown to be met. Its processor time gives at least 72
+minutes on 2 cores, and the stages do not keep 2 cores busy throughout.
 
 | Target | What it runs |
 | --- | --- |
@@ -441,18 +435,16 @@ and corner are in `doc/synthesis.rst`.
   while it holds 2 ones, which the limit of 4 ones allows, and is admitted
   again at its 71st, ending with 44 ones.
 - The gate-level runs are zero-delay and check no timing.
-- `make ci` misses its budget after two attempts at cutting its time. The
-  last `.ci/run` on 8 cores took 13,812 s of processor time against 10,000 s
-  (Build and test), and a 2-core run of an earlier, smaller tree was stopped
-  after 103 minutes against 100. The time goes to the three coverage stages
-  (4,559 s), the three formal stages (3,209 s) and the three mutant stages
-  (5,990 s). Most of the coverage and mutant time is C++ compilation: each
-  unit testbench's initial block becomes one function of tens of thousands
-  of lines, which takes about 250 s per coverage build, and the unit mutant
-  rows rebuild those testbenches. The proxy's mutant rows rebuild its plain
-  testbench rather than the coverage build, so they do not reuse the coverage
-  stage's cache. The formal time-outs count wall time, so on a loaded
-  machine or on 2 cores a group can time out with a fraction of its
+- `make ci` is not shown to meet its 2-core limit. The last `.ci/run` on 8
+  cores took 8,543 s of processor time, within the 10,000 s budget, but no
+  2-core run of the present tree was made, and a 2-core run of an earlier,
+  smaller tree was stopped after 103 minutes against 100. Most of the
+  coverage and mutant time is C++ compilation: each unit testbench's initial
+  block becomes one function of tens of thousands of lines, and the unit
+  mutant rows rebuild those testbenches. The proxy's mutant rows rebuild its
+  plain testbench rather than the coverage build, so they do not reuse the
+  coverage stage's cache. The formal time-outs count wall time, so on a
+  loaded machine or on 2 cores a group can time out with a fraction of its
   processor time, and the stage fails.
 - The scan detector's formal `release` group runs smtbmc with bitwuzla, which
   passed in 211 s of processor time where yices took 518 s. Every formal
