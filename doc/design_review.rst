@@ -281,9 +281,8 @@ way with fewer ones, whatever it held. A first change replaced a held way
 only while it had at most 4 ones. It was reviewed by a reviewer who had no
 part in it, who read the requirements, the plan and the specification and
 replayed the model on variants of the trace. Rows RR-01 and RR-02 come from
-that review, and the credit of the Sketch section is the fix of RR-01. A
-second reviewer worked cases through the credit rule (rows from RR-03 on,
-where there are any).
+that review, and the credit of the Sketch section is the fix of RR-01. The
+credit rule has not yet had a review of its own.
 
 .. list-table::
    :header-rows: 1
