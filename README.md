@@ -434,6 +434,9 @@ and corner are in `doc/synthesis.rst`.
   admitted at its 37th destination, loses its slot to a passing source
   while it holds 2 ones, which the limit of 4 ones allows, and is admitted
   again at its 71st, ending with 44 ones.
+- The credit of the sketch slots (specification, Sketch) came out of the
+  review of the first replacement change and has not had a design review of
+  its own (design review document, Replacement rule).
 - The gate-level runs are zero-delay and check no timing.
 - `make ci` is not shown to meet its 2-core limit. The last `.ci/run` on 8
   cores took 8,543 s of processor time, within the 10,000 s budget, but no
