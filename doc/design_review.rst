@@ -281,8 +281,10 @@ way with fewer ones, whatever it held. A first change replaced a held way
 only while it had at most 4 ones. It was reviewed by a reviewer who had no
 part in it, who read the requirements, the plan and the specification and
 replayed the model on variants of the trace. Rows RR-01 and RR-02 come from
-that review, and the credit of the Sketch section is the fix of RR-01. The
-credit rule has not yet had a review of its own.
+that review, and the credit of the Sketch section is the fix of RR-01. A
+second reviewer who had no part in the credit rule worked cases through it
+with a sequential model of the Sketch section on seeds 1 to 200 and on
+variants of the trace, and reported RR-03 to RR-05.
 
 .. list-table::
    :header-rows: 1
@@ -332,6 +334,37 @@ credit rule has not yet had a review of its own.
        known issues.
      - ``make accuracy`` (stress seed 26, missed), stress seed 58 on the
        model (missed)
+
+   * - RR-03
+     - A scanner that starts late in a set whose two clear ways hold more
+       than 4 ones must spend up to three admitted destinations on their
+       credit, again whenever a holder sets a new bit, and the drained way
+       can go to another source. With the late variant on seeds 6 to 100,
+       late seeds 13, 25 and 48 and late stress seeds 7, 25, 39, 48, 59, 76
+       and 97 miss one scanner (late seed 13: first tracked at its 96th
+       destination, 31 ones), where the rule before the credit misses only
+       late stress seed 17.
+     - serious
+     - Not taken. A credit maximum of 2 with the same 2-bit field was never
+       worse on any run of the review and leaves late stress seeds 25, 48
+       and 76. It needs the specification, model, references, scenarios and
+       a test run again. The README lists the miss among the known issues.
+     - Not in ``make accuracy``, whose late variant runs seeds 1 to 5 only
+   * - RR-04
+     - Every admitted miss chooses the way with fewer ones, so a stopped
+       source in the way with more ones keeps its credit through any number
+       of admitted misses, and the specification said it lost its way to the
+       fourth.
+     - minor
+     - The Sketch section now states the case.
+     - Not tested
+   * - RR-05
+     - The verification document's count of sketch writes left out the
+       credit write, which the model counts (0.0002 to 0.0005 per benign
+       header).
+     - minor
+     - The Accuracy trace section now names it.
+     - ``make accuracy``
 
 Volumetric meter
 ----------------

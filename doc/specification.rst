@@ -169,9 +169,11 @@ reported source and window.
 
 The credit keeps a source that is still counting towards the threshold in
 its way. Such a source sets a new bit between the admitted misses of other
-sources in its set and so keeps its credit at 3, while a source that has
-stopped sending loses its way to the fourth admitted miss after its last new
-bit. A way with at most 4 ones is replaced by any admitted miss, so the
+sources in its set and so keeps its credit at 3. A source that has stopped
+sending loses its way to the fourth admitted miss that chooses that way after
+its last new bit. Every admitted miss chooses the way with fewer ones, so a
+stopped source in the way with more ones keeps it while the other way is
+clear and held. A way with at most 4 ones is replaced by any admitted miss, so the
 sources that pass through a full set take turns there. The credit changes
 nothing else in the slot, and a hit never reads it.
 

@@ -824,7 +824,8 @@ least 64 distinct destinations (every scanner) should be blocked, and a source
 with at most 32 (every benign source) should not. A source counts as blocked
 when it receives at least one verdict with the block action. Sketch writes
 are counted per item in the model (a slot written by a header, whether a bit
-set, an allocation, a freed slot or a reported flag) and divided by the number
+set, an allocation, a freed slot, a reported flag or a spent credit) and
+divided by the number
 of benign headers for the benign part. The worst seed of each variant is the
 result. The targets are at least 99% of scanners blocked, at most 0.1% of
 benign sources blocked and at most 0.15 sketch writes per benign header.

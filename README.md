@@ -434,9 +434,13 @@ and corner are in `doc/synthesis.rst`.
   admitted at its 37th destination, loses its slot to a passing source
   while it holds 2 ones, which the limit of 4 ones allows, and is admitted
   again at its 71st, ending with 44 ones.
-- The credit of the sketch slots (specification, Sketch) came out of the
-  review of the first replacement change and has not had a design review of
-  its own (design review document, Replacement rule).
+- The credit of the sketch slots misses scanners that start late in a set
+  held by two sources above 4 ones (design review RR-03). Outside `make
+  accuracy`, the late variant misses one scanner on late seeds 13, 25 and 48
+  and late stress seeds 7, 25, 39, 48, 59, 76 and 97 of seeds 6 to 100,
+  where the rule before the credit misses only late stress seed 17. A credit
+  maximum of 2 was never worse on the reviewer's runs and leaves late stress
+  seeds 25, 48 and 76, but it has not been built or tested.
 - The gate-level runs are zero-delay and check no timing.
 - `make ci` is not shown to meet its 2-core limit. The last `.ci/run` on 8
   cores took 8,543 s of processor time, within the 10,000 s budget, but no
