@@ -172,8 +172,8 @@ in cycle t is valid in cycle t + 11, for every descriptor.
      - untracked
      - pass
      - The header missed the sketch, and the admission rule did not admit
-       it, both ways of its set held reported slots, or the held way it
-       would take had more than 4 ones and a credit above 0
+       it, both ways of its set held reported slots, or it was refused
+       because the way it would replace was active beside an established way
    * - 2
      - not counted
      - pass

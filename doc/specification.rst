@@ -76,7 +76,7 @@ Tables
 ------
 
 The sketch has 8,192 sets of two ways. A way (slot) holds a valid bit, a
-reported flag, a 2-bit credit, an 8-bit epoch stamp, a 32-bit fingerprint and
+reported flag, a 2-bit activity, an 8-bit epoch stamp, a 32-bit fingerprint and
 a 128-bit bitmap. The blacklist has 1,024 sets of four ways, each holding a valid bit, a
 64-bit key and a 32-bit expiry in milliseconds. Row layouts are the packed
 structs ``sk_row_t`` and ``bl_row_t`` of ``shm_pkg``. Rows are read and
@@ -145,20 +145,26 @@ writes nothing, so a refused source is blocked on every protocol.
 * Hit, reported flag clear. The header's bit is set. The new ones-count is
   the old count plus one if the bit was clear. The header crosses when the
   new count is at least the threshold of its bank. A header whose bit was
-  already set and that does not cross writes nothing. A header that writes
-  the slot, for a new bit or for a refused crossing, also sets its credit to
-  3.
-* Miss, admitted. The header takes the lowest way that is not held. When both
-  ways are held it takes the way whose reported flag is clear, or the way
-  with the lower ones-count (way 0 on a tie) when both flags are clear. A
-  held way is replaced only when it has a ones-count of at most 4 or a credit
-  of 0. Otherwise the header writes the way back with its credit one lower
-  and nothing else changed, and is untracked. A header that replaces or
-  takes a way writes a slot with its stamp, fingerprint, a bitmap holding
-  only its bit, the reported flag clear and a credit of 3. The new count is
-  1 and the header crosses if the threshold is 1. When both ways are held
-  and reported the header writes nothing and is untracked, so two refused
-  sources in one set do not evict each other.
+  already set and that does not cross writes nothing. A header that sets a
+  new bit also raises the activity of the slot by one, to at most 3.
+* Miss, admitted. The header takes the lowest way that is not held. When
+  both ways are held and reported it writes nothing and is untracked, so two
+  refused sources in one set do not evict each other. Otherwise it chooses a
+  candidate way, as follows. A held way is established when its reported flag
+  is set or its ones-count is at least a third of the threshold of the
+  header's bank, rounded down, and active when its activity is above 0.
+  When one way is reported, or exactly one way is established, the candidate
+  is the other way. Otherwise it is the way with the lower activity, or with
+  the lower ones-count at equal activity (way 0 on a tie). The header is
+  refused when the candidate is active and the other way is established. A
+  refused header lowers the activity of each way that is above 0 by one,
+  writes the row with nothing else changed, and is untracked. Otherwise the
+  header replaces the candidate and clears the activity of the other way. A
+  header that takes a way that is not held leaves the other way alone. A
+  header that takes or replaces a way writes a slot with its stamp,
+  fingerprint, a bitmap holding only its bit, the reported flag clear and an
+  activity of 0. The new count is 1 and the header crosses if the threshold
+  is 1.
 * Miss, not admitted. The header writes nothing and is untracked.
 
 The restamp of a reported slot, the freeing of a slot by a successful retry
@@ -167,15 +173,18 @@ already set. Such a header can cross after a commit lowers the threshold or a
 software sketch insert writes the bitmap. There is at most one restamp per
 reported source and window.
 
-The credit keeps a source that is still counting towards the threshold in
-its way. Such a source sets a new bit between the admitted misses of other
-sources in its set and so keeps its credit at 3. A source that has stopped
-sending loses its way to the fourth admitted miss that chooses that way after
-its last new bit. Every admitted miss chooses the way with fewer ones, so a
-stopped source in the way with more ones keeps it while the other way is
-clear and held. A way with at most 4 ones is replaced by any admitted miss, so the
-sources that pass through a full set take turns there. The credit changes
-nothing else in the slot, and a hit never reads it.
+Activity tells a source that is still counting from one that has stopped. A
+replacement clears the activity of the way it keeps, so at the next
+admitted miss into the set the holder that has set fewer new bits since then
+is the candidate. A source that has counted a third of the way to the threshold is
+established, and an admitted miss that would replace an active source beside
+it is refused, so two sources that are both counting towards the threshold
+in one set keep both ways. A refusal costs the candidate one step of
+activity, so a holder that has stopped is replaced after at most three
+refusals. An established way is never the candidate beside a way that is
+not, so an established source that has stopped keeps its way for the rest
+of the window, and the admitted misses of the set take turns in the other
+way. Activity changes nothing else in the slot, and a hit never reads it.
 
 Admission delays the start of counting, so software converts a threshold of
 D distinct destinations into a ones-count threshold for 128-bit bitmaps as
@@ -465,10 +474,11 @@ salts of their own acceptance.
        not. Result done or not found.
    * - Sketch insert
      - A hit overwrites the bitmap with ``OP_BITMAP``, writes the item's
-       stamp, clears the reported flag and sets the credit to 3. A miss takes the lowest way that
-       is not held, or else the way with the lower ones-count (way 0 on a
-       tie), without the admission rule or the credit, and writes a slot
-       with the item's stamp and a credit of 3. Result done.
+       stamp, clears the reported flag and clears the activity. A miss takes
+       the lowest way that is not held, or else the way with the lower
+       ones-count (way 0 on a tie), without the admission rule or the
+       activity, and writes a slot with the item's stamp and an activity
+       of 0. It leaves the other way alone. Result done.
    * - Sketch delete
      - A hit is cleared. Result done or not found.
    * - Sketch read

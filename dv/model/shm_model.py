@@ -10,13 +10,11 @@ from shm_params import (
 
 M32 = 0xFFFFFFFF
 
-# most ones of a held way that an admitted header miss replaces whatever its credit
-REPLACE_ONES = 4
-# credit of a slot written by an allocation or a new bit
-CREDIT_MAX = 3
+# activity of a slot saturates here
+ACTIVITY_MAX = 3
 
 # slot fields
-VALID, REPORTED, CREDIT, STAMP, FP, BITMAP = range(6)
+VALID, REPORTED, ACTIVITY, STAMP, FP, BITMAP = range(6)
 # blacklist entry fields
 KEY, EXPIRY = 1, 2
 
@@ -98,22 +96,33 @@ class Tables:
         return held, None
 
     @staticmethod
-    def victim(row, held, header=False):
-        """Way that a miss takes and whether it replaces it. A header spares a reported way and
-        replaces a held way only with at most REPLACE_ONES ones or no credit left."""
+    def victim(row, held):
+        """Way that a software insert miss takes: the lowest way not held, else the one with fewer ones."""
         for way in range(len(row)):
             if not held[way]:
-                return way, True
+                return way
         counts = [slot[BITMAP].bit_count() for slot in row]
-        way = 0 if counts[0] <= counts[1] else 1
-        if not header:
-            return way, True
-        clear = [way for way, slot in enumerate(row) if not slot[REPORTED]]
-        if not clear:
+        return 0 if counts[0] <= counts[1] else 1
+
+    @staticmethod
+    def candidate(row, held, threshold):
+        """Way that an admitted header miss takes and whether it is refused, or None when both are reported."""
+        for way in range(len(row)):
+            if not held[way]:
+                return way, False
+        reported = [bool(slot[REPORTED]) for slot in row]
+        if all(reported):
             return None, False
-        if len(clear) == 1:
-            way = clear[0]
-        return way, counts[way] <= REPLACE_ONES or row[way][CREDIT] == 0
+        counts = [slot[BITMAP].bit_count() for slot in row]
+        established = [reported[w] or counts[w] >= threshold // 3 for w in range(2)]
+        if reported[0] != reported[1]:
+            way = 0 if reported[1] else 1
+        elif established[0] != established[1]:
+            way = 0 if established[1] else 1
+        else:
+            way = 0 if (row[0][ACTIVITY], counts[0]) <= (row[1][ACTIVITY], counts[1]) else 1
+        refused = row[way][ACTIVITY] > 0 and established[1 - way]
+        return way, refused
 
     # blacklist insert with the precedence of the specification
 
@@ -195,41 +204,47 @@ class Tables:
                 return
             bitmap = slot[BITMAP] | bit
             if bitmap.bit_count() >= cfg.threshold:
-                self.crossing(item, slot, bitmap, expiry, gen_now)
+                self.crossing(item, slot, bitmap, expiry, gen_now, bitmap != slot[BITMAP])
                 return
             if bitmap != slot[BITMAP]:
-                slot[BITMAP], slot[CREDIT] = bitmap, CREDIT_MAX
+                slot[BITMAP] = bitmap
+                slot[ACTIVITY] = min(ACTIVITY_MAX, slot[ACTIVITY] + 1)
                 self.sk_written(item)
             item.reason = RSN_COUNTED
             return
 
-        way, replace = self.victim(row, held, header=True) if item.admit else (None, False)
+        way, refused = self.candidate(row, held, cfg.threshold) if item.admit else (None, False)
         if way is None:
             item.reason = RSN_UNTRACKED
             return
-        if not replace:
-            row[way][CREDIT] -= 1
+        if refused:
+            for other in row:
+                other[ACTIVITY] = max(0, other[ACTIVITY] - 1)
             self.sk_written(item)
             item.reason = RSN_UNTRACKED
             return
+        if held[way]:
+            row[1 - way][ACTIVITY] = 0
         slot = row[way]
-        slot[VALID], slot[REPORTED], slot[CREDIT] = 1, 0, CREDIT_MAX
+        slot[VALID], slot[REPORTED], slot[ACTIVITY] = 1, 0, 0
         slot[STAMP], slot[FP], slot[BITMAP] = stamp, item.fp, 0
         if bit.bit_count() >= cfg.threshold:
-            self.crossing(item, slot, bit, expiry, gen_now)
+            self.crossing(item, slot, bit, expiry, gen_now, False)
             return
         slot[BITMAP] = bit
         self.sk_written(item)
         item.reason = RSN_COUNTED
 
-    def crossing(self, item, slot, bitmap, expiry, gen_now):
+    def crossing(self, item, slot, bitmap, expiry, gen_now, new_bit):
         result, _ = self.bl_insert(item, item.key, item.bl_set, expiry, gen_now, CAUSE_INS_CROSSING, False)
         if result == RES_OK:
             slot[VALID] = 0
             item.reason = RSN_CROSSING
         else:
             assert result != RES_EXISTS, "crossing header found its own live entry"
-            slot[BITMAP], slot[REPORTED], slot[CREDIT] = bitmap, 1, CREDIT_MAX
+            if new_bit:
+                slot[ACTIVITY] = min(ACTIVITY_MAX, slot[ACTIVITY] + 1)
+            slot[BITMAP], slot[REPORTED] = bitmap, 1
             item.reason = RSN_REFUSED
         item.block = True
         self.sk_written(item)
@@ -280,12 +295,12 @@ class Tables:
                 if hit is not None:
                     slot = row[hit]
                     slot[BITMAP], slot[REPORTED], slot[STAMP] = item.op_bitmap & mask, 0, item.epoch & 0xFF
-                    slot[CREDIT] = CREDIT_MAX
+                    slot[ACTIVITY] = 0
                     res["way"] = hit
                 else:
-                    way, _ = self.victim(row, held)
+                    way = self.victim(row, held)
                     slot = row[way]
-                    slot[VALID], slot[REPORTED], slot[CREDIT], slot[STAMP] = 1, 0, CREDIT_MAX, item.epoch & 0xFF
+                    slot[VALID], slot[REPORTED], slot[ACTIVITY], slot[STAMP] = 1, 0, 0, item.epoch & 0xFF
                     slot[FP], slot[BITMAP] = item.fp, item.op_bitmap & mask
                     res["way"] = way
                 self.sk_written(item)
