@@ -97,19 +97,18 @@ the condition holds, summed over every run.
      - Admitted miss left untracked because both ways were held and
        reported
      - 1,484
-   * - ``c_sk_credit_spent``
-     - Admitted miss into a set whose ways were both held, at most one
-       reported, left untracked because the way it would take had more than
-       ``SK_REPLACE_ONES`` ones and a credit above 0, which it lowered by one
-     - 1,534
-   * - ``c_sk_credit_replaced``
-     - Admitted miss that replaced a held way with more than
-       ``SK_REPLACE_ONES`` ones and a credit of 0
-     - 154
-   * - ``c_sk_few_ones_replaced``
-     - Admitted miss that replaced a held way with at most
-       ``SK_REPLACE_ONES`` ones and a credit above 0
-     - 20,696
+   * - ``c_sk_refused``
+     - Admitted miss refused because its candidate way was active beside an
+       established way
+     - Not measured
+   * - ``c_sk_replaced_active``
+     - Admitted miss that replaced an active candidate way while neither way
+       was established
+     - Not measured
+   * - ``c_sk_replaced_established``
+     - Admitted miss that replaced an established candidate way with an
+       activity of 0 beside another established way
+     - Not measured
    * - ``c_sk_uncounted_reported``
      - Header that is not counted blocked by a reported slot
      - 1,409

@@ -183,34 +183,41 @@ specification. A slot is held when it is fresh, or valid, reported, in a set
 that is not overdue and younger than 128 windows. A header hits a held slot
 with its fingerprint. A reported hit blocks every header, counted or not,
 and frees the slot when the insert succeeds or otherwise restamps it when
-its stamp differs. An admitted miss takes the lowest way that is not held.
-When both ways are held it takes the way whose reported flag is clear, or
-the way with fewer ones (way 0 on a tie) when neither is reported. It
-replaces that way only while the way has at most ``SK_REPLACE_ONES`` ones
-(4, the same at the formal size) or a credit of 0. Otherwise it writes the
-way back with its credit one lower and is untracked, and it is untracked
-with no write when both ways are reported. A header that sets a new bit or
-is refused at a crossing, an allocation and a software sketch insert write
-a credit of ``SK_CREDIT_MAX`` (3). A software sketch insert that misses
-takes the lowest way that is not held, or else the way with fewer ones,
-reported or not and whatever its count or credit. Software sketch
-ops, sketch scans and initialization items are predicted as well. Overdue is
-computed from the sweep position and pass flags that the item carries, as in
-the specification. The blacklist outcome (listed, insert possible) and the
+its stamp differs. A hit that sets a new bit raises the activity of its
+slot by one, up to 3. An admitted miss takes the lowest way that is not held
+and leaves the other way alone. When both ways are held and reported it is
+untracked with no write. Otherwise a way is established when it is reported
+or its ones-count is at least the threshold of the header's bank divided by
+3 and rounded down, and active when its activity is above 0. The candidate
+is the way beside a reported way, else the way beside the only established
+way, else the way with the lower activity and then with fewer ones (way 0
+on a tie). A miss whose candidate is active beside an established way is
+refused. It lowers every activity above 0 by one and is untracked. Any
+other miss replaces the candidate and clears the activity of the other way.
+A software sketch insert that misses takes the lowest way that is not held,
+or else the way with fewer ones, reported or not and whatever its
+activity. Software sketch ops, sketch scans and initialization items are
+predicted as well. Overdue is computed from the sweep position and pass
+flags that the item carries, as in the specification. The blacklist outcome (listed, insert possible) and the
 threshold are taken from the RTL, because the expiry and commit groups check
 them. The ones-counts are also taken from the RTL, because
 ``f_sketch_counts`` checks them against the row and a popcount on both sides
 is slow to prove equal.
 
-The proofs compare whole rows, so the reference writes the credit exactly. An
-allocation, a software insert and a hit that writes its slot (a new bit or a
-refused crossing) write a credit of 3. A hit whose bit is already set and
-that does not cross writes nothing. A restamp leaves the credit unchanged,
-and a slot freed by a crossing or a retry, deleted or retired keeps every
-field but the valid bit, which is cleared. Initialization writes zero rows.
-The warm start allows every credit with every count, including a credit
-below 3 at 4 ones or fewer, which the design never writes, so the rule is
-checked on a wider set of rows than it meets.
+The proofs compare whole rows, so the reference writes the activity
+exactly. An allocation and a software insert, on a hit or a miss, write an
+activity of 0, and a replacement also clears the activity of the other way,
+even when the replacing header crosses and frees its slot. A hit that sets a
+new bit writes its activity plus one, up to 3, also when it crosses and its
+insert is refused. A refused crossing without a new bit and a restamp leave
+the activity unchanged, and a hit whose bit is already set and that does not
+cross writes nothing. A refused miss writes the row with only the
+activities changed. A slot freed by a crossing or a retry, deleted or
+retired keeps every field but the valid bit, which is cleared.
+Initialization writes zero rows. The warm start allows every activity with
+every count, including a valid slot with an activity above its ones-count,
+which the design never writes, so the rule is checked on a wider set of rows
+than it meets.
 
 The release bound follows from the scanner rules. Let the last scan op
 before the expiry be injected in cycle x, at most e - 1. Scan ops fall due
@@ -461,12 +468,11 @@ forward harness has a ``REACH`` option that turns one case of the sketch
 rules into an assertion that is expected to fail. Cases 0 to 4 are a header
 at S8 that hits a reported slot with an older stamp while its insert is
 refused (a restamp), cases 5 to 9 an admitted miss whose way 0 is held,
-cases 10 to 14 an admitted miss that lowers the credit of the way it would
-take (more than ``SK_REPLACE_ONES`` ones and a credit above 0), and cases 15
-to 19 an admitted miss that replaces a way with more than
-``SK_REPLACE_ONES`` ones and a credit of 0. Case k, k + 5, k + 10 and k + 15
-also require that the item k + 1 ahead wrote the same set, so the row
-reaches the header through that forwarding distance. These runs use the forward script with
+cases 10 to 14 an admitted miss that is refused, and cases 15 to 19 an
+admitted miss that replaces an established way with an activity of 0 beside
+another established way. Case k, k + 5, k + 10 and k + 15 also require that
+the item k + 1 ahead wrote the same set, so the row reaches the header
+through that forwarding distance. These runs use the forward script with
 ``-D REACH=k`` added and are not part of ``make formal``.
 
 .. list-table::
@@ -488,9 +494,15 @@ reaches the header through that forwarding distance. These runs use the forward 
    * - 2, 3, 7, 8
      - 3, 4
      - Not run for lack of time.
-   * - 10 to 19
-     - 1 to 5
-     - Each reached at frame 10 plus its distance.
+   * - 10, 15
+     - 1
+     - Both reached at frame 11.
+   * - 14, 19
+     - 5
+     - Both reached at frame 15.
+   * - 11 to 13, 16 to 18
+     - 2 to 4
+     - Not run.
 
 
 The release group is shallow for what it checks. The earliest entry is

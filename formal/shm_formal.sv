@@ -327,8 +327,9 @@ module shm_formal
   logic [4:0] distance;
   logic reported_restamp;
   logic held_victim;
-  logic credit_spent;
-  logic credit_gone;
+  logic admitted_miss;
+  logic miss_refused;
+  logic established_replaced;
   logic [19:0] reached;
 
   always_ff @(posedge i_clk) begin
@@ -341,14 +342,14 @@ module shm_formal
       (sk_row[u_shadow.hit_way].stamp != s8_item.ctx.epoch);
   assign held_victim = u_shadow.hdr_active && s8_item.counted && !(|u_shadow.hit) &&
       s8_item.hash.admit && u_shadow.held[0];
-  assign credit_spent = u_shadow.hdr_active && s8_item.counted && !(|u_shadow.hit) &&
-      s8_item.hash.admit && !(&u_shadow.held_reported) && u_shadow.victim_spare;
-  assign credit_gone = u_shadow.hdr_active && s8_item.counted && !(|u_shadow.hit) &&
-      s8_item.hash.admit && !(&u_shadow.held_reported) && u_shadow.victim_many &&
-      !u_shadow.victim_spare;
+  assign admitted_miss = u_shadow.hdr_active && s8_item.counted && !(|u_shadow.hit) &&
+      s8_item.hash.admit && (&u_shadow.held) && !(&u_shadow.held_reported);
+  assign miss_refused = admitted_miss && u_shadow.refused;
+  assign established_replaced = admitted_miss && !u_shadow.refused &&
+      (&u_shadow.established) && !u_shadow.active[u_shadow.candidate];
   assign reached = {
-    distance & {5{credit_gone}},
-    distance & {5{credit_spent}},
+    distance & {5{established_replaced}},
+    distance & {5{miss_refused}},
     distance & {5{held_victim}},
     distance & {5{reported_restamp}}
   };

@@ -109,9 +109,11 @@ module shm_shadow
   logic [BM_BITS-1:0]                     bit_mask;
   logic                                   hit_way;
   logic [SK_WAYS-1:0]                     held_reported;
-  logic                                   victim;
-  logic                                   victim_many;
-  logic                                   victim_spare;
+  logic [CNT_W-1:0]                       third;
+  logic [SK_WAYS-1:0]                     established;
+  logic [SK_WAYS-1:0]                     active;
+  logic                                   candidate;
+  logic                                   refused;
   logic                                   sw_victim;
   logic                                   target;
   logic                                   sw_target;
@@ -143,8 +145,12 @@ module shm_shadow
       held_count[w] = held[w] ? i_s8_counts[w] : '0;
     end
     hit_way = !hit[0];
-    held_reported[0] = held[0] && o_sk_row[0].reported;
-    held_reported[1] = held[1] && o_sk_row[1].reported;
+    third = i_s8_threshold / CNT_W'(3);
+    for (int w = 0; w < SK_WAYS; w++) begin
+      held_reported[w] = held[w] && o_sk_row[w].reported;
+      established[w] = held_reported[w] || (held[w] && (held_count[w] >= third));
+      active[w] = held[w] && (o_sk_row[w].activity != '0);
+    end
     if (!held[0]) begin
       sw_victim = 1'b0;
     end else if (!held[1]) begin
@@ -152,10 +158,21 @@ module shm_shadow
     end else begin
       sw_victim = held_count[1] < held_count[0];
     end
-    victim = (&held && (^held_reported)) ? held_reported[0] : sw_victim;
-    victim_many = held[victim] && (held_count[victim] > CNT_W'(SK_REPLACE_ONES));
-    victim_spare = victim_many && (o_sk_row[victim].credit != '0);
-    target = (|hit) ? hit_way : victim;
+
+    // candidate of an admitted miss
+    if (!(&held)) begin
+      candidate = sw_victim;
+    end else if (^held_reported) begin
+      candidate = held_reported[0];
+    end else if (^established) begin
+      candidate = established[0];
+    end else if (o_sk_row[0].activity != o_sk_row[1].activity) begin
+      candidate = o_sk_row[1].activity < o_sk_row[0].activity;
+    end else begin
+      candidate = held_count[1] < held_count[0];
+    end
+    refused = (&held) && active[candidate] && established[!candidate];
+    target = (|hit) ? hit_way : candidate;
     sw_target = (|hit) ? hit_way : sw_victim;
   end
 
@@ -164,17 +181,21 @@ module shm_shadow
       ((i_sw_cmd.op == OP_SK_INSERT) || (i_sw_cmd.op == OP_SK_DELETE) ||
        (i_sw_cmd.op == OP_SK_READ));
 
-  // a miss starts a count of one, a hit adds the bit when it is new
+  // a miss starts a count of one, a hit adds the bit when it is new and raises the activity
   always_comb begin
     new_slot.valid = 1'b1;
     new_slot.reported = 1'b0;
-    new_slot.credit = SK_CREDIT_W'(SK_CREDIT_MAX);
+    new_slot.activity = '0;
     new_slot.stamp = i_s8.ctx.epoch;
     new_slot.fp = i_s8.hash.fp;
     new_slot.bitmap = bit_mask;
     new_bit = !(|(o_sk_row[hit_way].bitmap & bit_mask));
     new_count = CNT_W'(1);
     if (|hit) begin
+      new_slot.activity = o_sk_row[hit_way].activity;
+      if (new_bit && (new_slot.activity != SK_ACTIVITY_W'(SK_ACTIVITY_MAX))) begin
+        new_slot.activity = new_slot.activity + 1'b1;
+      end
       new_slot.bitmap = o_sk_row[hit_way].bitmap | bit_mask;
       new_count = i_s8_counts[hit_way] + CNT_W'(new_bit);
     end
@@ -182,7 +203,7 @@ module shm_shadow
   end
 
   // may_write covers the one case with no rule: a crossing miss whose insert succeeds frees a
-  // victim that can already be empty
+  // way that can already be empty
   always_comb begin
     rule_row = o_sk_row;
     rule_write = 1'b0;
@@ -203,9 +224,13 @@ module shm_shadow
         end
       end else if (!i_s8.counted) begin
         o_sk_outcome = SK_SKIPPED;
-      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported) && !victim_spare)) begin
+      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported) && !refused)) begin
         o_sk_outcome = crossing ? SK_CROSSING : SK_COUNTED;
         o_sk_insert_req = crossing;
+        // a replacement clears the other way, a free way leaves it alone
+        if (!(|hit) && (&held)) begin
+          rule_row[!target].activity = '0;
+        end
         if (crossing && i_s8_can_insert) begin
           rule_row[target].valid = 1'b0;
           rule_may_write = 1'b1;
@@ -216,9 +241,13 @@ module shm_shadow
         end
       end else begin
         o_sk_outcome = SK_UNTRACKED;
-        // spared way loses one credit
+        // a refused miss lowers every active way by one
         if (i_s8.hash.admit && !(&held_reported)) begin
-          rule_row[victim].credit = o_sk_row[victim].credit - 1'b1;
+          for (int w = 0; w < SK_WAYS; w++) begin
+            if (active[w]) begin
+              rule_row[w].activity = o_sk_row[w].activity - 1'b1;
+            end
+          end
           rule_write = 1'b1;
         end
       end
@@ -227,6 +256,7 @@ module shm_shadow
     if (sw_active) begin
       if (i_sw_cmd.op == OP_SK_INSERT) begin
         rule_row[sw_target] = new_slot;
+        rule_row[sw_target].activity = '0;
         rule_row[sw_target].bitmap = i_sw_cmd.bitmap;
         rule_write = 1'b1;
       end else if ((i_sw_cmd.op == OP_SK_DELETE) && (|hit)) begin

@@ -41,9 +41,8 @@ package shm_pkg;
   localparam int FIELD_W = 144;
   localparam int SALT_W = 64;
   localparam int ADMIT_BITS = 3;
-  localparam int SK_REPLACE_ONES = 4;
-  localparam int SK_CREDIT_W = 2;
-  localparam int SK_CREDIT_MAX = 2 ** SK_CREDIT_W - 1;
+  localparam int SK_ACTIVITY_W = 2;
+  localparam int SK_ACTIVITY_MAX = 2 ** SK_ACTIVITY_W - 1;
 
   // pipeline
   localparam int PIPE_LAST = 11;
@@ -155,13 +154,15 @@ package shm_pkg;
   } record_t;
 
   // table rows
+  typedef logic [SK_ACTIVITY_W-1:0] sk_activity_t;
+
   typedef struct packed {
-    logic                   valid;
-    logic                   reported;
-    logic [SK_CREDIT_W-1:0] credit;
-    logic [STAMP_BITS-1:0]  stamp;
-    logic [FP_BITS-1:0]     fp;
-    logic [BM_BITS-1:0]     bitmap;
+    logic                  valid;
+    logic                  reported;
+    sk_activity_t          activity;
+    logic [STAMP_BITS-1:0] stamp;
+    logic [FP_BITS-1:0]    fp;
+    logic [BM_BITS-1:0]    bitmap;
   } sk_slot_t;
 
   typedef sk_slot_t [SK_WAYS-1:0] sk_row_t;

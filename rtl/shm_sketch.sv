@@ -26,6 +26,9 @@ module shm_sketch
   // written rows of the items at s9 to s12
   localparam int HOPS = 4;
   localparam logic [STAMP_BITS-1:0] AGE_LIMIT = STAMP_BITS'(STAMP_AGE_LIMIT);
+  localparam int THIRD_SCALE = 171;
+  localparam int THIRD_SHIFT = 9;
+  localparam int THIRD_W = CNT_W + THIRD_SHIFT;
 
   typedef struct packed {
     logic [SK_SET_W-1:0] set;
@@ -40,6 +43,14 @@ module shm_sketch
     logic [SK_WAYS-1:0] hit;
     logic [SK_WAYS-1:0] expired;
   } sk_match_t;
+
+  typedef struct packed {
+    logic [SK_WAYS-1:0] established;
+    logic [SK_WAYS-1:0] active;
+    logic               even_activity;
+    logic               lower_activity_way;
+    logic               fewer_ones_way;
+  } sk_rank_t;
 
   if (SK_WAYS != 2) begin : g_ways_check
     $error("shm_sketch chooses between exactly two ways");
@@ -78,6 +89,43 @@ module shm_sketch
     return (op == OP_SK_INSERT) || (op == OP_SK_DELETE) || (op == OP_SK_READ);
   endfunction
 
+  // floor(value / 3) as a multiply by 171 / 512
+  function automatic logic [CNT_W-1:0] third(logic [CNT_W-1:0] value);
+    logic [THIRD_W-1:0] product;
+    product = THIRD_W'(value) * THIRD_W'(THIRD_SCALE);
+    return CNT_W'(product >> THIRD_SHIFT);
+  endfunction
+
+  function automatic bit third_exact();
+    int quotient;
+    for (int value = 0; value < 2 ** CNT_W; value++) begin
+      quotient = int'(third(CNT_W'(value)));
+      if ((3 * quotient > value) || (3 * quotient + 3 <= value)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  if (!third_exact()) begin : g_third_check
+    $error("shm_sketch needs a wider multiply for a third of the threshold");
+  end
+
+  function automatic sk_rank_t rank(sk_row_t r, sk_counts_t ones_count,
+                                    logic [SK_WAYS-1:0] held_way, logic [SK_WAYS-1:0] reported_way,
+                                    logic [CNT_W-1:0] established_ones);
+    sk_rank_t result;
+    for (int w = 0; w < SK_WAYS; w++) begin
+      result.established[w] = reported_way[w] ||
+          (held_way[w] && (ones_count[w] >= established_ones));
+      result.active[w] = r[w].activity != '0;
+    end
+    result.even_activity = r[1].activity == r[0].activity;
+    result.lower_activity_way = r[1].activity < r[0].activity;
+    result.fewer_ones_way = ones_count[1] < ones_count[0];
+    return result;
+  endfunction
+
   logic                       lookup;
   logic                       access;
   logic        [SK_ROW_W-1:0] rd_data;
@@ -109,6 +157,10 @@ module shm_sketch
   sk_counts_t                 counts;
   sk_match_t                  hop_match;
   sk_match_t                  matched;
+  logic        [   CNT_W-1:0] established_ones;
+  sk_rank_t                   s8_rank;
+  sk_rank_t                   hop_rank;
+  sk_rank_t                   ranked;
   logic        [ SK_WAYS-1:0] fresh;
   logic        [ SK_WAYS-1:0] held;
   logic        [ SK_WAYS-1:0] held_reported;
@@ -116,6 +168,8 @@ module shm_sketch
   logic        [ SK_WAYS-1:0] expired;
   logic        [ SK_WAYS-1:0] way_bit_seen;
   logic                       hit_any;
+  logic                       contested;
+  logic                       candidate;
   logic                       way;
   sk_slot_t                   slot;
   logic        [   CNT_W-1:0] slot_count;
@@ -126,9 +180,9 @@ module shm_sketch
   logic                       bit_seen;
   logic        [   CNT_W-1:0] hdr_count;
   logic        [ BM_BITS-1:0] hdr_bitmap;
-  logic        [ SK_WAYS-1:0] way_replaceable;
+  logic                       refused;
+  logic                       replacing;
   logic                       tracked;
-  logic                       spare;
   logic                       reported_hit;
   logic                       crossing;
   sk_slot_t                   hdr_slot;
@@ -227,6 +281,16 @@ module shm_sketch
   assign hop_match = match(wr_r[0].row, i_s8.ctx.epoch, i_s8.hash.fp, s8_overdue_r);
   assign matched = hop ? hop_match : s8_match_r;
 
+  // replacement ranks of both rows, so that only the select by hop is on the s8 loop
+  assign established_ones = third(i_s8_threshold);
+  assign s8_rank = rank(
+      s8_row_r, s8_counts_r, s8_match_r.held, s8_match_r.held_reported, established_ones
+  );
+  assign hop_rank = rank(
+      wr_r[0].row, wr_r[0].counts, hop_match.held, hop_match.held_reported, established_ones
+  );
+  assign ranked = hop ? hop_rank : s8_rank;
+
   // match
   assign fresh = matched.fresh;
   assign held = matched.held;
@@ -240,7 +304,21 @@ module shm_sketch
     end
   end
 
-  // a header spares a held reported way, and way 1 replaces way 0 only with strictly fewer ones
+  // candidate of an admitted miss into two held ways
+  assign contested = (&held) && !(&held_reported);
+  always_comb begin
+    if (^held_reported) begin
+      candidate = held_reported[0];
+    end else if (^ranked.established) begin
+      candidate = ranked.established[0];
+    end else if (!ranked.even_activity) begin
+      candidate = ranked.lower_activity_way;
+    end else begin
+      candidate = ranked.fewer_ones_way;
+    end
+  end
+
+  // way choice
   assign hit_any  = |hit;
   assign hdr_item = i_s8.ctx.kind == ITEM_HDR;
   always_comb begin
@@ -250,10 +328,10 @@ module shm_sketch
       way = 1'b0;
     end else if (!held[1]) begin
       way = 1'b1;
-    end else if (hdr_item && (^held_reported)) begin
-      way = held_reported[0];
+    end else if (hdr_item) begin
+      way = candidate;
     end else begin
-      way = counts[1] < counts[0];
+      way = ranked.fewer_ones_way;
     end
   end
 
@@ -271,26 +349,21 @@ module shm_sketch
   assign hdr_count = hit_any ? slot_count + CNT_W'(!bit_seen) : CNT_W'(1);
   assign hdr_bitmap = hit_any ? (slot.bitmap | s8_bit_mask_r) : s8_bit_mask_r;
 
-  // A held way with more than a few ones is replaced only once admitted misses have spent its
-  // credit, so passing sources do not reset a source that is still counting, and a source that
-  // has stopped sending does not keep its way for the rest of the window.
-  always_comb begin
-    for (int w = 0; w < SK_WAYS; w++) begin
-      way_replaceable[w] = !held[w] || (counts[w] <= CNT_W'(SK_REPLACE_ONES)) ||
-          (row[w].credit == '0);
-    end
-  end
-
-  assign tracked = hit_any || (i_s8.hash.admit && !(&held_reported) && way_replaceable[way]);
-  assign spare = i_s8.counted && !hit_any && i_s8.hash.admit && !(&held_reported) &&
-      !way_replaceable[way];
+  // replacement rule
+  assign refused = !hit_any && i_s8.hash.admit && contested && ranked.active[way] &&
+      ranked.established[!way];
+  assign replacing = !hit_any && contested;
+  assign tracked = hit_any || (i_s8.hash.admit && !(&held_reported) && !refused);
   assign reported_hit = hit_any && slot.reported;
   assign crossing = tracked && !reported_hit && (hdr_count >= i_s8_threshold);
 
   always_comb begin
     hdr_slot.valid = 1'b1;
     hdr_slot.reported = crossing && !i_s8_can_insert;
-    hdr_slot.credit = SK_CREDIT_W'(SK_CREDIT_MAX);
+    hdr_slot.activity = hit_any ? slot.activity : '0;
+    if (hit_any && !bit_seen && (slot.activity != SK_ACTIVITY_W'(SK_ACTIVITY_MAX))) begin
+      hdr_slot.activity = slot.activity + 1'b1;
+    end
     hdr_slot.stamp = i_s8.ctx.epoch;
     hdr_slot.fp = i_s8.hash.fp;
     hdr_slot.bitmap = hdr_bitmap;
@@ -300,7 +373,7 @@ module shm_sketch
   always_comb begin
     sw_slot.valid = 1'b1;
     sw_slot.reported = 1'b0;
-    sw_slot.credit = SK_CREDIT_W'(SK_CREDIT_MAX);
+    sw_slot.activity = '0;
     sw_slot.stamp = i_s8.ctx.epoch;
     sw_slot.fp = i_s8.hash.fp;
     sw_slot.bitmap = i_sw_cmd.bitmap;
@@ -339,9 +412,13 @@ module shm_sketch
         outcome = SK_SKIPPED;
       end else if (!tracked) begin
         outcome = SK_UNTRACKED;
-        if (spare) begin
+        if (refused) begin
           wr_en_nxt = 1'b1;
-          wr_nxt.row[way].credit = slot.credit - 1'b1;
+          for (int w = 0; w < SK_WAYS; w++) begin
+            if (row[w].activity != '0) begin
+              wr_nxt.row[w].activity = row[w].activity - 1'b1;
+            end
+          end
         end
       end else if (crossing) begin
         outcome = SK_CROSSING;
@@ -354,11 +431,17 @@ module shm_sketch
           wr_nxt.row[way] = hdr_slot;
           wr_nxt.counts[way] = hdr_count;
         end
+        if (replacing) begin
+          wr_nxt.row[!way].activity = '0;
+        end
       end else begin
         outcome = SK_COUNTED;
         wr_en_nxt = !(hit_any && bit_seen);
         wr_nxt.row[way] = hdr_slot;
         wr_nxt.counts[way] = hdr_count;
+        if (replacing) begin
+          wr_nxt.row[!way].activity = '0;
+        end
       end
     end
 
@@ -451,10 +534,41 @@ module shm_sketch
   logic s5_read;
   logic s7_read;
   logic s8_sw;
+  logic sw_insert;
+  logic hdr_refusal;
+  logic hdr_allocation;
+  logic hdr_hit_write;
+  logic [SK_WAYS-1:0] rest_kept;
+  logic [SK_WAYS-1:0] activity_lowered;
+  sk_activity_t hit_activity;
+
+  function automatic sk_slot_t slot_rest(sk_slot_t s);
+    sk_slot_t result;
+    result = s;
+    result.activity = '0;
+    return result;
+  endfunction
+
+  function automatic logic lowered(sk_activity_t old_activity, sk_activity_t new_activity);
+    return (old_activity == '0) ? (new_activity == '0) : (new_activity == old_activity - 1'b1);
+  endfunction
 
   assign s5_read = i_s5.valid && i_s5.sk_read;
   assign s7_read = i_s7.valid && i_s7.sk_read;
   assign s8_sw = i_s8.valid && (i_s8.ctx.kind == ITEM_SW);
+  assign sw_insert = sw_active && (i_sw_cmd.op == OP_SK_INSERT);
+  assign hdr_refusal = hdr_active && i_s8.counted && refused;
+  assign hdr_allocation = hdr_active && i_s8.counted && !hit_any && tracked;
+  assign hdr_hit_write = hdr_active && i_s8.counted && hit_any && !reported_hit && wr_en_nxt &&
+      wr_nxt.row[way].valid;
+  assign hit_activity = (bit_seen || (&slot.activity)) ? slot.activity : slot.activity + 1'b1;
+
+  always_comb begin
+    for (int w = 0; w < SK_WAYS; w++) begin
+      rest_kept[w] = slot_rest(wr_nxt.row[w]) == slot_rest(row[w]);
+      activity_lowered[w] = lowered(row[w].activity, wr_nxt.row[w].activity);
+    end
+  end
 
   assign wr_twin = wr_nxt.row[0].valid && wr_nxt.row[1].valid &&
       (wr_nxt.row[0].stamp == wr_nxt.row[1].stamp) && (wr_nxt.row[0].fp == wr_nxt.row[1].fp);
@@ -495,15 +609,35 @@ module shm_sketch
   a_read_s7 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s7_read |-> $past(access));
 
-  // a spared way loses one credit and nothing else
-  a_spare_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_active && spare |-> wr_en_nxt && (wr_nxt.row[way].credit == slot.credit - 1'b1) &&
-        (wr_nxt.row[way].bitmap == slot.bitmap) && (wr_nxt.row[way].fp == slot.fp) &&
-        (wr_nxt.row[way].stamp == slot.stamp) && (slot.credit != '0));
-
   a_sw_done_sketch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s9_sw_done |-> $past(s8_sw));
+
+  // activity
+  a_refusal_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_refusal |-> wr_en_nxt && (row[way].activity != '0) &&
+        (&rest_kept) && (wr_nxt.counts == counts));
+
+  a_refusal_activity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_refusal |-> &activity_lowered);
+
+  a_replace_clears_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_allocation && replacing |-> wr_en_nxt && (wr_nxt.row[!way].activity == '0) &&
+        rest_kept[!way]);
+
+  a_take_leaves_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_allocation && !replacing |-> wr_nxt.row[!way] == row[!way]);
+
+  a_new_slot_activity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (hdr_allocation || sw_insert) && wr_nxt.row[way].valid |->
+        wr_en_nxt && (wr_nxt.row[way].activity == '0));
+
+  a_hit_activity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_hit_write |-> wr_nxt.row[way].activity == hit_activity);
 `endif
 
 endmodule

@@ -69,25 +69,12 @@ module shm_cover_sketch (
     input logic       i_both_reported,
     input logic       i_uncounted_reported,
     input logic       i_scan_retire,
-    input logic       i_admitted_miss,
-    input logic [1:0] i_held,
-    input logic [1:0] i_reported,
-    input logic [1:0][shm_pkg::SK_CREDIT_W-1:0] i_credits,
-    input shm_pkg::sk_counts_t i_counts
+    input logic       i_refused,
+    input logic       i_replaced,
+    input logic       i_way,
+    input logic [1:0] i_established,
+    input logic [1:0] i_active
 );
-  import shm_pkg::*;
-
-  logic             held_way;
-  logic [CNT_W-1:0] held_count;
-  logic             credit_left;
-  logic             held_case;
-
-  // way that an admitted miss takes when both ways are held and at most one is reported
-  assign held_way = (^i_reported) ? i_reported[0] : (i_counts[1] < i_counts[0]);
-  assign held_count = i_counts[held_way];
-  assign credit_left = i_credits[held_way] != '0;
-  assign held_case = i_admitted_miss && (&i_held) && !(&i_reported);
-
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
@@ -128,13 +115,13 @@ module shm_cover_sketch (
   c_sk_scan_retire_reported :
   cover property (i_scan_retire);
 
-  // credit of a held way
-  c_sk_credit_spent :
-  cover property (held_case && (held_count > CNT_W'(SK_REPLACE_ONES)) && credit_left);
-  c_sk_credit_replaced :
-  cover property (held_case && (held_count > CNT_W'(SK_REPLACE_ONES)) && !credit_left);
-  c_sk_few_ones_replaced :
-  cover property (held_case && (held_count <= CNT_W'(SK_REPLACE_ONES)) && credit_left);
+  // replacement of a held way
+  c_sk_refused :
+  cover property (i_refused);
+  c_sk_replaced_active :
+  cover property (i_replaced && i_active[i_way] && (i_established == '0));
+  c_sk_replaced_established :
+  cover property (i_replaced && !i_active[i_way] && (&i_established));
 endmodule
 
 module shm_cover_bl (
@@ -268,11 +255,11 @@ bind shm_sketch shm_cover_sketch u_cover (
     .i_both_reported     (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && (&held_reported)),
     .i_uncounted_reported(hdr_active && !i_s8.counted && reported_hit),
     .i_scan_retire       (scan_active && !s8_overdue_r && (|(expired & {row[1].reported, row[0].reported}))),
-    .i_admitted_miss     (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit),
-    .i_held              (held),
-    .i_reported          ({row[1].reported, row[0].reported}),
-    .i_credits           ({row[1].credit, row[0].credit}),
-    .i_counts            (counts)
+    .i_refused           (hdr_active && i_s8.counted && refused),
+    .i_replaced          (hdr_active && i_s8.counted && tracked && replacing),
+    .i_way               (way),
+    .i_established       (ranked.established),
+    .i_active            (ranked.active)
 );
 
 bind shm_bl shm_cover_bl u_cover (

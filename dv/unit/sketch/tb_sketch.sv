@@ -8,7 +8,8 @@ module tb_sketch;
   localparam int PHASE_CYCLES = 2500;
   localparam int REPORT_LIMIT = 20;
   localparam int RAM_DISTANCE = HOPS + 1;
-  localparam sk_case_e HELD_CASES[18] = '{
+  localparam int ACTIVITY_DISTANCE = HOPS + 2;
+  localparam sk_case_e HELD_CASES[21] = '{
       CASE_HIT_REPORTED,
       CASE_HIT_REPORTED_OLD,
       CASE_ALLOC_FREE,
@@ -16,9 +17,12 @@ module tb_sketch;
       CASE_REFUSED_FREE,
       CASE_SPARED_REPORTED,
       CASE_BOTH_REPORTED,
-      CASE_CREDIT_SPENT,
-      CASE_CREDIT_GONE,
-      CASE_FEW_ONES,
+      CASE_CANDIDATE_ESTABLISHED,
+      CASE_CANDIDATE_ACTIVITY,
+      CASE_MISS_REFUSED,
+      CASE_REPLACE_ACTIVE,
+      CASE_REPLACE_ESTABLISHED,
+      CASE_ACTIVITY_RAISED,
       CASE_UNCOUNTED_REPORTED,
       CASE_RETRY_INSERTED,
       CASE_RETRY_RESTAMP,
@@ -838,7 +842,7 @@ module tb_sketch;
     expect_read(tags[22], RES_NOT_FOUND, 0, 0, 0, '0, "admission");
     expect_read(tags[23], RES_OK, 1, 1, 0, bits_from(9, 9), "admission");
 
-    // equal counts replace way 0
+    // equal counts, and way 0 has the lower activity
     list.delete();
     list.push_back(header(2, KEY_C, 10, BM_BITS));
     list.push_back(header(2, KEY_C, 11, BM_BITS));
@@ -934,207 +938,292 @@ module tb_sketch;
   // admitted misses of one source on consecutive bits, each distance items behind the item before
   function automatic void miss_run(ref spec_t list[$], ref int at[$], input int set,
                                    input logic [FP_BITS-1:0] fp, input int first, input int count,
-                                   input int distance);
+                                   input int distance, input int limit = BM_BITS);
     for (int i = 0; i < count; i++) begin
       at.push_back(list.size());
-      list.push_back(header(set, fp, first + i, BM_BITS));
+      list.push_back(header(set, fp, first + i, limit));
       pad(list, distance - 1);
     end
   endfunction
 
-  // the slot that an item wrote in the given way, with its credit
-  function automatic void expect_credit(int tag, int way, logic [FP_BITS-1:0] fp, int credit,
-                                        string name);
+  // the slot that an item wrote in the given way
+  function automatic void expect_slot(int tag, int way, logic [FP_BITS-1:0] fp, int ones,
+                                      int activity, string name, bit reported = 0);
     sk_slot_t slot;
     bit ok = seen.exists(tag) && seen[tag].wrote;
     if (ok) begin
       slot = seen[tag].row[way];
-      ok   = slot.valid && (slot.fp == fp) && (slot.credit == SK_CREDIT_W'(credit));
+      ok = slot.valid && (slot.fp == fp) && ($countones(slot.bitmap) == ones) &&
+          (slot.reported == reported) && (slot.activity == SK_ACTIVITY_W'(activity));
     end
     report(ok, $sformatf(
-           "%s: tag %0d expected a write of way %0d fp %08x credit %0d", name, tag, way, fp, credit
+           "%s: tag %0d expected a write of way %0d fp %08x ones %0d reported %0d activity %0d",
+           name,
+           tag,
+           way,
+           fp,
+           ones,
+           reported,
+           activity
            ));
   endfunction
 
-  // admitted misses that find their way held spend its credit, one write each, while it has more
-  // than SK_REPLACE_ONES ones, and the item that wrote the credit is distance items ahead
-  task automatic directed_credit(int distance);
+  function automatic void expect_freed(int tag, int way, string name);
+    bit ok = seen.exists(tag) && seen[tag].wrote && !seen[tag].row[way].valid;
+    report(ok, $sformatf("%s: tag %0d expected a write that frees way %0d", name, tag, way));
+  endfunction
+
+  function automatic void expect_sw_way(int tag, int way, string name);
+    bit ok = seen.exists(tag) && seen[tag].sw_done && (seen[tag].sw_resp.way == 2'(way));
+    report(ok, $sformatf("%s: software insert tag %0d expected in way %0d", name, tag, way));
+  endfunction
+
+  // activity and the candidate of admitted misses, each decision taken distance items behind the
+  // write that it depends on
+  task automatic directed_activity(int distance);
     spec_t list[$];
     int tags[$];
-    int at[$];
-    int first;
+    int raise[6];
+    int tie[$];
+    int lowered[$];
+    int replaced[$];
+    int fewer[$];
+    int beside[$];
+    int take;
+    int new_bit;
+    int after_bit;
+    int edge_at;
+    int below_at;
+    int soft_hit;
+    int after_hit;
+    int soft_miss;
+    int after_miss;
+    int cross_at;
+    int after_cross;
+    int rival;
+    int cross_refused;
     string name;
     string what;
-    localparam int FEW = SK_REPLACE_ONES;
-    localparam logic [FP_BITS-1:0] KEY_A = 32'h11aa_0001;
-    localparam logic [FP_BITS-1:0] KEY_B = 32'h22bb_0002;
-    localparam logic [FP_BITS-1:0] KEY_C = 32'h33cc_0003;
-    localparam logic [FP_BITS-1:0] KEY_D = 32'h44dd_0004;
+    localparam int LIMIT = 12;
+    localparam int LIMIT_EDGE = 14;
+    localparam int LIMIT_WIDE = 16;
+    localparam int LIMIT_LOW = 6;
+    localparam int RAISE_BITS[6] = '{0, 1, 1, 2, 3, 4};
+    localparam int RAISE_ONES[6] = '{1, 2, 2, 3, 4, 5};
+    localparam int RAISE_ACTIVITY[6] = '{0, 1, 1, 2, 3, 3};
+    localparam logic [FP_BITS-1:0] KEY_A = 32'h1a1a_0001;
+    localparam logic [FP_BITS-1:0] KEY_B = 32'h2b2b_0002;
+    localparam logic [FP_BITS-1:0] KEY_C = 32'h3c3c_0003;
+    localparam logic [FP_BITS-1:0] KEY_D = 32'h4d4d_0004;
+    localparam logic [FP_BITS-1:0] KEY_X = 32'h5e5e_0005;
 
-    name = $sformatf("credit at distance %0d", distance);
+    name = $sformatf("activity at distance %0d", distance);
     restart();
 
-    // three misses spare the weaker way and the fourth replaces it
-    count_source(list, 0, KEY_A, 0, FEW + 1, 1);
-    count_source(list, 0, KEY_B, 0, FEW + 2, distance);
-    miss_run(list, at, 0, KEY_C, 8, 4, distance);
-
-    // a new bit of the holder renews the credit, a bit already set does not
-    count_source(list, 1, KEY_A, 0, FEW + 1, 1);
-    count_source(list, 1, KEY_B, 0, FEW + 3, distance);
-    miss_run(list, at, 1, KEY_C, 8, 2, distance);
-    count_source(list, 1, KEY_A, FEW + 1, 1, distance);
-    miss_run(list, at, 1, KEY_C, 10, 1, distance);
-    count_source(list, 1, KEY_A, FEW + 1, 1, distance);
-    miss_run(list, at, 1, KEY_C, 11, 3, distance);
-
-    // a way at SK_REPLACE_ONES ones or fewer is replaced at once
-    count_source(list, 2, KEY_A, 0, FEW, 1);
-    count_source(list, 2, KEY_B, 0, FEW + 2, distance);
-    miss_run(list, at, 2, KEY_C, 8, 1, distance);
-    miss_run(list, at, 2, KEY_D, 8, 1, distance);
-
-    // the clear way beside a reported one, above and then at few ones
-    report_source(list, 3, KEY_A, 0);
-    count_source(list, 3, KEY_B, 0, FEW + 1, distance);
-    miss_run(list, at, 3, KEY_C, 8, 4, distance);
-    miss_run(list, at, 3, KEY_D, 8, 1, distance);
-
-    list.push_back(software(OP_SK_READ, 0, KEY_A, '0));
-    list.push_back(software(OP_SK_READ, 0, KEY_B, '0));
-    list.push_back(software(OP_SK_READ, 0, KEY_C, '0));
-    list.push_back(software(OP_SK_READ, 1, KEY_A, '0));
-    list.push_back(software(OP_SK_READ, 1, KEY_C, '0));
-    list.push_back(software(OP_SK_READ, 2, KEY_C, '0));
-    list.push_back(software(OP_SK_READ, 2, KEY_D, '0));
-    list.push_back(software(OP_SK_READ, 3, KEY_A, '0));
-    list.push_back(software(OP_SK_READ, 3, KEY_B, '0));
-    list.push_back(software(OP_SK_READ, 3, KEY_D, '0));
-    run_list(list, tags);
-    first = tags.size() - 10;
-
-    what  = {name, " spent"};
-    for (int i = 0; i < 3; i++) begin
-      expect_outcome(tags[at[i]], SK_UNTRACKED, 0, 0, what);
-      expect_credit(tags[at[i]], 0, KEY_A, 2 - i, what);
+    // new bits raise the activity to 3, a repeated bit writes nothing
+    for (int i = 0; i < 6; i++) begin
+      raise[i] = list.size();
+      list.push_back(header(0, KEY_A, RAISE_BITS[i], BM_BITS));
+      pad(list, distance - 1);
     end
-    expect_outcome(tags[at[3]], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[3]], 0, KEY_C, SK_CREDIT_MAX, what);
-    expect_read(tags[first], RES_NOT_FOUND, 0, 0, 0, '0, what);
-    expect_read(tags[first+1], RES_OK, 1, FEW + 2, 0, bits_from(0, FEW + 1), what);
-    expect_read(tags[first+2], RES_OK, 0, 1, 0, bits_from(11, 11), what);
 
-    what = {name, " renewed"};
-    for (int i = 4; i < 9; i++) expect_outcome(tags[at[i]], SK_UNTRACKED, 0, 0, what);
-    expect_credit(tags[at[4]], 0, KEY_A, 2, what);
-    expect_credit(tags[at[5]], 0, KEY_A, 1, what);
-    expect_credit(tags[at[6]], 0, KEY_A, 2, what);
-    expect_credit(tags[at[7]], 0, KEY_A, 1, what);
-    expect_credit(tags[at[8]], 0, KEY_A, 0, what);
-    expect_outcome(tags[at[9]], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[9]], 0, KEY_C, SK_CREDIT_MAX, what);
-    expect_outcome(tags[at[5]+distance], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[5]+distance], 0, KEY_A, SK_CREDIT_MAX, what);
-    expect_outcome(tags[at[6]+distance], SK_COUNTED, 0, 0, what);
-    expect_writes(tags[at[6]+distance], tags[at[6]+distance], 0, what);
-    expect_read(tags[first+3], RES_NOT_FOUND, 0, 0, 0, '0, what);
-    expect_read(tags[first+4], RES_OK, 0, 1, 0, bits_from(13, 13), what);
+    // a new bit of way 0 makes it the active candidate, refused beside an established way 1
+    count_source(list, 1, KEY_A, 0, 5, 1);
+    count_source(list, 1, KEY_X, 8, 1, distance, LIMIT);
+    take = list.size();
+    count_source(list, 1, KEY_B, 9, 1, distance, LIMIT);
+    count_source(list, 1, KEY_B, 10, 3, 1);
+    new_bit = list.size();
+    count_source(list, 1, KEY_A, 5, 1, distance);
+    after_bit = list.size();
+    list.push_back(header(1, KEY_C, 13, LIMIT));
 
-    what = {name, " few ones"};
-    expect_outcome(tags[at[10]], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[10]], 0, KEY_C, SK_CREDIT_MAX, what);
-    expect_outcome(tags[at[11]], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[11]], 0, KEY_D, SK_CREDIT_MAX, what);
-    expect_read(tags[first+5], RES_NOT_FOUND, 0, 0, 0, '0, what);
-    expect_read(tags[first+6], RES_OK, 0, 1, 0, bits_from(8, 8), what);
+    // equal ways, three refusals and then way 0 replaced
+    count_source(list, 2, KEY_A, 0, 4, 1);
+    count_source(list, 2, KEY_B, 0, 4, distance);
+    miss_run(list, tie, 2, KEY_C, 8, 4, distance, LIMIT);
+
+    // unequal activities, each lowered by one
+    count_source(list, 3, KEY_A, 0, 4, 1);
+    count_source(list, 3, KEY_B, 0, 2, distance);
+    miss_run(list, lowered, 3, KEY_C, 8, 2, distance, LIMIT_LOW);
+
+    // established at exactly a third of the threshold and one below
+    pad(list, STAGES, 1);
+    count_source(list, 0, KEY_A, 0, 4, 1);
+    count_source(list, 0, KEY_B, 8, 2, distance);
+    edge_at = list.size();
+    list.push_back(header(0, KEY_C, 12, LIMIT_EDGE));
+    count_source(list, 1, KEY_A, 0, 3, 1);
+    count_source(list, 1, KEY_B, 8, 2, distance);
+    below_at = list.size();
+    list.push_back(header(1, KEY_C, 12, LIMIT_EDGE));
+
+    // a replacement clears way 0, which the next miss needs
+    count_source(list, 2, KEY_A, 0, 4, 1);
+    count_source(list, 2, KEY_X, 8, 3, distance);
+    miss_run(list, replaced, 2, KEY_B, 12, 1, distance, LIMIT_WIDE);
+    miss_run(list, replaced, 2, KEY_C, 13, 1, distance, LIMIT);
+
+    // fewer ones, then lower activity against more ones
+    count_source(list, 3, KEY_A, 0, 5, 1);
+    count_source(list, 3, KEY_B, 0, 4, distance);
+    miss_run(list, fewer, 3, KEY_C, 8, 4, distance, LIMIT);
+    count_source(list, 3, KEY_C, 12, 2, distance);
+    miss_run(list, fewer, 3, KEY_D, 14, 1, distance, LIMIT_LOW);
+
+    // software insert on a hit
+    pad(list, STAGES, 1);
+    count_source(list, 0, KEY_A, 0, 4, 1);
+    count_source(list, 0, KEY_B, 0, 4, 1);
+    soft_hit = list.size();
+    list.push_back(software(OP_SK_INSERT, 0, KEY_A, bits_from(0, 4)));
+    pad(list, distance - 1);
+    after_hit = list.size();
+    list.push_back(header(0, KEY_C, 8, LIMIT));
+
+    // software insert on a miss
+    count_source(list, 1, KEY_A, 0, 5, 1);
+    count_source(list, 1, KEY_X, 0, 4, 1);
+    soft_miss = list.size();
+    list.push_back(software(OP_SK_INSERT, 1, KEY_D, bits_from(0, 5)));
+    pad(list, distance - 1);
+    after_miss = list.size();
+    list.push_back(header(1, KEY_C, 8, LIMIT));
+
+    // a replacing header crosses at threshold 1 and frees its slot
+    count_source(list, 2, KEY_A, 0, 4, 1);
+    count_source(list, 2, KEY_X, 8, 1, distance);
+    cross_at = list.size();
+    list.push_back(header(2, KEY_B, 9, 1));
+    pad(list, distance - 1);
+    after_cross = list.size();
+    list.push_back(header(2, KEY_C, 10, LIMIT));
+    count_source(list, 2, KEY_C, 11, 3, 1);
+    rival = list.size();
+    list.push_back(header(2, KEY_D, 14, LIMIT));
+
+    // the way beside a reported one
+    report_source(list, 3, KEY_A, 0);
+    count_source(list, 3, KEY_B, 0, 4, distance);
+    miss_run(list, beside, 3, KEY_C, 8, 4, distance, LIMIT);
+
+    // the same crossing refused, which leaves a reported slot
+    pad(list, STAGES, 1);
+    count_source(list, 2, KEY_A, 0, 4, 1);
+    count_source(list, 2, KEY_X, 8, 1, distance);
+    cross_refused = list.size();
+    list.push_back(header(2, KEY_B, 9, 1));
+    list[$].can_insert = 0;
+    run_list(list, tags);
+
+    what = {name, " raised"};
+    for (int i = 0; i < 6; i++) begin
+      expect_outcome(tags[raise[i]], SK_COUNTED, 0, 0, what);
+      if ((i != 0) && (RAISE_ONES[i] == RAISE_ONES[i-1])) begin
+        expect_writes(tags[raise[i]], tags[raise[i]], 0, what);
+      end else begin
+        expect_slot(tags[raise[i]], 0, KEY_A, RAISE_ONES[i], RAISE_ACTIVITY[i], what);
+      end
+    end
+
+    what = {name, " new bit"};
+    expect_outcome(tags[take], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[take], 0, KEY_A, 5, 0, what);
+    expect_slot(tags[take], 1, KEY_B, 1, 0, what);
+    expect_slot(tags[new_bit], 0, KEY_A, 6, 1, what);
+    expect_outcome(tags[after_bit], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[after_bit], 0, KEY_A, 6, 0, what);
+    expect_slot(tags[after_bit], 1, KEY_B, 4, 2, what);
+
+    what = {name, " tie"};
+    for (int i = 0; i < 3; i++) begin
+      expect_outcome(tags[tie[i]], SK_UNTRACKED, 0, 0, what);
+      expect_slot(tags[tie[i]], 0, KEY_A, 4, 2 - i, what);
+      expect_slot(tags[tie[i]], 1, KEY_B, 4, 2 - i, what);
+    end
+    expect_outcome(tags[tie[3]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[tie[3]], 0, KEY_C, 1, 0, what);
+    expect_slot(tags[tie[3]], 1, KEY_B, 4, 0, what);
+
+    what = {name, " lowered"};
+    expect_outcome(tags[lowered[0]], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[lowered[0]], 0, KEY_A, 4, 2, what);
+    expect_slot(tags[lowered[0]], 1, KEY_B, 2, 0, what);
+    expect_outcome(tags[lowered[1]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[lowered[1]], 0, KEY_A, 4, 0, what);
+    expect_slot(tags[lowered[1]], 1, KEY_C, 1, 0, what);
+
+    what = {name, " established edge"};
+    expect_outcome(tags[edge_at], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[edge_at], 0, KEY_A, 4, 2, what);
+    expect_slot(tags[edge_at], 1, KEY_B, 2, 0, what);
+    expect_outcome(tags[below_at], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[below_at], 0, KEY_A, 3, 0, what);
+    expect_slot(tags[below_at], 1, KEY_C, 1, 0, what);
+
+    what = {name, " replaced"};
+    expect_outcome(tags[replaced[0]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[replaced[0]], 0, KEY_A, 4, 0, what);
+    expect_slot(tags[replaced[0]], 1, KEY_B, 1, 0, what);
+    expect_outcome(tags[replaced[1]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[replaced[1]], 0, KEY_A, 4, 0, what);
+    expect_slot(tags[replaced[1]], 1, KEY_C, 1, 0, what);
+
+    what = {name, " fewer ones"};
+    for (int i = 0; i < 3; i++) begin
+      expect_outcome(tags[fewer[i]], SK_UNTRACKED, 0, 0, what);
+      expect_slot(tags[fewer[i]], 0, KEY_A, 5, 2 - i, what);
+      expect_slot(tags[fewer[i]], 1, KEY_B, 4, 2 - i, what);
+    end
+    expect_outcome(tags[fewer[3]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[fewer[3]], 0, KEY_A, 5, 0, what);
+    expect_slot(tags[fewer[3]], 1, KEY_C, 1, 0, what);
+    expect_outcome(tags[fewer[4]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[fewer[4]], 0, KEY_D, 1, 0, what);
+    expect_slot(tags[fewer[4]], 1, KEY_C, 3, 0, what);
+
+    what = {name, " software insert hit"};
+    expect_sw_way(tags[soft_hit], 0, what);
+    expect_slot(tags[soft_hit], 0, KEY_A, 5, 0, what);
+    expect_slot(tags[soft_hit], 1, KEY_B, 4, 3, what);
+    expect_outcome(tags[after_hit], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[after_hit], 0, KEY_C, 1, 0, what);
+    expect_slot(tags[after_hit], 1, KEY_B, 4, 0, what);
+
+    what = {name, " software insert miss"};
+    expect_sw_way(tags[soft_miss], 1, what);
+    expect_slot(tags[soft_miss], 0, KEY_A, 5, 3, what);
+    expect_slot(tags[soft_miss], 1, KEY_D, 6, 0, what);
+    expect_outcome(tags[after_miss], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[after_miss], 0, KEY_A, 5, 0, what);
+    expect_slot(tags[after_miss], 1, KEY_C, 1, 0, what);
+
+    what = {name, " crossing replacement"};
+    expect_outcome(tags[cross_at], SK_CROSSING, 1, 0, what);
+    expect_slot(tags[cross_at], 0, KEY_A, 4, 0, what);
+    expect_freed(tags[cross_at], 1, what);
+    expect_outcome(tags[after_cross], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[after_cross], 0, KEY_A, 4, 0, what);
+    expect_slot(tags[after_cross], 1, KEY_C, 1, 0, what);
+    expect_outcome(tags[rival], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[rival], 0, KEY_D, 1, 0, what);
+    expect_slot(tags[rival], 1, KEY_C, 4, 0, what);
 
     what = {name, " beside reported"};
     for (int i = 0; i < 3; i++) begin
-      expect_outcome(tags[at[12+i]], SK_UNTRACKED, 0, 0, what);
-      expect_credit(tags[at[12+i]], 1, KEY_B, 2 - i, what);
+      expect_outcome(tags[beside[i]], SK_UNTRACKED, 0, 0, what);
+      expect_slot(tags[beside[i]], 0, KEY_A, 3, (i == 0) ? 1 : 0, what, 1);
+      expect_slot(tags[beside[i]], 1, KEY_B, 4, 2 - i, what);
     end
-    expect_outcome(tags[at[15]], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[15]], 1, KEY_C, SK_CREDIT_MAX, what);
-    expect_outcome(tags[at[16]], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[16]], 1, KEY_D, SK_CREDIT_MAX, what);
-    expect_read(tags[first+7], RES_OK, 0, 3, 1, bits_from(0, 2), what);
-    expect_read(tags[first+8], RES_NOT_FOUND, 0, 0, 0, '0, what);
-    expect_read(tags[first+9], RES_OK, 1, 1, 0, bits_from(8, 8), what);
+    expect_outcome(tags[beside[3]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[beside[3]], 0, KEY_A, 3, 0, what, 1);
+    expect_slot(tags[beside[3]], 1, KEY_C, 1, 0, what);
 
-    // ties above and at few ones go to way 0
-    restart();
-    list.delete();
-    at.delete();
-    count_source(list, 0, KEY_A, 0, FEW + 1, 1);
-    count_source(list, 0, KEY_B, 0, FEW + 1, distance);
-    miss_run(list, at, 0, KEY_C, 8, 4, distance);
-    count_source(list, 1, KEY_A, 0, FEW, 1);
-    count_source(list, 1, KEY_B, 0, FEW, distance);
-    miss_run(list, at, 1, KEY_C, 8, 1, distance);
-
-    // software inserts write a credit of 3, on a hit and on a miss
-    count_source(list, 2, KEY_A, 0, FEW + 1, 1);
-    count_source(list, 2, KEY_B, 0, FEW + 3, distance);
-    miss_run(list, at, 2, KEY_C, 8, 2, distance);
-    at.push_back(list.size());
-    list.push_back(software(OP_SK_INSERT, 2, KEY_A, bits_from(0, FEW + 1)));
-    pad(list, distance - 1);
-    miss_run(list, at, 2, KEY_C, 10, 4, distance);
-    count_source(list, 3, KEY_A, 0, FEW + 3, 1);
-    at.push_back(list.size());
-    list.push_back(software(OP_SK_INSERT, 3, KEY_D, bits_from(0, FEW)));
-    pad(list, distance - 1);
-    miss_run(list, at, 3, KEY_C, 8, 4, distance);
-
-    list.push_back(software(OP_SK_READ, 0, KEY_B, '0));
-    list.push_back(software(OP_SK_READ, 0, KEY_C, '0));
-    list.push_back(software(OP_SK_READ, 1, KEY_B, '0));
-    list.push_back(software(OP_SK_READ, 1, KEY_C, '0));
-    list.push_back(software(OP_SK_READ, 2, KEY_A, '0));
-    list.push_back(software(OP_SK_READ, 2, KEY_C, '0));
-    list.push_back(software(OP_SK_READ, 3, KEY_A, '0));
-    list.push_back(software(OP_SK_READ, 3, KEY_D, '0));
-    run_list(list, tags);
-    first = tags.size() - 8;
-
-    what  = {name, " tie"};
-    for (int i = 0; i < 3; i++) begin
-      expect_outcome(tags[at[i]], SK_UNTRACKED, 0, 0, what);
-      expect_credit(tags[at[i]], 0, KEY_A, 2 - i, what);
-      expect_credit(tags[at[i]], 1, KEY_B, SK_CREDIT_MAX, what);
-    end
-    expect_outcome(tags[at[3]], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[3]], 0, KEY_C, SK_CREDIT_MAX, what);
-    expect_read(tags[first], RES_OK, 1, FEW + 1, 0, bits_from(0, FEW), what);
-    expect_read(tags[first+1], RES_OK, 0, 1, 0, bits_from(11, 11), what);
-    what = {name, " tie at few ones"};
-    expect_outcome(tags[at[4]], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[4]], 0, KEY_C, SK_CREDIT_MAX, what);
-    expect_read(tags[first+2], RES_OK, 1, FEW, 0, bits_from(0, FEW - 1), what);
-    expect_read(tags[first+3], RES_OK, 0, 1, 0, bits_from(8, 8), what);
-
-    what = {name, " software insert hit"};
-    expect_credit(tags[at[5]], 0, KEY_A, 2, what);
-    expect_credit(tags[at[6]], 0, KEY_A, 1, what);
-    expect_credit(tags[at[7]], 0, KEY_A, SK_CREDIT_MAX, what);
-    for (int i = 0; i < 3; i++) begin
-      expect_outcome(tags[at[8+i]], SK_UNTRACKED, 0, 0, what);
-      expect_credit(tags[at[8+i]], 0, KEY_A, 2 - i, what);
-    end
-    expect_outcome(tags[at[11]], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[11]], 0, KEY_C, SK_CREDIT_MAX, what);
-    expect_read(tags[first+4], RES_NOT_FOUND, 0, 0, 0, '0, what);
-    expect_read(tags[first+5], RES_OK, 0, 1, 0, bits_from(13, 13), what);
-    what = {name, " software insert miss"};
-    expect_credit(tags[at[12]], 1, KEY_D, SK_CREDIT_MAX, what);
-    for (int i = 0; i < 3; i++) begin
-      expect_outcome(tags[at[13+i]], SK_UNTRACKED, 0, 0, what);
-      expect_credit(tags[at[13+i]], 1, KEY_D, 2 - i, what);
-    end
-    expect_outcome(tags[at[16]], SK_COUNTED, 0, 0, what);
-    expect_credit(tags[at[16]], 1, KEY_C, SK_CREDIT_MAX, what);
-    expect_read(tags[first+6], RES_OK, 0, FEW + 3, 0, bits_from(0, FEW + 2), what);
-    expect_read(tags[first+7], RES_NOT_FOUND, 0, 0, 0, '0, what);
+    what = {name, " crossing refused"};
+    expect_outcome(tags[cross_refused], SK_CROSSING, 1, 0, what);
+    expect_slot(tags[cross_refused], 0, KEY_A, 4, 0, what);
+    expect_slot(tags[cross_refused], 1, KEY_B, 1, 0, what, 1);
   endtask
 
   // a reported slot is hit across windows by counted and uncounted headers, restamped once per
@@ -1218,8 +1307,8 @@ module tb_sketch;
     expect_read(tags[$], RES_OK, 0, 1, 0, bits_from(9, 9), name);
   endtask
 
-  // a reported slot with an old stamp is held and spared by an admitted miss, and two reported
-  // ways take no miss at all
+  // a reported slot with an old stamp is held and spared by an admitted miss, which is refused
+  // beside it because the other way is active, and two reported ways take no miss at all
   task automatic directed_victim(int distance);
     spec_t list[$];
     int tags[$];
@@ -1267,7 +1356,8 @@ module tb_sketch;
     list.push_back(software(OP_SK_READ, 2, KEY_C, '0));
     run_list(list, tags);
     expect_outcome(tags[at[0]], SK_COUNTED, 0, 0, name);
-    expect_outcome(tags[at[1]], SK_COUNTED, 0, 0, name);
+    expect_outcome(tags[at[1]], SK_UNTRACKED, 0, 0, {name, " refused"});
+    expect_writes(tags[at[1]], tags[at[1]], 1, {name, " refused"});
     expect_outcome(tags[at[2]], SK_REPORTED, 1, 1, name);
     expect_writes(tags[at[2]], tags[at[2]], 1, {name, " restamp"});
     expect_outcome(tags[at[3]], SK_COUNTED, 0, 0, name);
@@ -1426,7 +1516,9 @@ module tb_sketch;
       directed_victim(distance);
       directed_software(distance);
       directed_retire(distance);
-      directed_credit(distance);
+    end
+    for (int distance = 1; distance <= ACTIVITY_DISTANCE; distance++) begin
+      directed_activity(distance);
     end
     random_run();
 

@@ -14,9 +14,15 @@ package tb_sketch_pkg;
     CASE_REFUSED_FREE,
     CASE_SPARED_REPORTED,
     CASE_BOTH_REPORTED,
-    CASE_CREDIT_SPENT,
-    CASE_CREDIT_GONE,
-    CASE_FEW_ONES,
+    CASE_CANDIDATE_ESTABLISHED,
+    CASE_CANDIDATE_ACTIVITY,
+    CASE_CANDIDATE_ONES,
+    CASE_CANDIDATE_TIE,
+    CASE_MISS_REFUSED,
+    CASE_REPLACE_ACTIVE,
+    CASE_REPLACE_ESTABLISHED,
+    CASE_ACTIVITY_RAISED,
+    CASE_ACTIVITY_FULL,
     CASE_UNCOUNTED_REPORTED,
     CASE_UNTRACKED,
     CASE_CROSS_INSERTED,
@@ -70,11 +76,11 @@ package tb_sketch_pkg;
       text = {
         text,
         $sformatf(
-            " w%0d[v%0d r%0d c%0d s%02x fp%08x bm%0x]",
+            " w%0d[v%0d r%0d a%0d s%02x fp%08x bm%0x]",
             w,
             r[w].valid,
             r[w].reported,
-            r[w].credit,
+            r[w].activity,
             r[w].stamp,
             r[w].fp,
             r[w].bitmap
@@ -111,12 +117,37 @@ package tb_sketch_pkg;
       return ($countones(r[1].bitmap) < $countones(r[0].bitmap)) ? 1 : 0;
     endfunction
 
-    // a header also spares a reported way, and takes none when both are reported
-    local function int header_victim(sk_row_t r, bit held[SK_WAYS]);
-      if (!held[0] || !held[1]) return victim(r, held);
-      if (r[0].reported && r[1].reported) return -1;
-      if (r[0].reported != r[1].reported) return r[0].reported ? 1 : 0;
-      return victim(r, held);
+    // candidate of an admitted miss when both ways are held and not both reported
+    local function int candidate(sk_row_t r, int threshold, output sk_case_e reason,
+                                 output bit refused, output bit both_established);
+      int ones[SK_WAYS];
+      bit established[SK_WAYS];
+      int way;
+      for (int w = 0; w < SK_WAYS; w++) begin
+        ones[w] = $countones(r[w].bitmap);
+        established[w] = r[w].reported || (ones[w] >= threshold / 3);
+      end
+      both_established = established[0] && established[1];
+
+      if (r[0].reported != r[1].reported) begin
+        way = r[0].reported ? 1 : 0;
+        reason = CASE_SPARED_REPORTED;
+      end else if (established[0] != established[1]) begin
+        way = established[0] ? 1 : 0;
+        reason = CASE_CANDIDATE_ESTABLISHED;
+      end else if (r[0].activity != r[1].activity) begin
+        way = (r[1].activity < r[0].activity) ? 1 : 0;
+        reason = CASE_CANDIDATE_ACTIVITY;
+      end else if (ones[0] != ones[1]) begin
+        way = (ones[1] < ones[0]) ? 1 : 0;
+        reason = CASE_CANDIDATE_ONES;
+      end else begin
+        way = 0;
+        reason = CASE_CANDIDATE_TIE;
+      end
+
+      refused = (r[way].activity != '0) && established[1-way];
+      return way;
     endfunction
 
     /* verilator lint_off UNUSEDSIGNAL */  // items and commands carry fields of other units
@@ -134,8 +165,11 @@ package tb_sketch_pkg;
       int hit_way;
       int way;
       int count;
-      int ones;
       bit crossing;
+      bit new_bit;
+      bit refused;
+      bit both_established;
+      sk_case_e reason;
 
       e.cases = {};
       e.outcome = SK_SKIPPED;
@@ -167,7 +201,7 @@ package tb_sketch_pkg;
 
       fresh_slot.valid = 1;
       fresh_slot.reported = 0;
-      fresh_slot.credit = SK_CREDIT_W'(SK_CREDIT_MAX);
+      fresh_slot.activity = '0;
       fresh_slot.stamp = item.ctx.epoch;
       fresh_slot.fp = item.hash.fp;
       fresh_slot.bitmap = '0;
@@ -210,7 +244,7 @@ package tb_sketch_pkg;
                 if (stamp_old[hit_way]) e.cases.push_back(CASE_SW_INSERT_OLD);
                 r[hit_way].bitmap = cmd.bitmap;
                 r[hit_way].reported = 0;
-                r[hit_way].credit = SK_CREDIT_W'(SK_CREDIT_MAX);
+                r[hit_way].activity = '0;
                 r[hit_way].stamp = item.ctx.epoch;
                 e.sw_resp.way = 2'(hit_way);
               end else begin
@@ -270,23 +304,29 @@ package tb_sketch_pkg;
             end else begin
               way = hit_way;
               if ((way < 0) && item.hash.admit) begin
-                way  = header_victim(r, held);
-                ones = (way < 0) ? 0 : $countones(r[way].bitmap);
-                if (way < 0) begin
-                  e.cases.push_back(CASE_BOTH_REPORTED);
-                end else if (held[way] && (ones > SK_REPLACE_ONES) && (r[way].credit != '0)) begin
-                  // the way is spared and loses one credit
-                  e.cases.push_back(CASE_CREDIT_SPENT);
-                  if (r[1-way].reported) e.cases.push_back(CASE_SPARED_REPORTED);
-                  r[way].credit = r[way].credit - 1'b1;
-                  way = -1;
-                end else begin
-                  e.cases.push_back(held[way] ? CASE_ALLOC_REPLACE : CASE_ALLOC_FREE);
-                  if (held[way] && r[1-way].reported) e.cases.push_back(CASE_SPARED_REPORTED);
-                  if (held[way] && (ones > SK_REPLACE_ONES)) e.cases.push_back(CASE_CREDIT_GONE);
-                  if (held[way] && (ones <= SK_REPLACE_ONES) && (r[way].credit != '0))
-                    e.cases.push_back(CASE_FEW_ONES);
+                if (!held[0] || !held[1]) begin
+                  e.cases.push_back(CASE_ALLOC_FREE);
+                  way = victim(r, held);
                   r[way] = fresh_slot;
+                end else if (r[0].reported && r[1].reported) begin
+                  e.cases.push_back(CASE_BOTH_REPORTED);
+                end else begin
+                  way = candidate(r, int'(threshold), reason, refused, both_established);
+                  e.cases.push_back(reason);
+                  if (refused) begin
+                    // a refused header lowers every active way by one and writes nothing else
+                    e.cases.push_back(CASE_MISS_REFUSED);
+                    for (int w = 0; w < SK_WAYS; w++) begin
+                      if (r[w].activity != '0) r[w].activity = r[w].activity - 1'b1;
+                    end
+                    way = -1;
+                  end else begin
+                    e.cases.push_back(CASE_ALLOC_REPLACE);
+                    if (r[way].activity != '0) e.cases.push_back(CASE_REPLACE_ACTIVE);
+                    else if (both_established) e.cases.push_back(CASE_REPLACE_ESTABLISHED);
+                    r[1-way].activity = '0;
+                    r[way] = fresh_slot;
+                  end
                 end
               end
               if (way < 0) begin
@@ -295,20 +335,26 @@ package tb_sketch_pkg;
                 end
                 e.outcome = SK_UNTRACKED;
               end else begin
+                new_bit = !r[way].bitmap[item.hash.bit_index];
                 if (hit_way >= 0) begin
-                  e.cases.push_back(
-                      r[way].bitmap[item.hash.bit_index] ? CASE_HIT_BIT_SET : CASE_HIT_NEW_BIT);
+                  e.cases.push_back(new_bit ? CASE_HIT_NEW_BIT : CASE_HIT_BIT_SET);
                 end
-                // every tracked header writes its slot unless its bit was already set, and every
-                // write of a hit renews the credit
-                e.write_may = (hit_way < 0) || !r[way].bitmap[item.hash.bit_index];
+                // a new bit of a held slot raises its activity, an allocation starts at zero
+                if ((hit_way >= 0) && new_bit) begin
+                  if (r[way].activity == SK_ACTIVITY_W'(SK_ACTIVITY_MAX)) begin
+                    e.cases.push_back(CASE_ACTIVITY_FULL);
+                  end else begin
+                    e.cases.push_back(CASE_ACTIVITY_RAISED);
+                    r[way].activity = r[way].activity + 1'b1;
+                  end
+                end
+                e.write_may = (hit_way < 0) || new_bit;
                 r[way].bitmap[item.hash.bit_index] = 1'b1;
                 count = $countones(r[way].bitmap);
                 crossing = count >= int'(threshold);
                 e.outcome = crossing ? SK_CROSSING : SK_COUNTED;
                 e.insert_req = crossing;
                 e.write_may = e.write_may || crossing;
-                if (e.write_may) r[way].credit = SK_CREDIT_W'(SK_CREDIT_MAX);
                 if (crossing)
                   e.cases.push_back(can_insert ? CASE_CROSS_INSERTED : CASE_CROSS_REFUSED);
                 if (crossing && can_insert) r[way].valid = 0;
