@@ -692,93 +692,101 @@ so a source cannot have more admitted destinations of distinct bits.
        nothing for the third source.
    * - ``weaker_way_scanner``
      - full
-     - A benign source with 15 ones holds way 0 of a sketch set and a scanner
-       with 7 ones holds way 1, at a threshold of 20. Three admitted misses of
-       two passing sources are untracked and spend the scanner's credit, and
-       a sketch read finds the scanner's slot unchanged. Every later header of
-       the scanner sets a new bit and is followed by one to three admitted
-       misses, so the scanner keeps its way and crosses at its 20th distinct
-       bit with the drop action and one insert record. Once the scanner holds
-       as many ones as the benign source, the misses spend the benign slot's
-       credit and the fourth replaces it. A passing source then takes the
-       way freed by the crossing.
+     - At a threshold of 20, where a way is established at 6 ones, a benign
+       source sets 4 bits in way 0. A passing source takes way 1 and a second
+       one replaces it, which clears the benign activity, and a scanner
+       replaces the second. The benign source then sets one new bit and the
+       scanner two, so the next admitted miss replaces the benign way of 5
+       ones and the scanner keeps its way with 3 ones. Every later scanner
+       header sets a new bit and is followed by one to three admitted misses
+       of passing sources, and in every fourth round the passing holder of
+       way 0 sets a new bit first. The misses replace way 0 in turn, or are
+       refused while its holder is active beside the established scanner.
+       The scanner crosses at its 20th bit with the drop action and one
+       insert record, and a passing source takes the freed way. In a second
+       set two benign sources hold 3 and 2 ones and each sets a bit now and
+       then. A late scanner sends distinct bits every second cycle, takes a
+       way at its first admitted destination while neither holder is
+       established, keeps it and crosses.
    * - ``weaker_way_limit``, ``weaker_way_limit_formal``
      - full, formal
-     - One case per window of 1 ms at a threshold of 12, with both ways held
-       and clear at 8 and 4, 4 and 8, 5 and 4, 4 and 5, 8 and 5, 5 and 8, 4
-       and 4, and 5 and 5 ones. Admitted misses of a third source go to the
-       weaker way (way 0 on a tie). At 4 ones the first miss replaces it.
-       Above 4 ones the first three misses are untracked, a sketch read then
-       finds the slot unchanged, and the fourth replaces it. In three more
-       cases the weaker holder sets a new bit after the third miss, so the
-       seventh miss replaces a way, which at 5 and 5 ones is way 1. In one
-       case the holder repeats a bit after the second miss, which restores
-       no credit, and the fourth replaces it. The generator checks in the
-       model that every miss that spends credit writes the sketch. Sketch
-       reads of the three sources find the replaced slot gone and the other
-       slot unchanged.
+     - One case per window of 1 ms, at a threshold of 12 and, after a
+       commit, 14, where a way is established at 4 ones in both. Two holders
+       set their first bits in ways 0 and 1 and then count, and admitted
+       misses of one or two newcomers follow. Beside an established way, a
+       way that is not established is refused once for each step of its
+       activity and then replaced. A repeated bit between the misses adds no
+       refusal. With both ways established, the way with lower activity is
+       refused and then replaced although it holds more ones. The way that
+       is not chosen also loses one step at every refusal, which decides a
+       later choice, and a way at 0 stays at 0. Equal activity and
+       ones-count choose way 0, and at equal activity the way with fewer
+       ones is chosen, whether both are established or neither. A way of
+       exactly 4 ones is established at both thresholds, so a miss beside it
+       is refused, and a way of 3 ones is not, so the miss replaces the less
+       active way at once. In one case way 0 has 3 ones and an activity of 2
+       when way 1 is taken, which leaves that activity alone, so the next
+       miss replaces way 1. The generator checks in the model the outcome of
+       every miss, that every refusal writes the sketch, and sketch reads of
+       all sources of the case.
    * - ``clear_way_limit``
      - full
      - Six scanners are refused by a full blacklist set at a threshold of 3,
        three in way 0 and three in way 1, each beside a clear slot of one
-       bit. After a commit to a threshold of 10 the clear slots grow to 4, 5
-       or 6 ones, more than the reported slots hold. Admitted misses, each
-       followed by a header of the scanner (reason 6), take the clear way at
-       once at 4 ones and at the fourth miss at 5 ones. A clear holder that
-       sets a new bit after the third miss keeps its way until the seventh,
-       and one that repeats a bit after the second loses it at the fourth.
-       Sketch reads find the reported slots unchanged.
+       bit. After a commit to a threshold of 10 the clear holders set 0 to 4
+       new bits. Admitted misses, each followed by a header of the scanner
+       (reason 6), choose the clear way. Each miss is refused while the
+       clear way is active and lowers its activity by one, and the miss that
+       finds it at 0 replaces it. A clear holder with 4 new bits is refused
+       three times, because the activity stops at 3. A new bit after the
+       second miss adds one refusal, and a repeated bit after the first adds
+       none. Sketch reads find the reported slots unchanged.
    * - ``weaker_way_forwarded``, ``weaker_way_forwarded_formal``
      - full, formal
-     - One case per window of 1 ms, with headers one per clock in one set
-       whose way 0 holds 7 ones. The header 1 to 7 items ahead of an admitted
-       miss sets the fifth bit of way 1, and the miss is untracked. The
-       headers between repeat a bit of way 0 or set new ones, so a younger
-       row of the set is forwarded as well. In the opposite cases the miss
-       takes way 1: the header ahead repeats a bit and leaves 4 ones, takes
-       13 ones to the threshold of 14 and frees the way (1, 2 and 5 items
-       ahead), or a software op in the free cycle right ahead deletes the
-       slot or rewrites it to 2 ones. A software insert that rewrites way 1
-       from 4 to 5 ones, 1 and 3 items ahead, leaves the miss untracked. The
-       credit of a way 1 of 5 ones is forwarded in the same way. Four
-       admitted misses 1 to 7 cycles apart spend it and the fourth takes the
-       way, with the headers between repeating a bit of way 0, or with the
-       header right behind each miss setting a new bit of way 0, so that its
-       row carries the spent credit. After three misses back to back, a new
-       bit of way 1 (1 to 7 items ahead, with repeated or new bits of way 0
-       between) or a software insert of its unchanged bitmap (1 and 3 items
-       ahead) leaves the fourth miss untracked, and a repeated bit (1 and 4
-       items ahead) lets it take the way.
+     - One case per window of 1 ms at a threshold of 14, with headers one
+       per clock in one set. A strong source holds way 0 with 7 ones and a
+       weak one holds way 1. The item 1 to 7 ahead of an admitted miss
+       changes its outcome, and the headers between repeat a bit of way 0 or
+       set new bits of way 0, so a younger row of the set is forwarded as
+       well. A new bit of a weak slot of one bit makes it active, and the
+       miss is refused. The refusal of an earlier miss takes the weak slot
+       from an activity of 1 to 0, and the miss replaces it. With neither
+       way established (3 ones and 1), an earlier miss 2 to 7 items ahead
+       replaces way 1 and clears the activity of way 0, and after one new
+       bit of the new holder the miss replaces way 0 instead of way 1. A
+       software sketch insert in the free cycle 1 to 7 items ahead rewrites
+       the active weak slot with its own bitmap, or writes a new source with
+       two bits into way 1 (1 and 3 items ahead), and the activity of 0 lets
+       the miss replace it.
    * - ``sw_insert_weaker_way``
      - full
-     - Four sets whose ways both hold more than 4 ones: 10 and 6, 6 and 10, 6
-       and 6, and a clear slot of 6 beside a reported slot of 3, refused at a
-       threshold of 3 before a commit to 12. An admitted miss of a third
-       source is untracked. A software sketch insert of its key with 11 bits
-       then replaces the way with fewer ones, way 0 on the tie and the
-       reported way in the last set, and the source's next header crosses.
-       Four more sets check the credit of 3 that an insert writes. A way
-       whose credit was spent and that an insert rewrites, and a new slot of
-       7 ones that replaces a way with one credit left, are spared by three
-       admitted misses of a fourth source and replaced by the fourth miss.
-       An insert that rewrites way 0 to the count of way 1 makes the misses
-       spend way 0, although way 1 has less credit left, and an insert that
-       makes way 1 the weaker draws them away from way 0, whose credit is
-       spent.
+     - At a threshold of 12, six sets check software sketch inserts against
+       the next admitted misses. An insert of a new source replaces the way
+       with fewer ones although it is the more active one (4 ones against
+       5), and way 0 at equal counts although way 1 is inactive. A hit
+       insert of an active slot with its own bitmap, or with 6 bits, writes
+       an activity of 0, so the next miss replaces it instead of being
+       refused. A new source inserted with 2 bits beside an established way
+       is replaced by the next miss. A new source inserted with 5 bits beside
+       an active way that is not established leaves that activity alone, so
+       two misses are refused before the third replaces the active way. In a
+       seventh set a scanner is refused by a full blacklist set at a
+       threshold of 3 before a commit to 12, and an insert of a new source
+       with 11 bits replaces the reported way, which has fewer ones than the
+       clear way of 6. That source crosses at its next new bit.
    * - ``late_scanner_locked_set``
      - full
      - Two benign sources of one sketch set count 8 and 6 destinations at the
-       start of a window and stop. 30 ms later in the same window a scanner
-       of that set sends 128 destinations of distinct bits, one every second
-       cycle, at a threshold of 46. Three passing sources of the set send an
-       admitted destination behind every third scanner header, except while
-       the scanner holds a way of at most 4 ones. The fourth admitted miss
-       into the set, from the scanner or a passing source, replaces the slot
-       of 6 ones, and the scanner takes a way with its next admitted header.
-       It keeps that way, crosses with the drop action and one insert
-       record, and its later headers are listed. Once the scanner holds more
-       ones than the slot of 8, the passing sources spend that slot's credit
-       and replace it as well.
+       start of a window and stop, both with an activity of 3 and below the
+       established level of 15 ones at a threshold of 46. 30 ms later in the
+       same window a scanner of that set sends 128 destinations of distinct
+       bits, one every second cycle. Its first admitted destination replaces
+       the slot of 6 ones, which has fewer ones at equal activity. From its
+       second bit on, a passing source sends an admitted destination behind
+       every third scanner header. These misses replace the slot of 8 ones,
+       whose activity the scanner's replacement cleared, and then each
+       other. The scanner keeps its way, crosses with the drop action and
+       one insert record, and its later headers are listed.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,
@@ -793,15 +801,37 @@ so a source cannot have more admitted destinations of distinct bits.
      - full
      - The stress variant of seed 11 (below), with the sketch about 85% full,
        checked as ``accuracy_1``.
+   * - ``accuracy_late_stress_7``
+     - full
+     - The late stress variant of seed 7 (below), with every scanner header
+       in the last fifth of the trace and the sketch about 85% full, checked
+       as ``accuracy_1``.
 
 Accuracy trace
 --------------
 
 The accuracy trace is defined here before anything is measured on it and is
-built by ``dv/model/accuracy.py`` from a seed. The trace runs on seeds 1, 2,
-3, 4 and 5, and its stress variant (below) on seeds 1, 2, 3, 4, 5, 11, 12 and
-26. The late variant (below) runs on seeds 1, 2, 3, 4 and 5, of the trace and
-of its stress variant.
+built by ``dv/model/accuracy.py`` from a seed. The trace and each of its
+variants (below) run on the seeds listed here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Seeds
+   * - Trace
+     - 1 to 5, 26, 73
+   * - Stress
+     - 1 to 5, 11, 12, 26, 58, 73
+   * - Late
+     - 1 to 5, 13, 25, 26, 48, 73, 103, 110, 157, 198
+   * - Late stress
+     - 1 to 5, 7, 25, 26, 39, 48, 59, 73, 76, 97, 147, 148, 161, 175, 179,
+       190
+
+Each list holds seeds 1 to 5 and every seed from 1 to 200 on which the
+previous replacement rule of the sketch missed the scanner target in that
+variant. The stress variant also runs on seeds 11 and 12.
 
 * 14,000 distinct IPv4 sources drawn at random. The first 50 in a shuffled
   order are scanners.
@@ -823,12 +853,25 @@ Sources are scored against their exact distinct counts. A source with at
 least 64 distinct destinations (every scanner) should be blocked, and a source
 with at most 32 (every benign source) should not. A source counts as blocked
 when it receives at least one verdict with the block action. Sketch writes
-are counted per item in the model (a slot written by a header, whether a bit
-set, an allocation, a freed slot, a reported flag or a spent credit) and
-divided by the number
-of benign headers for the benign part. The worst seed of each variant is the
-result. The targets are at least 99% of scanners blocked, at most 0.1% of
-benign sources blocked and at most 0.15 sketch writes per benign header.
+are counted per item in the model (a row written by a header, whether for a
+new bit, an allocation, a freed slot, a reported flag or a refused miss that
+lowers the activity) and divided by the number of benign headers for the
+benign part. The worst seed of each variant is the result. The targets are
+at least 99% of scanners blocked, at most 0.1% of benign sources blocked and
+at most 0.15 sketch writes per benign header.
+
+Admission alone misses a scanner now and then. Suppose a scanner keeps a
+slot that nothing replaces from its first admitted destination, each
+destination is admitted with a probability of 1/8 independently, and every
+destination from the first admitted one on sets a uniformly random bit. The
+scanner then ends below 46 ones with a probability of 7.4 x 10^-5, and a
+trace of 50 scanners misses at least one with a probability of 3.7 x 10^-3.
+``accuracy.py`` computes both figures exactly, from the occupancy
+distribution of the bitmap summed over the position of the first admitted
+destination, and prints them. For every scanner that a seed misses it also
+prints the ones that such a slot would have reached with the admission bits
+and bitmap bits of the model. A miss below 46 is a miss by admission alone,
+and any other miss is caused by the replacement rule.
 
 The stress variant (``--stress``) keeps the trace, its scoring and the
 targets, and adds 55,000 benign sources that fill the sketch. They are drawn
@@ -851,10 +894,9 @@ Accuracy results
 ----------------
 
 ``make accuracy`` runs ``python3 dv/model/accuracy.py --stress --late`` on the
-model, the trace on its five seeds, the stress variant on its eight, and the
-late variant of both on five each. It fails when a target is missed on any
-seed. Occupancy is the share of the 16,384 sketch slots that are valid at the
-end.
+model, every variant on each of its seeds, 51 runs in all. It fails when a
+target is missed on any seed. Occupancy is the share of the 16,384 sketch
+slots that are valid at the end.
 
 .. list-table::
    :header-rows: 1
@@ -869,168 +911,332 @@ end.
      - 1
      - 100%
      - 0
-     - 0.1102
+     - 0.1112
      - 27.1%
    * - Accuracy
      - 2
      - 100%
      - 0
-     - 0.1130
+     - 0.1132
      - 27.6%
    * - Accuracy
      - 3
      - 100%
      - 0
-     - 0.1142
-     - 27.7%
+     - 0.1148
+     - 27.8%
    * - Accuracy
      - 4
      - 100%
      - 0
-     - 0.1130
+     - 0.1135
      - 27.1%
    * - Accuracy
      - 5
      - 100%
      - 0
-     - 0.1147
+     - 0.1150
      - 27.7%
+   * - Accuracy
+     - 26
+     - 98%
+     - 0
+     - 0.1155
+     - 27.2%
+   * - Accuracy
+     - 73
+     - 98%
+     - 0
+     - 0.1123
+     - 27.0%
    * - Stress
      - 1
      - 100%
      - 0
-     - 0.1190
+     - 0.1216
      - 86.0%
    * - Stress
      - 2
      - 100%
      - 0
-     - 0.1222
+     - 0.1244
      - 85.7%
    * - Stress
      - 3
      - 100%
      - 0
-     - 0.1226
+     - 0.1255
      - 85.5%
    * - Stress
      - 4
      - 100%
      - 0
-     - 0.1212
+     - 0.1236
      - 86.0%
    * - Stress
      - 5
      - 100%
      - 0
-     - 0.1242
+     - 0.1264
      - 86.1%
    * - Stress
      - 11
      - 100%
      - 0
-     - 0.1206
+     - 0.1234
      - 85.1%
    * - Stress
      - 12
      - 100%
      - 0
-     - 0.1225
+     - 0.1254
      - 85.3%
    * - Stress
      - 26
      - 98%
      - 0
-     - 0.1224
+     - 0.1252
      - 85.1%
+   * - Stress
+     - 58
+     - 100%
+     - 0
+     - 0.1236
+     - 86.1%
+   * - Stress
+     - 73
+     - 98%
+     - 0
+     - 0.1228
+     - 85.5%
    * - Late
      - 1
      - 100%
      - 0
-     - 0.1101
+     - 0.1111
      - 27.1%
    * - Late
      - 2
      - 100%
      - 0
-     - 0.1131
+     - 0.1133
      - 27.6%
    * - Late
      - 3
      - 100%
      - 0
-     - 0.1142
+     - 0.1147
      - 27.7%
    * - Late
      - 4
      - 100%
      - 0
-     - 0.1131
+     - 0.1135
      - 27.1%
    * - Late
      - 5
      - 100%
      - 0
-     - 0.1147
+     - 0.1151
      - 27.7%
+   * - Late
+     - 13
+     - 100%
+     - 0
+     - 0.1132
+     - 27.4%
+   * - Late
+     - 25
+     - 100%
+     - 0
+     - 0.1153
+     - 27.5%
+   * - Late
+     - 26
+     - 98%
+     - 0
+     - 0.1155
+     - 27.2%
+   * - Late
+     - 48
+     - 100%
+     - 0
+     - 0.1135
+     - 27.4%
+   * - Late
+     - 73
+     - 98%
+     - 0
+     - 0.1122
+     - 27.0%
+   * - Late
+     - 103
+     - 100%
+     - 0
+     - 0.1147
+     - 27.3%
+   * - Late
+     - 110
+     - 100%
+     - 0
+     - 0.1124
+     - 27.1%
+   * - Late
+     - 157
+     - 100%
+     - 0
+     - 0.1160
+     - 27.8%
+   * - Late
+     - 198
+     - 100%
+     - 0
+     - 0.1146
+     - 27.1%
    * - Late stress
      - 1
      - 100%
      - 0
-     - 0.1189
+     - 0.1216
      - 85.8%
    * - Late stress
      - 2
      - 100%
      - 0
-     - 0.1223
+     - 0.1245
      - 85.5%
    * - Late stress
      - 3
      - 100%
      - 0
-     - 0.1227
+     - 0.1256
      - 85.4%
    * - Late stress
      - 4
      - 100%
      - 0
-     - 0.1212
+     - 0.1236
      - 85.9%
    * - Late stress
      - 5
      - 100%
      - 0
-     - 0.1243
+     - 0.1264
      - 86.0%
+   * - Late stress
+     - 7
+     - 100%
+     - 0
+     - 0.1226
+     - 85.8%
+   * - Late stress
+     - 25
+     - 100%
+     - 0
+     - 0.1254
+     - 85.9%
+   * - Late stress
+     - 26
+     - 98%
+     - 0
+     - 0.1252
+     - 85.0%
+   * - Late stress
+     - 39
+     - 100%
+     - 0
+     - 0.1199
+     - 85.2%
+   * - Late stress
+     - 48
+     - 100%
+     - 0
+     - 0.1244
+     - 85.4%
+   * - Late stress
+     - 59
+     - 100%
+     - 0
+     - 0.1232
+     - 85.0%
+   * - Late stress
+     - 73
+     - 98%
+     - 0
+     - 0.1228
+     - 85.4%
+   * - Late stress
+     - 76
+     - 100%
+     - 0
+     - 0.1262
+     - 85.7%
+   * - Late stress
+     - 97
+     - 100%
+     - 0
+     - 0.1214
+     - 85.1%
+   * - Late stress
+     - 147
+     - 100%
+     - 0
+     - 0.1223
+     - 85.5%
+   * - Late stress
+     - 148
+     - 100%
+     - 0
+     - 0.1229
+     - 85.7%
+   * - Late stress
+     - 161
+     - 100%
+     - 0
+     - 0.1237
+     - 85.1%
+   * - Late stress
+     - 175
+     - 100%
+     - 0
+     - 0.1186
+     - 85.5%
+   * - Late stress
+     - 179
+     - 100%
+     - 0
+     - 0.1261
+     - 85.6%
+   * - Late stress
+     - 190
+     - 100%
+     - 0
+     - 0.1296
+     - 85.8%
 
-The trace and both late variants meet every target on every seed. The stress
-variant meets the benign and sketch-write targets on every seed, and the
-scanner target on every seed but 26, where 49 of the 50 scanners are blocked,
-so ``make accuracy`` fails. The missed scanner of seed 26 is never replaced.
-Only 9 of its 128 destinations pass admission and the first of them is its
-75th, so its slot counts only its last 54 destinations and ends with a
-ones-count of 45 against the threshold of 46. The worst figures are 98% of
-the scanners blocked (stress variant, seed 26), no benign source blocked, and
-0.1147 sketch writes per benign header on the trace and its late variant and
-0.1243 on the stress variants (late stress variant, seed 5). No extra source
-of a stress variant is blocked either. Counted over every benign header of the stress variant, the extra
-ones included, the writes are 0.196 to 0.199 per header, because an extra
-source sends to each destination once and repeats none.
+Every variant meets the benign and sketch-write targets on every seed, and
+the scanner target on every seed but 26 and 73. On these two seeds 49 of the
+50 scanners are blocked in each of the four variants, so ``make accuracy``
+fails. Both misses are by admission alone. The missed scanner of seed 26
+(22.181.254.25) is first admitted at its 75th destination, so even a slot
+that nothing replaced from there would end with 45 ones against the
+threshold of 46. The missed scanner of seed 73 (45.40.41.40) is first
+admitted at its 77th destination and would end with 44 ones. The stress and
+late variants keep the destinations of every scanner in their order, so the
+same scanner misses in every variant of the seed.
 
-Outside the target, the trace was also run on seeds 6 to 30 and the stress
-variant on seeds 31 to 60. Two miss, each with 49 of 50 scanners blocked. The
-trace of seed 26 misses the same scanner as its stress variant, for the same
-reason. The stress variant of seed 58 misses a scanner that only 5 of
-its 128 destinations admit. Its first admitted destination is its 37th, and
-its slot is replaced by a passing source while it holds 2 ones, which the
-limit of 4 ones allows. It is admitted again at its 71st destination and
-ends with 44 ones. Every other seed meets every target, with at most 0.1167
-sketch writes per benign header on the trace and 0.1241 under stress.
+The worst figures are 98% of the scanners blocked (seeds 26 and 73), no
+benign source blocked, and 0.1160 sketch writes per benign header on the
+trace and its late variant (late variant, seed 157) and 0.1296 on the stress
+variants (late stress variant, seed 190). No extra source of a stress variant
+is blocked either. Counted over every benign header of the stress variants,
+the extra ones included, the writes are 0.1962 to 0.2015 per header, because
+an extra source sends to each destination once and repeats none.
 
-The RTL ran the trace of seed 1 (``accuracy_1``) and the stress variant of
-seed 11 (``accuracy_stress_11``) with every verdict equal to the model's, so
-its figures for those two runs are the model's. The other seeds were run on
+The RTL ran the trace of seed 1 (``accuracy_1``), the stress variant of seed
+11 (``accuracy_stress_11``) and the late stress variant of seed 7
+(``accuracy_late_stress_7``) with every verdict equal to the model's, so its
+figures for those three runs are the model's. The other seeds were run on
 the model only.
 
 Mutants

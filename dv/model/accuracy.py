@@ -16,10 +16,10 @@ SCANNER_DESTINATIONS = 128
 BENIGN_MAX_DESTINATIONS = 32
 DISTINCT_THRESHOLD = 64
 BITMAP_BITS = 128
-SEEDS = (1, 2, 3, 4, 5)
-STRESS_SEEDS = (1, 2, 3, 4, 5, 11, 12, 26)
-LATE_SEEDS = (1, 2, 3, 4, 5)
-LATE_STRESS_SEEDS = (1, 2, 3, 4, 5)
+SEEDS = (1, 2, 3, 4, 5, 26, 73)
+STRESS_SEEDS = (1, 2, 3, 4, 5, 11, 12, 26, 58, 73)
+LATE_SEEDS = (1, 2, 3, 4, 5, 13, 25, 26, 48, 73, 103, 110, 157, 198)
+LATE_STRESS_SEEDS = (1, 2, 3, 4, 5, 7, 25, 26, 39, 48, 59, 73, 76, 97, 147, 148, 161, 175, 179, 190)
 TIME_START_NS = 0x0000_1234_5678_0000
 
 TARGET_SCANNERS_BLOCKED = 0.99
@@ -39,6 +39,30 @@ LATE_SHARE = 0.2
 
 def ones_threshold(distinct=DISTINCT_THRESHOLD, bits=BITMAP_BITS):
     return max(1, math.floor(bits * (1 - (1 - 1 / bits) ** (distinct - ADMISSION_LEAD)) + 0.5))
+
+
+def admission_miss(threshold=None, destinations=SCANNER_DESTINATIONS, bits=BITMAP_BITS, rate=1 / 8):
+    """Chance that a scanner with a slot of its own from its first admitted destination ends below threshold."""
+    if threshold is None:
+        threshold = ones_threshold()
+
+    # occupancy of the bitmap after each number of counted destinations
+    occupancy = [1.0] + [0.0] * bits
+    below = [1.0]
+    for _ in range(destinations):
+        following = [0.0] * (bits + 1)
+        for ones, chance in enumerate(occupancy):
+            following[ones] += chance * ones / bits
+            if ones < bits:
+                following[ones + 1] += chance * (bits - ones) / bits
+        occupancy = following
+        below.append(sum(occupancy[:threshold]))
+
+    # first admitted destination at each position, or none at all
+    miss = (1 - rate) ** destinations
+    for first in range(1, destinations + 1):
+        miss += (1 - rate) ** (first - 1) * rate * below[destinations + 1 - first]
+    return miss
 
 
 def benign_count(rng):
@@ -185,7 +209,26 @@ def score(trace, result, start=None, items=None):
         "distinct_per_benign": benign_distinct / benign_headers,
         "extra_blocked": extra_blocked,
         "writes_per_any_benign": all_writes / all_headers if items else None,
+        "missed_scanners": [i for i in scanners if not blocked[i]],
     }
+
+
+def own_slot(trace, start, items):
+    """Per scanner, the position of its first admitted destination and the ones it sets from there on."""
+    by_cycle = {item.cycle: item for item in items}
+    first = {}
+    bitmap = {}
+    sent = {}
+    for offset, (index, _) in enumerate(trace.headers):
+        if not trace.scanner[index]:
+            continue
+        item = by_cycle[start + offset]
+        sent[index] = sent.get(index, 0) + 1
+        if index not in first and item.admit:
+            first[index] = sent[index]
+        if index in first:
+            bitmap[index] = bitmap.get(index, 0) | 1 << item.bit
+    return {index: (first.get(index), bitmap.get(index, 0).bit_count()) for index in sent}
 
 
 def measure(seed, stress=False, late=False):
@@ -209,6 +252,8 @@ def measure(seed, stress=False, late=False):
     valid = sum(1 for row in model.tables.sk for slot in row if slot[0])
     figures["occupancy"] = valid / (prof.sk_sets * prof.sk_ways)
     figures["headers"] = len(trace.headers)
+    slots = own_slot(trace, builder.accuracy_start, result.items)
+    figures["misses"] = [(trace.sources[index],) + slots[index] for index in figures["missed_scanners"]]
     return figures
 
 
@@ -229,7 +274,12 @@ def main():
     variants = [] if args.late_only else [(stress, False) for stress in kinds]
     if args.late or args.late_only:
         variants += [(stress, True) for stress in kinds]
-    print(f"threshold: {DISTINCT_THRESHOLD} distinct is a ones-count of {ones_threshold()}")
+    threshold = ones_threshold()
+    print(f"threshold: {DISTINCT_THRESHOLD} distinct is a ones-count of {threshold}")
+    scanner_miss = admission_miss(threshold)
+    print(f"admission alone: a scanner with a slot of its own ends below {threshold} ones with probability"
+          f" {scanner_miss:.3e}, and a trace of {SCANNERS} scanners misses one with probability"
+          f" {1 - (1 - scanner_miss) ** SCANNERS:.3e}")
     # distinct_per_benign is the write count a header-per-new-bit sketch needs if it tracks every source
     print("trace        seed  headers  scanners_blocked  benign_blocked  writes_per_benign_header"
           "  distinct_per_benign_header  occupancy_at_end")
@@ -247,6 +297,12 @@ def main():
             print(f"{name:11s}  {seed:4d}  {figures['headers']:7d}  {figures['scanners_blocked']:16.4f}"
                   f"  {figures['benign_blocked']:14.5f}  {figures['writes_per_benign']:24.4f}"
                   f"  {figures['distinct_per_benign']:26.4f}  {figures['occupancy']:16.3f}", flush=True)
+            # a miss is by admission alone when a slot of its own would not have crossed either
+            for address, first, ones in figures["misses"]:
+                cause = "admission alone" if ones < threshold else "replacement rule"
+                where = f"first admitted destination {first}" if first else "no destination admitted"
+                print(f"             missed scanner {address >> 24}.{address >> 16 & 255}.{address >> 8 & 255}"
+                      f".{address & 255}, {where}, {ones} ones with a slot of its own: {cause}")
             if stress:
                 print(f"             extra sources blocked {figures['extra_blocked']},"
                       f" writes per benign header with the extra sources {figures['writes_per_any_benign']:.4f}")

@@ -1434,11 +1434,13 @@ def latency_trace(b, headers=200_000, sources=3000):
     b.checks.append(check)
 
 
-def accuracy_trace(b, seed=1, stress=False):
+def accuracy_trace(b, seed=1, stress=False, late=False):
     import accuracy
     trace = accuracy.build_trace(seed)
     if stress:
         accuracy.add_stress(trace)
+    if late:
+        accuracy.add_late(trace)
     accuracy.add_to_builder(b, trace)
 
     # the testbench matches every verdict to the model's, so these figures are the RTL's too
@@ -2661,6 +2663,8 @@ class SetSlots:
     """Expected ways of one sketch set within one window, item by item. A crossing lists its source,
     except for the sources in refused, whose crossings are refused and leave the slot reported."""
 
+    ACTIVITY_MAX = 3
+
     def __init__(self, threshold, refused=()):
         self.threshold = threshold
         self.refused = {src.key() for src in refused}
@@ -2676,16 +2680,27 @@ class SetSlots:
     def count(self, way):
         return self.ways[way]["bitmap"].bit_count() if self.ways[way] else 0
 
-    def lower(self):
-        return 0 if self.count(0) <= self.count(1) else 1
+    def activity(self, way):
+        return self.ways[way]["activity"] if self.ways[way] else 0
 
-    def victim(self):
+    def established(self, way):
+        return self.ways[way]["reported"] or self.count(way) >= self.threshold // 3
+
+    def choice(self):
+        """Way that an admitted miss takes and whether it is refused, or None when both ways are reported."""
         if None in self.ways:
-            return self.ways.index(None)
-        clear = [way for way, slot in enumerate(self.ways) if not slot["reported"]]
-        if len(clear) < 2:
-            return clear[0] if clear else None
-        return self.lower()
+            return self.ways.index(None), False
+        clear = [way for way in (0, 1) if not self.ways[way]["reported"]]
+        established = [way for way in (0, 1) if self.established(way)]
+        if not clear:
+            return None, False
+        if len(clear) == 1:
+            way = clear[0]
+        elif len(established) == 1:
+            way = 1 - established[0]
+        else:
+            way = min((0, 1), key=lambda w: (self.activity(w), self.count(w), w))
+        return way, self.activity(way) > 0 and self.established(1 - way)
 
     def header(self, src, dst):
         """Verdict reason of a header and whether it writes the set."""
@@ -2697,25 +2712,32 @@ class SetSlots:
             slot = self.ways[way]
             if slot["reported"]:
                 return RSN_REPORTED, False
-            if slot["bitmap"] & bit:
-                return RSN_COUNTED, False
-            slot["bitmap"] |= bit
-            slot["credit"] = 3
-            return self.counted(way)
-        way = self.victim() if src.admitted(dst) else None
+            new = not slot["bitmap"] & bit
+            if new:
+                slot["bitmap"] |= bit
+                slot["activity"] = min(self.ACTIVITY_MAX, slot["activity"] + 1)
+                slot["dsts"].append(dst)
+            if self.count(way) >= self.threshold:
+                return self.crossing(way)
+            return RSN_COUNTED, new
+        if not src.admitted(dst):
+            return RSN_UNTRACKED, False
+        way, refused = self.choice()
         if way is None:
             return RSN_UNTRACKED, False
-        slot = self.ways[way]
-        if slot is not None and self.count(way) > 4 and slot["credit"]:
-            slot["credit"] -= 1
+        if refused:
+            for slot in self.ways:
+                slot["activity"] = max(0, slot["activity"] - 1)
             return RSN_UNTRACKED, True
-        self.ways[way] = {"src": src, "bitmap": bit, "credit": 3, "reported": False}
-        return self.counted(way)
+        if self.ways[way] is not None:
+            self.ways[1 - way]["activity"] = 0
+        self.ways[way] = {"src": src, "bitmap": bit, "activity": 0, "reported": False, "dsts": [dst]}
+        if self.count(way) >= self.threshold:
+            return self.crossing(way)
+        return RSN_COUNTED, True
 
-    def counted(self, way):
+    def crossing(self, way):
         slot = self.ways[way]
-        if self.count(way) < self.threshold:
-            return RSN_COUNTED, True
         if slot["src"].key() in self.refused:
             slot["reported"] = True
             return RSN_REFUSED, True
@@ -2723,19 +2745,17 @@ class SetSlots:
         self.ways[way] = None
         return RSN_CROSSING, True
 
-    def insert(self, src, bitmap):
-        """Software sketch insert. Returns the way it writes."""
+    def insert(self, src, dsts):
+        """Software sketch insert of the bits of dsts. Returns the way it writes."""
         way = self.way_of(src)
         if way is None:
-            way = self.ways.index(None) if None in self.ways else self.lower()
-        self.ways[way] = {"src": src, "bitmap": bitmap, "credit": 3, "reported": False}
+            way = self.ways.index(None) if None in self.ways else (0 if self.count(0) <= self.count(1) else 1)
+        self.ways[way] = {"src": src, "bitmap": bits_of(src, dsts), "activity": 0, "reported": False,
+                          "dsts": list(dsts)}
         return way
 
     def delete(self, src):
         self.ways[self.way_of(src)] = None
-
-    def credit(self, src):
-        return self.ways[self.way_of(src)]["credit"]
 
     def slot(self, src):
         """What a sketch read of src finds, in the form of slot_found."""
@@ -2744,6 +2764,21 @@ class SetSlots:
             return None
         return {"way": way, "count": self.count(way), "reported": int(self.ways[way]["reported"]),
                 "bitmap": self.ways[way]["bitmap"]}
+
+    def fresh_dst(self, src):
+        """A destination of a bit that src does not hold, admitted when src holds no way."""
+        way = self.way_of(src)
+        held = self.ways[way]["bitmap"] if way is not None else 0
+        while True:
+            dst = src.builder.random_addr(src.ipv4)
+            if held >> src.bit(dst) & 1:
+                continue
+            if way is None and not src.admitted(dst):
+                continue
+            return dst
+
+    def repeat_dst(self, src):
+        return self.ways[self.way_of(src)]["dsts"][0]
 
 
 class SlotPlan:
@@ -2780,6 +2815,25 @@ class SlotPlan:
                     f"header in cycle {at}: sketch write {items[at].sk_write}, expected {wrote}")
 
 
+def play(slots, hdrs, cycle, group, steps, spacing=1):
+    """Headers of group members, one every spacing cycles. A step (index, n) sends n destinations of bits
+    that the source does not hold, admitted while it holds no way, and (index, 0) repeats a bit it holds.
+    Returns the next cycle and the outcome of every admitted miss in order: R refused, T0 or T1 the way
+    taken, U untracked."""
+    outcomes = ""
+    for index, count in steps:
+        src = group[index]
+        for _ in range(max(count, 1)):
+            way = slots.way_of(src)
+            dst = slots.repeat_dst(src) if count == 0 else slots.fresh_dst(src)
+            hdrs.send(slots, cycle, src, dst)
+            if way is None and src.key() not in slots.listed:
+                taken = slots.way_of(src)
+                outcomes += f"T{taken}" if taken is not None else "R" if hdrs.writes[cycle] else "U"
+            cycle += spacing
+    return cycle, outcomes
+
+
 def read_slots(b, slots, sources, at):
     """Sketch reads of sources from cycle at, each with the slot that slots expects now. Returns the
     reads and the first cycle after them."""
@@ -2805,55 +2859,89 @@ def passing_miss(slots, passers, turn):
     raise ScenarioError("every passing source holds a way")
 
 
-def weaker_way_scanner(b, threshold=20, benign_ones=15, scanner_ones=7):
-    b.note("a benign source with 15 ones and a scanner with 7 hold one sketch set, and the scanner sets a new"
-           " bit between the admitted misses of two passing sources, keeps its way and crosses")
+def weaker_way_scanner(b, threshold=20, benign_ones=4, benign_every=16):
+    b.note("a young scanner slot of 3 ones keeps its way beside a benign slot of 5 ones that set fewer new"
+           " bits since the last replacement, and a late scanner takes a way from two benign holders at its"
+           " first admitted miss, each keeping its way among passing sources and crossing")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, mode=mode_word(action=2))
     b.keep_items = True
-    benign, scanner, *passers = one_set(b, b.source(), 3)
-    scanner_dsts = scanner.distinct_dsts(threshold)
-    slots = SetSlots(threshold)
     hdrs = SlotPlan(2)
-    turns = []
+    group = one_set(b, b.source(), 5)
+    benign, scanner, passers = group[0], group[1], group[2:]
+    slots = SetSlots(threshold)
 
-    def misses(cycle, count):
-        for _ in range(count):
-            src = passing_miss(slots, passers, len(turns))
-            turns.append(cycle)
-            hdrs.send(slots, cycle, src, src.admitted_addr())
-            cycle += 1
-        return cycle
+    # benign way 0, then way 1 replaced twice
+    cycle, seen = play(slots, hdrs, b.done + 10, group, [(0, benign_ones), (2, 1), (3, 1), (1, 1)])
+    b.check(seen == "T0T1T1T1" and slots.activity(0) == 0, f"set up as {seen}")
 
-    # way 0 benign, way 1 scanner, and three admitted misses spend the scanner's credit
-    cycle = b.done + 10
-    for src, dsts in ((benign, benign.distinct_dsts(benign_ones)), (scanner, scanner_dsts[:scanner_ones])):
-        for dst in dsts:
-            hdrs.send(slots, cycle, src, dst)
-            cycle += 1
-    cycle = misses(cycle, 3)
-    b.check(slots.way_of(scanner) == 1 and slots.credit(scanner) == 0, "scanner credit not spent")
+    # young scanner beside the benign way
+    cycle, seen = play(slots, hdrs, cycle, group, [(0, 1), (1, 2), (4, 1)])
+    b.check(seen == "T0" and slots.way_of(scanner) == 1 and slots.count(1) == 3 and slots.way_of(benign) is None,
+            "young scanner slot not kept beside the benign way")
     early, at = read_slots(b, slots, [scanner, benign] + passers, cycle + 20)
 
-    # every later scanner header sets a new bit and is followed by one to three admitted misses
+    # scanner among passing sources
     cycle = at + 20
     crossing = None
-    for index, dst in enumerate(scanner_dsts[scanner_ones:]):
-        if hdrs.send(slots, cycle, scanner, dst) == RSN_CROSSING:
+    turn = 0
+    outcomes = ""
+    for index in range(threshold):
+        holder = slots.ways[0]["src"] if slots.ways[0] else None
+        if index % 4 == 3 and holder in passers:
+            hdrs.send(slots, cycle, holder, slots.fresh_dst(holder))
+            cycle += 1
+        if hdrs.send(slots, cycle, scanner, slots.fresh_dst(scanner)) == RSN_CROSSING:
             crossing = cycle
             break
-        cycle = misses(cycle + 1, 1 + index % 3)
+        cycle += 1
+        for _ in range(1 + index % 3):
+            src = passing_miss(slots, passers, turn)
+            turn += 1
+            cycle, seen = play(slots, hdrs, cycle, group, [(group.index(src), 1)])
+            outcomes += seen
     b.check(crossing is not None, "scanner does not cross")
     b.check(all(reason == RSN_COUNTED for _, reason in hdrs.of(scanner, last=crossing)), "scanner lost its way")
-    b.check(slots.way_of(benign) is None, "benign source kept its way after the scanner outgrew it")
+    b.check("R" in outcomes and "T0" in outcomes and "T1" not in outcomes,
+            f"passing misses {outcomes}, expected refusals and replacements of way 0 only")
 
-    # listed after the crossing, and a passing source takes the freed way
-    hdrs.send(slots, crossing + 1, scanner, scanner_dsts[0])
-    hdrs.send(slots, crossing + 2, scanner, b.random_addr(True))
-    cycle = misses(crossing + 3, 1)
-    b.check(slots.ways[1] is not None, "freed way not taken")
+    # listed, and the freed way taken
+    hdrs.send(slots, crossing + 1, scanner, slots.fresh_dst(scanner))
+    cycle, seen = play(slots, hdrs, crossing + 2, group, [(group.index(passing_miss(slots, passers, turn)), 1)])
+    b.check(seen == "T1", "freed way not taken")
     late, at = read_slots(b, slots, [benign, scanner] + passers, cycle + 30)
+
+    # late scanner in a second set
+    used = scanner.sketch_set()
+    others = one_set(b, b.find(lambda s: s.sketch_set() != used), 2)
+    slots_b = SetSlots(threshold)
+    cycle, seen = play(slots_b, hdrs, at + 20, others, [(0, 1), (1, 1), (0, 2), (1, 1)])
+    b.check(seen == "T0T1", f"second set up as {seen}")
+    late_scanner = others[2]
+    late_dsts = late_scanner.distinct_dsts(3 * threshold, admitted=())
+    cycle += 40
+    first = None
+    crossing_b = None
+    for index, dst in enumerate(late_dsts):
+        held = slots_b.way_of(late_scanner)
+        if index % (benign_every // 2) == benign_every // 4 and (held is None or slots_b.count(held) > 1):
+            holder = others[index // (benign_every // 2) % 2]
+            cycle, _ = play(slots_b, hdrs, cycle, others, [(others.index(holder), 1)])
+        if first is None and late_scanner.admitted(dst):
+            b.check(not slots_b.established(0) and not slots_b.established(1), "benign holder established")
+            first = cycle
+        reason = hdrs.send(slots_b, cycle, late_scanner, dst)
+        cycle += 2
+        if reason == RSN_CROSSING:
+            crossing_b = cycle - 2
+            break
+    b.check(crossing_b is not None, "late scanner does not cross")
+    reasons = hdrs.of(late_scanner, last=crossing_b)
+    b.check(all((reason == RSN_COUNTED) == (at >= first) for at, reason in reasons),
+            "late scanner not tracked from its first admitted destination on")
+    hdrs.send(slots_b, cycle, late_scanner, late_dsts[0])
+    second, at = read_slots(b, slots_b, others, cycle + 30)
     b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], at)
     hdrs.stimulus(b)
 
@@ -2861,68 +2949,72 @@ def weaker_way_scanner(b, threshold=20, benign_ones=15, scanner_ones=7):
         hdrs.check(b, result)
         check_slots(b, result, early, "before the crossing")
         check_slots(b, result, late, "after the crossing")
+        check_slots(b, result, second, "second set")
         fields = [record_fields(value) for value in records(result)]
-        b.check(len(fields) == 1, "records other than the scanner's insert")
-        insert = fields[0]
-        b.check(insert["kind"] == REC_INSERT and insert["cause"] == 0 and insert["key"] == scanner.key()
-                and insert["set"] == scanner.bl_set() and insert["way"] == 0
-                and insert["expiry"] == ms_before(result, crossing) + 60000, "insert record")
+        expected = []
+        for src, at in ((scanner, crossing), (late_scanner, crossing_b)):
+            way = sum(1 for other, _ in expected if other.bl_set() == src.bl_set())
+            expected.append((src, {"kind": REC_INSERT, "cause": 0, "way": way, "set": src.bl_set(),
+                                   "key": src.key(), "expiry": ms_before(result, at) + 60000}))
+        b.check(fields == [entry for _, entry in expected], "insert records")
     b.checks.append(check)
 
 
-def weaker_way_limit(b, strong=8, threshold=12, cycles_per_ms=400):
-    b.note("admitted misses into two held clear ways, one case per window: the weaker way (way 0 on a tie) is"
-           " replaced at once at 4 ones, and above 4 ones by the fourth miss after its holder's last new bit")
+def weaker_way_limit(b, thresholds=(12, 14), cycles_per_ms=400):
+    b.note("admitted misses into two held clear ways, one case per window: the way chosen by establishment,"
+           " activity and ones-count, refusals while it is active beside an established way, each lowering"
+           " both activities, and the established level of a third of the threshold at 12 and at 14")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
-    b.configure(threshold=threshold, window_ms=1, mode=mode_word(action=2))
+    b.configure(threshold=thresholds[0], window_ms=1, mode=mode_word(action=2))
     b.keep_items = True
-    # ones of way 0 and way 1, a header of the weaker holder among the misses, the misses and the way taken
+    # threshold, steps of holders 0 and 1 and newcomers 2 and 3 (see play), and the outcome of every miss
+    first = [(0, 1), (1, 1)]
+    misses = [(2, 1)] * 6
     cases = [
-        (strong, 4, None, 1, 1), (4, strong, None, 1, 0), (5, 4, None, 1, 1), (4, 5, None, 1, 0),
-        (strong, 5, None, 4, 1), (5, strong, None, 4, 0), (4, 4, None, 1, 0), (5, 5, None, 4, 0),
-        (strong, 5, "new", 7, 1), (5, strong, "new", 7, 0), (5, 5, "new", 7, 1), (strong, 5, "repeat", 4, 1),
+        (0, first + [(1, 2), (0, 5)] + misses[:3], "T0T1RRT1"),
+        (0, first + [(1, 2), (0, 5), (2, 1), (1, 0)] + misses[:2], "T0T1RRT1"),
+        (0, first + [(1, 2), (0, 5), (2, 1), (1, 1)] + misses[:3], "T0T1RRRT1"),
+        (0, first + [(0, 6), (1, 4), (2, 1), (1, 1)] + misses[:3], "T0T1RRRT0"),
+        (0, first + [(0, 5), (2, 1), (2, 4), (0, 1), (3, 1), (0, 2)] + [(3, 1)] * 3, "T0T1T1RRRT1"),
+        (0, first + [(0, 5), (2, 1), (2, 2), (3, 1), (2, 1), (3, 1)], "T0T1T1RT0"),
+        (0, first + [(0, 4), (1, 4)] + misses[:4], "T0T1RRRT0"),
+        (0, first + [(0, 4), (1, 3)] + misses[:4], "T0T1RRRT1"),
+        (0, first + [(0, 2), (1, 2), (2, 1)], "T0T1T0"),
+        (0, first + [(0, 2), (2, 1), (3, 1)], "T0T1T1T1"),
+        (0, [(0, 3), (1, 2), (2, 1)], "T0T1T1"),
+        (0, first + [(1, 1), (0, 3)] + misses[:2], "T0T1RT1"),
+        (0, first + [(1, 1), (0, 2), (2, 1)], "T0T1T1"),
+        (1, first + [(1, 1), (0, 3)] + misses[:2], "T0T1RT1"),
+        (1, first + [(1, 1), (0, 2), (2, 1)], "T0T1T1"),
+        (1, first + [(0, 5), (1, 4), (2, 1), (1, 1), (2, 1), (0, 1), (2, 1), (1, 1), (2, 1), (2, 1)],
+         "T0T1RRRRT0"),
     ]
-    event_after = {"new": 3, "repeat": 2}
     ends = window_starts(b, len(cases), cycles_per_ms)
     hdrs = SlotPlan(2)
     outcomes = []
-    for index, (ones0, ones1, event, misses, taken) in enumerate(cases):
-        group = one_set(b, b.source(), 2)
-        holders, newcomer = group[:2], group[2]
+    commits = []
+    for index, (level, steps, expected) in enumerate(cases):
+        threshold = thresholds[level]
+        if index and level != cases[index - 1][0]:
+            commit = b.configure(at=ends[index] - 60, threshold=threshold)
+            commits.append((commit, ends[index]))
+        group = one_set(b, b.source(), 3)
         slots = SetSlots(threshold)
-        cycle = ends[index] + 2
-        dsts = []
-        for src, count in zip(holders, (ones0, ones1)):
-            dsts.append(src.distinct_dsts(count + 1))
-            for dst in dsts[-1][:count]:
-                hdrs.send(slots, cycle, src, dst)
-                cycle += 1
-        weaker = slots.lower()
-
-        # misses two cycles apart, a read of the weaker way after three of them, the holder's header
-        reads = []
-        sent = 0
-        while slots.way_of(newcomer) is None:
-            b.check(sent < misses, f"case {index}: newcomer not tracked after {sent} misses")
-            if sent == event_after.get(event):
-                hdrs.send(slots, cycle, holders[weaker], dsts[weaker][-1 if event == "new" else 0])
-                cycle += 2
-            if sent == 3 and event is None:
-                mid, cycle = read_slots(b, slots, [holders[weaker]], cycle + 4)
-                reads += mid
-            hdrs.send(slots, cycle, newcomer, newcomer.admitted_addr())
-            cycle += 2
-            sent += 1
-        b.check(sent == misses and slots.way_of(newcomer) == taken, f"case {index}: newcomer took way"
-                f" {slots.way_of(newcomer)} at miss {sent}")
-        final, _ = read_slots(b, slots, holders + [newcomer], cycle + 8)
-        b.check(b.rnext < ends[index + 1], f"case {index} runs past its window")
-        outcomes.append(reads + final)
+        cycle, seen = play(slots, hdrs, ends[index] + 2, group, steps, spacing=2)
+        b.check(seen == expected, f"case {index}: misses {seen}, expected {expected}")
+        reads, _ = read_slots(b, slots, group, cycle + 8)
+        b.check(b.rnext < ends[index + 1] - 70, f"case {index} runs past its window")
+        outcomes.append(reads)
+    probe = b.probe(ends[-1])
+    for commit, end in commits:
+        b.check([at for at in probe.trace["commit"] if commit < at < end], "threshold commit not applied")
     hdrs.stimulus(b)
 
     def check(result):
         b.check(all(end in result.trace["window_end"] for end in ends[:-1]), "window ends moved")
+        for commit, end in commits:
+            b.check([at for at in result.trace["commit"] if commit < at < end], "threshold commit moved")
         hdrs.check(b, result)
         for index, reads in enumerate(outcomes):
             check_slots(b, result, reads, f"case {index}")
@@ -2931,16 +3023,16 @@ def weaker_way_limit(b, strong=8, threshold=12, cycles_per_ms=400):
 
 
 def clear_way_limit(b, low=3, threshold=10):
-    b.note("a reported slot with 3 ones beside a clear way of 4 to 6 ones, and an admitted miss takes the clear"
-           " way at once at 4 ones, and above 4 ones at the fourth miss after the clear holder's last new bit")
+    b.note("a reported slot beside a clear way, where admitted misses choose the clear way, are refused while"
+           " its activity is above 0, each lowering it by one, and replace it at 0")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=low, mode=mode_word(action=3))
     b.keep_items = True
-    # reported way, ones of the clear way, a header of the clear holder among the misses, and the misses
-    cases = [(0, 4, None, 1), (0, 5, None, 4), (1, 4, None, 1), (1, 5, None, 4), (0, 6, "new", 7),
-             (1, 6, "repeat", 4)]
-    event_after = {"new": 3, "repeat": 2}
+    # reported way, ones of the clear way, a header of the clear holder after some misses, and the outcome
+    # of every miss
+    cases = [(0, 1, None, "T1"), (1, 2, None, "RT0"), (0, 3, None, "RRT1"), (1, 5, None, "RRRT0"),
+             (0, 4, ("new", 2), "RRRRT1"), (1, 4, ("repeat", 1), "RRRT0")]
     reporters, fillers = reported_group(b, len(cases))
     groups = [one_set(b, src, 2) for src in reporters]
     keys = {src.key() for group in groups for src in group} | {src.key() for src in fillers}
@@ -2952,15 +3044,10 @@ def clear_way_limit(b, low=3, threshold=10):
     hdrs = SlotPlan(3)
     tracks = [SetSlots(low, refused=[reporter]) for reporter in reporters]
     cycle = filled + 10
-    clear_dsts = []
-    for (reported_way, ones, _, _), (reporter, clear, _), slots in zip(cases, groups, tracks):
-        sends = [(reporter, dst) for dst in reporter.distinct_dsts(low)]
-        clear_dsts.append(clear.distinct_dsts(ones + 1))
-        sends.insert(len(sends) if reported_way == 0 else 0, (clear, clear_dsts[-1][0]))
-        for src, dst in sends:
-            hdrs.send(slots, cycle, src, dst)
-            cycle += 1
-        b.check(slots.slot(reporter)["reported"] and slots.way_of(reporter) == reported_way, "reporter not refused")
+    for (reported_way, _, _, _), group, slots in zip(cases, groups, tracks):
+        steps = [(1, 1), (0, low)] if reported_way else [(0, low), (1, 1)]
+        cycle, _ = play(slots, hdrs, cycle, group, steps)
+        b.check(slots.slot(group[0])["reported"] and slots.way_of(group[0]) == reported_way, "reporter not refused")
     commit = b.configure(at=cycle + 20, threshold=threshold)
     probe = b.probe(commit + 100)
     applied = [at for at in probe.trace["commit"] if at > commit]
@@ -2970,23 +3057,17 @@ def clear_way_limit(b, low=3, threshold=10):
 
     # the clear slot grows, then admitted misses, each with a reported hit behind it
     cycle = applied[0] + 10
-    for index, (case, group, slots, dsts) in enumerate(zip(cases, groups, tracks, clear_dsts)):
-        reported_way, ones, event, misses = case
-        reporter, clear, newcomer = group
-        for dst in dsts[1:ones]:
-            hdrs.send(slots, cycle, clear, dst)
+    for index, (case, group, slots) in enumerate(zip(cases, groups, tracks)):
+        _, ones, event, expected = case
+        cycle, _ = play(slots, hdrs, cycle, group, [(1, ones - 1)] if ones > 1 else [])
+        seen = ""
+        for number in range(expected.count("R") + 1):
+            if event and number == event[1]:
+                cycle, _ = play(slots, hdrs, cycle, group, [(1, 1 if event[0] == "new" else 0)], spacing=2)
+            cycle, outcome = play(slots, hdrs, cycle, group, [(2, 1), (0, 0)])
+            seen += outcome
             cycle += 1
-        sent = 0
-        while slots.way_of(newcomer) is None:
-            b.check(sent < misses, f"case {index}: newcomer not tracked after {sent} misses")
-            if sent == event_after.get(event):
-                hdrs.send(slots, cycle, clear, dsts[-1 if event == "new" else 0])
-                cycle += 2
-            hdrs.send(slots, cycle, newcomer, newcomer.admitted_addr())
-            hdrs.send(slots, cycle + 1, reporter, b.random_addr(True))
-            cycle += 3
-            sent += 1
-        b.check(sent == misses and slots.way_of(newcomer) == 1 - reported_way, f"case {index}: clear way")
+        b.check(seen == expected, f"case {index}: misses {seen}, expected {expected}")
     reads = []
     at = cycle + 20
     for group, slots in zip(groups, tracks):
@@ -3007,87 +3088,69 @@ def clear_way_limit(b, low=3, threshold=10):
 
 
 def weaker_way_forwarded(b, strong=7, threshold=14, cycles_per_ms=200):
-    b.note("headers one per clock in one set, where the ones-count and the credit of the weaker way reach an"
-           " admitted miss from the item 1 to 7 ahead, written by a header, an earlier miss or a software op")
+    b.note("headers one per clock in one set, where the activity that decides an admitted miss comes from the"
+           " item 1 to 7 ahead: a new bit, a refusal, a replacement or a software sketch insert")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, window_ms=1, mode=mode_word(action=2))
     b.keep_items = True
-    cases = [("count", 1, None), ("same", 1, None)]
-    for distance in range(2, 8):
-        cases += [("count", distance, "repeat"), ("count", distance, "write")]
-    cases += [("same", 3, "write"), ("free", 1, None), ("free", 2, "write"), ("free", 5, "repeat"),
-              ("delete", 1, None), ("lower", 1, None), ("raise", 1, None), ("raise", 3, "repeat")]
-    cases += [("drain", 1, None)]
-    for distance in range(2, 8):
-        cases += [("drain", distance, "repeat"), ("drain", distance, "write")]
-    cases += [("new", 1, None)] + [("new", distance, "repeat") for distance in range(2, 8)]
-    cases += [("new", 2, "write"), ("new", 3, "write"), ("new", 5, "write"), ("stale", 1, None),
-              ("stale", 4, "repeat"), ("reinsert", 1, None), ("reinsert", 3, "repeat")]
-    weak_ones = {"count": 4, "same": 4, "free": threshold - 1, "delete": 5, "lower": 5, "raise": 4,
-                 "drain": 5, "new": 5, "stale": 5, "reinsert": 5}
-    replaced = ("same", "free", "delete", "lower", "drain", "stale")
+    cases = []
+    for kind in ("raise", "drain"):
+        cases += [(kind, distance, fill) for distance in range(1, 8) for fill in ("repeat", "write")]
+    cases += [("clear", distance, ("repeat", "late")[distance % 2]) for distance in range(2, 8)]
+    cases += [("insert", distance, "repeat") for distance in range(1, 8)]
+    cases += [("insert", 3, "write"), ("new", 1, "repeat"), ("new", 3, "repeat")]
+    # outcome of the misses, with the strong source in way 0 and the weak one in way 1
+    expected = {"raise": "R", "drain": "RT1", "clear": "T1T0", "insert": "T1", "new": "T1"}
     ends = window_starts(b, len(cases), cycles_per_ms)
     hdrs = SlotPlan(2)
     outcomes = []
     gaps = []
     for index, (kind, distance, fill) in enumerate(cases):
-        strong_src, weak, newcomer = one_set(b, b.source(), 2)
-        strong_dsts = strong_src.distinct_dsts(strong + 6)
-        fresh = iter(strong_dsts[strong:])
-        weak_dsts = weak.distinct_dsts(weak_ones[kind] + 1)
+        group = one_set(b, b.source(), 3)
+        strong_src, weak, newcomer, other = group
         slots = SetSlots(threshold)
         start = ends[index] + 2
-        cycle = start
-        for src, dsts in ((strong_src, strong_dsts[:strong]), (weak, weak_dsts[:weak_ones[kind]])):
-            for dst in dsts:
-                hdrs.send(slots, cycle, src, dst)
-                cycle += 1
-
-        # headers of the strong source between, setting a new bit where new says so, else repeating one
-        def between(cycle, count, new):
-            for offset in range(count):
-                hdrs.send(slots, cycle + offset, strong_src, next(fresh) if new(offset) else strong_dsts[0])
-            return cycle + count
-
-        def miss(cycle):
-            hdrs.send(slots, cycle, newcomer, newcomer.admitted_addr())
-            return cycle + 1
-
-        if kind == "drain":
-            # four misses, and for write the header right behind each one writes the row
-            for number in range(4):
-                if number:
-                    cycle = between(cycle, distance - 1, lambda offset: fill == "write" and offset == 0)
-                cycle = miss(cycle)
+        if kind == "raise":
+            setup = [(0, 1), (1, 1), (0, strong - 1)]
+        elif kind == "clear":
+            setup = [(0, 1), (1, 1), (0, 2)]
         else:
-            if kind in ("new", "stale", "reinsert"):
-                for _ in range(3):
-                    cycle = miss(cycle)
+            setup = [(0, 1), (1, 1), (1, 1), (0, strong - 1)]
+        cycle, _ = play(slots, hdrs, start, group, setup)
 
-            # the item ahead is a header of the weak source, or a software op in the first free cycle
-            if kind in ("delete", "lower", "raise", "reinsert"):
-                if kind == "delete":
-                    command = b.sw(OP_SK_DELETE, weak.key(), start)
-                    slots.delete(weak)
-                else:
-                    bitmap = bits_of(weak, {"lower": weak_dsts[:2], "raise": weak_dsts,
-                                            "reinsert": weak_dsts[:-1]}[kind])
-                    command = b.sw(OP_SK_INSERT, weak.key(), start, bitmap=bitmap)
-                while cycle <= command:
-                    cycle = between(cycle, 1, lambda offset: False)
-                if kind != "delete":
-                    slots.insert(weak, bitmap)
-                gaps.append(cycle)
-                cycle += 1
+        # headers between
+        def between(cycle, count):
+            steps = [(0, 1 if fill == "write" else 0)] * count
+            return play(slots, hdrs, cycle, group, steps)[0]
+
+        seen = ""
+        if kind in ("raise", "drain"):
+            event = [(1, 1)] if kind == "raise" else [(2, 1)]
+            cycle, seen = play(slots, hdrs, cycle, group, event)
+            cycle = between(cycle, distance - 1)
+        elif kind == "clear":
+            cycle, seen = play(slots, hdrs, cycle, group, [(2, 1)])
+            if fill == "repeat":
+                cycle, _ = play(slots, hdrs, cycle, group, [(2, 1)] + [(0, 0)] * (distance - 2))
             else:
-                dst = weak_dsts[1] if kind in ("same", "stale") else weak_dsts[-1]
-                hdrs.send(slots, cycle, weak, dst)
-                cycle += 1
-            cycle = between(cycle, distance - 1, lambda offset: fill == "write")
-            cycle = miss(cycle)
-        b.check((slots.way_of(newcomer) == 1) == (kind in replaced), f"case {index} ({kind}): outcome")
-        reads, _ = read_slots(b, slots, [weak, newcomer], cycle + 10)
+                cycle, _ = play(slots, hdrs, cycle, group, [(0, 0)] * (distance - 2) + [(2, 1)])
+            newcomer = other
+        else:
+            # the insert takes the free cycle that the headers leave after its OP_CMD write
+            inserted = weak if kind == "insert" else other
+            dsts = slots.ways[1]["dsts"] if kind == "insert" else other.distinct_dsts(2)
+            command = b.sw(OP_SK_INSERT, inserted.key(), start, bitmap=bits_of(inserted, dsts))
+            while cycle <= command:
+                cycle = play(slots, hdrs, cycle, group, [(0, 0)])[0]
+            b.check(slots.insert(inserted, dsts) == 1, f"case {index}: inserted way")
+            gaps.append(cycle)
+            cycle = between(cycle + 1, distance - 1)
+        cycle, last = play(slots, hdrs, cycle, [newcomer], [(0, 1)])
+        seen += last
+        b.check(seen == expected[kind], f"case {index} ({kind}, {distance}): misses {seen}")
+        shown = {"clear": [strong_src, other], "new": [other, newcomer]}.get(kind, [weak, newcomer])
+        reads, _ = read_slots(b, slots, shown, cycle + 10)
         b.check(b.rnext < ends[index + 1], f"case {index} runs past its window")
         outcomes.append((index, kind, reads))
     hdrs.stimulus(b)
@@ -3098,55 +3161,51 @@ def weaker_way_forwarded(b, strong=7, threshold=14, cycles_per_ms=200):
         hdrs.check(b, result)
         for index, kind, reads in outcomes:
             check_slots(b, result, reads, f"case {index} ({kind})")
+        b.check(not records(result), "records")
     b.checks.append(check)
 
 
-def sw_insert_weaker_way(b, low=3, threshold=12, held=6, strong=10):
-    b.note("software sketch inserts replace the way with fewer ones (way 0 on a tie) whatever its credit or"
-           " reported flag, and give the slot they write a credit of 3 that admitted misses must spend first")
+def sw_insert_weaker_way(b, low=3, threshold=12):
+    b.note("software sketch inserts take the way with fewer ones (way 0 on a tie) whatever its activity or"
+           " reported flag, write an activity of 0 and leave the other way alone, as the next admitted miss"
+           " shows")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=low, mode=mode_word(action=2))
     b.keep_items = True
-    # ones of both ways, the reported way, misses before the insert, the way of the key inserted (None for
-    # a new source), its ones and the way written, misses after it and the way the last one takes
+    # steps of holders 0 and 1 and newcomers 2 and 4 (see play) with the misses among them, the source
+    # inserted (3 is new), its number of bits (None keeps its bitmap), the way written, and the misses
+    # of source 4 after the insert
     cases = [
-        (strong, held, None, 1, None, 11, 1, 0, None),
-        (held, strong, None, 1, None, 11, 0, 0, None),
-        (held, held, None, 1, None, 11, 0, 0, None),
-        (held, low, 1, 1, None, 11, 1, 0, None),
-        (8, held, None, 3, 1, 7, 1, 4, 1),
-        (8, held, None, 2, 0, held, 0, 4, 0),
-        (7, 8, None, 3, 1, held, 1, 4, 1),
-        (held, strong, None, 2, None, 7, 0, 4, 0),
+        ([(0, 1), (1, 1), (1, 4), (2, 1), (2, 3)], "T0T1T0", 3, 3, 0, "T0"),
+        ([(0, 1), (1, 1), (1, 3), (2, 1), (2, 3)], "T0T1T0", 3, 3, 0, "T0"),
+        ([(0, 1), (1, 1), (1, 2), (0, 5), (4, 1)], "T0T1R", 1, None, 1, "T1"),
+        ([(0, 1), (1, 1), (1, 3), (0, 2)], "T0T1", 0, 6, 0, "T0"),
+        ([(0, 1), (1, 1), (1, 5)], "T0T1", 3, 2, 0, "T0"),
+        ([(0, 1), (1, 1), (1, 2)], "T0T1", 3, 5, 0, "RRT1"),
     ]
     (reporter,), fillers = reported_group(b, 1)
     used = {reporter.sketch_set()}
     groups = []
-    for case in cases:
-        reported_way = case[2]
-        first = reporter if reported_way is not None else b.find(lambda s: s.sketch_set() not in used)
-        used.add(first.sketch_set())
-        group = one_set(b, first, 3)
-        groups.append([group[1], group[0]] + group[2:] if reported_way == 1 else group)
+    for _ in cases:
+        group = one_set(b, b.find(lambda s: s.sketch_set() not in used), 4)
+        used.add(group[0].sketch_set())
+        groups.append(group)
+    # the reporter is source 1 of the last set
+    group = one_set(b, reporter, 4)
+    groups.append(group[1:2] + group[:1] + group[2:])
     keys = {src.key() for group in groups for src in group} | {src.key() for src in fillers}
-    b.check(len(keys) == 4 * len(cases) + 4, "keys not distinct")
-    b.check(all(group[2].bl_set() != reporter.bl_set() for group in groups), "newcomer in the full blacklist set")
+    b.check(len(keys) == 5 * len(groups) + 4, "keys not distinct")
+    b.check(all(src.bl_set() != reporter.bl_set() for group in groups for src in group[2:]),
+            "newcomer in the full blacklist set")
     filled = full_blacklist_set(b, b.done, fillers)
     b.read("BL_OCCUPANCY", filled)
 
-    # the reporter is refused at the low threshold beside a one-bit clear slot
+    # the reporter is refused at the low threshold in way 1 beside a one-bit clear slot
     hdrs = SlotPlan(2)
-    tracks = [SetSlots(low, refused=[reporter]) for _ in cases]
-    dsts = [[src.distinct_dsts(max(ones, case[5])) for src, ones in zip(group, case[:2])]
-            for group, case in zip(groups, cases)]
-    cycle = filled + 10
-    for group, case, (dsts0, dsts1), slots in zip(groups, cases, dsts, tracks):
-        if case[2] is not None:
-            for src, dst in [(group[0], dsts0[0])] + [(group[1], dst) for dst in dsts1[:case[1]]]:
-                hdrs.send(slots, cycle, src, dst)
-                cycle += 1
-            b.check(slots.slot(group[1])["reported"], "reporter not refused")
+    tracks = [SetSlots(low, refused=[reporter]) for _ in groups]
+    cycle, _ = play(tracks[-1], hdrs, filled + 10, groups[-1], [(0, 1), (1, low)])
+    b.check(tracks[-1].slot(reporter)["reported"] and tracks[-1].way_of(reporter) == 1, "reporter not refused")
     commit = b.configure(at=cycle + 20, threshold=threshold)
     probe = b.probe(commit + 100)
     applied = [at for at in probe.trace["commit"] if at > commit]
@@ -3154,49 +3213,38 @@ def sw_insert_weaker_way(b, low=3, threshold=12, held=6, strong=10):
     for slots in tracks:
         slots.threshold = threshold
 
-    # both ways filled, admitted misses, the insert, sketch reads, then a crossing or more misses
+    # the holders count, the insert, sketch reads, then admitted misses of source 4
     cycle = applied[0] + 10
     outcomes = []
-    for index, (group, case, (dsts0, dsts1), slots) in enumerate(zip(groups, cases, dsts, tracks)):
-        ones0, ones1, reported_way, before, target, bits, way, after, taken = case
-        holder0, holder1, newcomer, passer = group
-        sends = [(holder0, dst) for dst in dsts0[:ones0]]
-        if reported_way is None:
-            sends += [(holder1, dst) for dst in dsts1[:ones1]]
-        for src, dst in sends[1:] if reported_way is not None else sends:
-            hdrs.send(slots, cycle, src, dst)
-            cycle += 1
-        newcomer_dsts = newcomer.distinct_dsts(threshold)
-        for _ in range(before):
-            b.check(hdrs.send(slots, cycle, newcomer, newcomer.admitted_addr()) == RSN_UNTRACKED,
-                    f"case {index}: miss before the insert tracked")
-            cycle += 1
-        if target is None:
-            inserted, bitmap = newcomer, bits_of(newcomer, newcomer_dsts[1:1 + bits])
-        else:
-            inserted = group[target]
-            bitmap = bits_of(inserted, (dsts0, dsts1)[target][:bits])
-        b.sw(OP_SK_INSERT, inserted.key(), cycle + 10, bitmap=bitmap)
-        b.check(slots.insert(inserted, bitmap) == way, f"case {index}: inserted way")
+    for index, (group, case, slots) in enumerate(zip(groups, cases, tracks)):
+        steps, before, target, bits, way, after = case
+        cycle, seen = play(slots, hdrs, cycle, group, steps)
+        b.check(seen == before, f"case {index}: misses {seen} before the insert, expected {before}")
+        inserted = group[target]
+        dsts = slots.ways[slots.way_of(inserted)]["dsts"] if bits is None else inserted.distinct_dsts(bits)
+        b.sw(OP_SK_INSERT, inserted.key(), cycle + 10, bitmap=bits_of(inserted, dsts))
+        b.check(slots.insert(inserted, dsts) == way, f"case {index}: inserted way")
         status = b.read("OP_STATUS", b.wnext + 20)
         reads, at = read_slots(b, slots, group, b.rnext + 4)
+        cycle, seen = play(slots, hdrs, at + 6, group, [(4, 1)] * (after.count("R") + 1), spacing=2)
+        b.check(seen == after, f"case {index}: misses {seen} after the insert, expected {after}")
+        late, at = read_slots(b, slots, group, cycle + 10)
         cycle = at + 6
-        if after:
-            sent = 0
-            while slots.way_of(passer) is None:
-                b.check(sent < after, f"case {index}: passing source not tracked after {sent} misses")
-                hdrs.send(slots, cycle, passer, passer.admitted_addr())
-                cycle += 2
-                sent += 1
-            b.check(sent == after and slots.way_of(passer) == taken, f"case {index}: passing source")
-            late, at = read_slots(b, slots, group, cycle + 10)
-            reads += late
-            cycle = at + 6
-        else:
-            b.check(hdrs.send(slots, cycle, newcomer, newcomer_dsts[0]) == RSN_CROSSING, f"case {index}: crossing")
-            cycle += 10
-        outcomes.append((index, way, status, reads))
-    b.reads(["CNT_INSERT", "CNT_OVERFLOW", "BL_OCCUPANCY"], cycle + 20)
+        outcomes.append((index, way, status, reads + late))
+
+    # reported way replaced by an insert one bit short of the threshold
+    slots = tracks[-1]
+    group = groups[-1]
+    cycle, _ = play(slots, hdrs, cycle, group, [(0, 5)])
+    crosser = group[3]
+    dsts = crosser.distinct_dsts(threshold - 1)
+    b.sw(OP_SK_INSERT, crosser.key(), cycle + 10, bitmap=bits_of(crosser, dsts))
+    b.check(slots.insert(crosser, dsts) == 1, "reported way not replaced")
+    status = b.read("OP_STATUS", b.wnext + 20)
+    reads, at = read_slots(b, slots, group[:4], b.rnext + 4)
+    b.check(hdrs.send(slots, at + 6, crosser, slots.fresh_dst(crosser)) == RSN_CROSSING, "no crossing")
+    outcomes.append((len(cases), 1, status, reads))
+    b.reads(["CNT_INSERT", "CNT_OVERFLOW", "BL_OCCUPANCY"], at + 30)
     hdrs.stimulus(b)
 
     def check(result):
@@ -3208,8 +3256,7 @@ def sw_insert_weaker_way(b, low=3, threshold=12, held=6, strong=10):
                     f"case {index}: insert result")
             check_slots(b, result, reads, f"case {index}")
         inserts = [record_fields(value) for value in records(result, REC_INSERT)]
-        crossed = [group[2].key() for group, case in zip(groups, cases) if not case[7]]
-        b.check([(field["cause"], field["key"]) for field in inserts[4:]] == [(0, key) for key in crossed],
+        b.check([(field["cause"], field["key"]) for field in inserts[4:]] == [(0, crosser.key())],
                 "crossing inserts")
         overflows = [record_key(value) for value in records(result, REC_OVERFLOW)]
         b.check(overflows == [reporter.key()], "overflow records")
@@ -3219,62 +3266,52 @@ def sw_insert_weaker_way(b, low=3, threshold=12, held=6, strong=10):
 def late_scanner_locked_set(b, threshold=46, ones=(8, 6), destinations=128, passing=3, gap_ms=30,
                             cycles_per_ms=100):
     b.note("two benign sources count early in a window and stop, and a scanner of their set that starts later"
-           " in the window takes a way once the weaker holder's credit is spent, crosses and is blocked")
+           " in the window takes a way at its first admitted destination, keeps it among passing sources,"
+           " crosses and is blocked")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, mode=mode_word(action=2))
     b.keep_items = True
-    first, second, scanner, *passers = one_set(b, b.source(), 2 + passing)
+    group = one_set(b, b.source(), 2 + passing)
+    first, second, scanner, passers = group[0], group[1], group[2], group[3:]
     slots = SetSlots(threshold)
     hdrs = SlotPlan(2)
-    cycle = b.done + 10
-    for src, count in zip((first, second), ones):
-        for dst in src.distinct_dsts(count):
-            hdrs.send(slots, cycle, src, dst)
-            cycle += 1
+    cycle, seen = play(slots, hdrs, b.done + 10, group, [(0, 1), (1, 1), (0, ones[0] - 1), (1, ones[1] - 1)])
+    b.check(seen == "T0T1" and not slots.established(0) and not slots.established(1), "benign sources")
     early, at = read_slots(b, slots, [first, second, scanner], cycle + 10)
 
-    # the scanner sends every second cycle, and a passing source sends an admitted destination behind every
-    # third scanner header unless the scanner holds a way with at most 4 ones
+    # passing sources wait for the scanner's second bit, because a slot of one bit is the candidate of the
+    # next admitted miss
     scanner_dsts = scanner.distinct_dsts(destinations, admitted=())
     cycle = at + gap_ms * cycles_per_ms
     started = cycle
+    taken = None
     turn = 0
-    spent = 0
-    replaced = None
-
-    def send(at, src, dst):
-        nonlocal spent, replaced
-        reason = hdrs.send(slots, at, src, dst)
-        if replaced is None:
-            if slots.way_of(second) is None:
-                replaced = at
-            elif reason == RSN_UNTRACKED and hdrs.writes[at]:
-                spent += 1
-
     for index, dst in enumerate(scanner_dsts):
-        send(cycle, scanner, dst)
-        way = slots.way_of(scanner)
-        if index % 3 == 2 and (way is None or slots.count(way) > 4):
+        if taken is None and scanner.admitted(dst):
+            taken = cycle
+            b.check(slots.way_of(scanner) is None and not slots.established(0) and not slots.established(1),
+                    "holders before the scanner's first admitted destination")
+        hdrs.send(slots, cycle, scanner, dst)
+        if taken == cycle:
+            b.check(slots.way_of(scanner) == 1 and slots.way_of(second) is None, "way taken by the scanner")
+        if taken is not None and taken < cycle and index % 3 == 2:
             src = passing_miss(slots, passers, turn)
             turn += 1
-            send(cycle + 1, src, src.admitted_addr())
+            play(slots, hdrs, cycle + 1, group, [(group.index(src), 1)])
         cycle += 2
     scanner_hdrs = hdrs.of(scanner, first=started)
     crossings = [at for at, reason in scanner_hdrs if reason == RSN_CROSSING]
-    b.check(replaced is not None and spent == 3, f"second source replaced after {spent} spent credits")
-    b.check(slots.way_of(first) is None, "first source kept its way after the scanner outgrew it")
     b.check(len(crossings) == 1, "scanner does not cross once")
     crossing = crossings[0]
-    taken = next(at for at, reason in scanner_hdrs if reason != RSN_UNTRACKED)
-    b.check(taken >= replaced, "scanner tracked before the second source lost its way")
-    b.check(all(reason in (RSN_COUNTED, RSN_CROSSING) for at, reason in scanner_hdrs if taken <= at <= crossing)
+    b.check(all(reason == RSN_UNTRACKED for at, reason in scanner_hdrs if at < taken)
+            and all(reason == RSN_COUNTED for at, reason in scanner_hdrs if taken <= at < crossing)
             and all(reason == RSN_LISTED for at, reason in scanner_hdrs if at > crossing), "scanner verdicts")
+    b.check(slots.way_of(first) is None and slots.way_of(second) is None, "benign sources kept their ways")
     late, at = read_slots(b, slots, [first, second, scanner] + passers, cycle + 20)
     b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], at)
     hdrs.stimulus(b)
-    b.note(f"the second source loses its way in cycle {replaced}, the scanner is tracked from cycle {taken}"
-           f" and crosses in cycle {crossing}")
+    b.note(f"the scanner takes a way in cycle {taken} and crosses in cycle {crossing}")
 
     def check(result):
         b.check(not [end for end in result.trace["window_end"] if end > b.done], "window end during the test")
