@@ -101,10 +101,9 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the full-size design at
-commit 0dfd6d7. They include the setup clock uncertainty of 50 ps, which moves
-every capture edge 50 ps earlier. The run took 6 minutes 15 seconds on an
-8-core machine shared with layout runs at a load average of 12 to 16, 301
-seconds of it in ``abc``.
+commit 663b27e. They include the setup clock uncertainty of 50 ps, which moves
+every capture edge 50 ps earlier. The run took 17 minutes 17 seconds on an
+8-core machine shared with test and model runs at a load average of 6 to 17.
 
 .. list-table::
    :header-rows: 1
@@ -114,18 +113,18 @@ seconds of it in ``abc``.
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 135,474
+     - 136,534
    * - macros
      - 105 (72 ``fakeram7_2048x39``, 32 ``fakeram7_256x256``, 1
        ``fakeregfile_128x64``)
    * - area
-     - 348,339.9 µm²
+     - 348,445.8 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +901.2 ps
+     - +810.3 ps
    * - worst slack between registers
-     - +1,294.0 ps
+     - +1,159.8 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -137,26 +136,26 @@ Worst paths
 
    * - Slack
      - Path
-   * - +901.2 ps
-     - ``i_time_ns[1]`` through the millisecond compare of ``shm_age`` into
-       ``u_age.u_time.ms_r[27]``
-   * - +1,294.0 ps
-     - an expiry bit of the S9 blacklist row register (``u_bl.s9_row_r[4]``)
-       through the last-hop forwarding and the S8 decision into an expiry
-       bit of the blacklist record register (``u_bl.rec_r[365]``)
-   * - +1,382.0 ps
-     - the S8 loop, from the set address in the S9 sketch write register
-       (``u_sketch.wr_r[365]``) through the last-hop compare, the slot match
-       and the way choice into a bitmap bit of the next write
-       (``u_sketch.wr_r[140]``), with an arrival of 1,558.8 ps
+   * - +810.3 ps
+     - ``i_time_ns[4]`` through the millisecond compare of ``shm_age`` into
+       ``u_age.u_time.epoch_r[15]``
+   * - +1,159.8 ps
+     - a bit of the S9 blacklist row register (``u_bl.s9_row_r[291]``)
+       through the last-hop forwarding and the S8 decision into the
+       blacklist record register (``u_bl.rec_r[275]``)
+   * - +1,351.7 ps
+     - the S8 loop, from a stamp bit of way 1 in the S9 sketch write
+       register (``u_sketch.wr_r[350]``) through the last-hop freshness
+       check, the replacement rank and the way choice into a bitmap bit of
+       way 0 of the next write (``u_sketch.wr_r[103]``), with an arrival of
+       1,577.7 ps
 
 The first row is the worst path of the run, and the second is the worst path
 between registers that the run reports. The third is the worst path from
 ``u_sketch.wr_r`` back to ``u_sketch.wr_r``, queried with OpenSTA on the same
-netlist. The paths from ``i_time_ns`` into the millisecond boundary have a
-slack of +979.0 ps or more, and those into the epoch and into the bank and
-salt registers of ``shm_cfg`` that change at a millisecond tick have a slack
-of +1,023.6 to +1,222.3 ps.
+netlist. The ten worst paths of the run all start at ``i_time_ns`` and end in
+the epoch and millisecond boundary registers of ``shm_age``, at +810.3 to
++858.9 ps.
 
 The sketch read takes three cycles. The live bit is looked up at S4, the copy
 select is registered per macro bank and copy, and the macros are read at S6

@@ -335,7 +335,7 @@ above.
 | Line and branch coverage | 90% | 100% of 307 line points and 312 branch points, all 46 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
-| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +901.2 ps (`i_time_ns[1]` to `u_age.u_time.ms_r[27]`), between registers +1,294.0 ps (`u_bl.s9_row_r[4]` to `u_bl.rec_r[365]`), S8 loop +1,382.0 ps, 135,474 cells, 105 macros, 348,339.9 µm², with the 50 ps setup clock uncertainty included, at commit 0dfd6d7 | `make synth` |
+| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +810.3 ps (`i_time_ns[4]` to `u_age.u_time.epoch_r[15]`), between registers +1,159.8 ps (`u_bl.s9_row_r[291]` to `u_bl.rec_r[275]`), S8 loop +1,351.7 ps, 136,534 cells, 105 macros, 348,445.8 µm², with the 50 ps setup clock uncertainty included, at commit 663b27e | `make synth` |
 | Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key`, `shm_hash`, `shm_age` and `shm_cfg` pass at both corners with no DRC violation and no unrouted net (worst setup at WC +7.1 ps and worst hold at BC +3.2 ps, both in `shm_age`). `shm_bl` missed setup by 42.1 ps after global route and was stopped in detailed route at 20 GB. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (129,104 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X, at commit 0dfd6d7 | `make gls` |
 
