@@ -275,16 +275,15 @@ specification carries every fix.
 Replacement rule
 ----------------
 
-The stress variant of the accuracy trace missed the detection target on
-seeds 11 and 12, because every admitted miss into a full set replaced the
-way with fewer ones, whatever it held. A first change replaced a held way
-only while it had at most 4 ones. It was reviewed by a reviewer who had no
-part in it, who read the requirements, the plan and the specification and
-replayed the model on variants of the trace. Rows RR-01 and RR-02 come from
-that review, and the credit of the Sketch section is the fix of RR-01. A
-second reviewer who had no part in the credit rule worked cases through it
-with a sequential model of the Sketch section on seeds 1 to 200 and on
-variants of the trace, and reported RR-03 to RR-05.
+The replacement rule of the Sketch section decides which source keeps a way
+of a full set. Every version of the rule was reviewed by a reviewer who had
+no part in it, who read the requirements, the plan and the specification,
+worked cases through it and replayed a sequential model of the Sketch
+section on the accuracy trace and its stress, late and late stress variants.
+The table keeps the failing cases of those reviews, each with the part of
+the present rule that fixes it. RR-06 to RR-08 come from the review of the
+present rule, on seeds 1 to 400 of the trace, stress and late stress
+variants and 1 to 1,000 of the late variant.
 
 .. list-table::
    :header-rows: 1
@@ -296,75 +295,102 @@ variants of the trace, and reported RR-03 to RR-05.
      - Fix
      - Covered by
    * - RR-00
-     - A set holds a benign source with 15 ones and a scanner with 7. The
-       admitted misses of passing sources replace the scanner, which
-       restarts from one bit each time and ends below the threshold. Stress
-       seeds 11 and 12 block 49 of 50 scanners.
+     - A set holds a benign source with 15 ones and a scanner with 7. Every
+       admitted miss of a passing source replaces the way with fewer ones, so
+       the scanner restarts from one bit each time and ends below the
+       threshold. Stress seeds 11 and 12 block 49 of 50 scanners. A limit
+       of 4 ones below which any admitted miss replaces a way leaves the same
+       fault for a young scanner slot (stress seed 58).
      - serious
-     - A held way with more than 4 ones is replaced only when its credit is
-       spent (RR-01).
-     - ``make accuracy`` (stress seeds 11 and 12), ``weaker_way_scanner``,
-       ``accuracy_stress_11``
+     - A replacement clears the activity of the way it keeps, and the
+       candidate of the next admitted miss is the less active way, so a
+       source that is still counting keeps its way.
+     - ``make accuracy`` (stress seeds 11, 12 and 58),
+       ``weaker_way_scanner``, ``accuracy_stress_11``
    * - RR-01
-     - With the limit of 4 ones alone, two sources that count five
-       destinations early in a window and then stop hold their set for the
-       rest of it. A scanner of that set that starts later is never
-       tracked. With every scanner header in the last 20% of the trace, 38
-       of 40 stress seeds miss, and five traces in one window miss up to 17
-       scanners in a segment.
+     - A way that only a credit or a ones-count protects stays protected
+       after its source stops. Two sources that count five destinations
+       early in a window and stop then hold their set for the rest of it,
+       and a scanner of that set that starts later is never tracked.
      - serious
-     - Each slot carries a 2-bit credit, set to 3 by every new bit of its
-       holder. An admitted miss that finds the way above 4 ones with credit
-       left spends one credit and passes. The fourth such miss after the
-       holder's last new bit replaces the way.
-     - ``make accuracy`` (late variant), ``late_scanner_locked_set``
+     - A way that is not established is replaced by any admitted miss
+       unless it is active beside an established way, and each refusal
+       lowers the activity of both ways by one.
+     - ``make accuracy`` (late and late stress variants),
+       ``late_scanner_locked_set``
    * - RR-02
-     - A scanner whose first 74 destinations are all refused by admission
-       counts only its last 54 and reaches 45 ones against the threshold
-       of 46, whatever the replacement rule (stress seed 26). The tail of
-       the admission lead gives about 7e-5 misses per scanner, about 0.4%
-       of traces of 50 scanners. A late admission also leaves a scanner
-       below the limit of 4 ones for long. On stress seed 58, run outside
-       the target, a scanner first admitted at its 37th destination loses
-       its way at 2 ones, is admitted again at its 71st and ends with 44.
-     - minor
-     - None. Admitting every miss into a set with a free way blocks that
-       scanner but gives 0.22 sketch writes per benign header on the trace,
-       against the target of 0.15. The README lists the miss among the
-       known issues.
-     - ``make accuracy`` (stress seed 26, missed), stress seed 58 on the
-       model (missed)
-
-   * - RR-03
-     - A scanner that starts late in a set whose two clear ways hold more
-       than 4 ones must spend up to three admitted destinations on their
-       credit, again whenever a holder sets a new bit, and the drained way
-       can go to another source. With the late variant on seeds 6 to 100,
-       late seeds 13, 25 and 48 and late stress seeds 7, 25, 39, 48, 59, 76
-       and 97 miss one scanner (late seed 13: first tracked at its 96th
-       destination, 31 ones), where the rule before the credit misses only
-       late stress seed 17.
+     - A scanner whose first 75 destinations are all refused by admission
+       counts only its last 54 and reaches 45 ones against the threshold of
+       46, whatever the replacement rule (seed 26 of every variant, and seed
+       73 with its first 77 refused). The admission lead gives 7.4e-5 misses
+       per scanner, 3.7e-3 of traces of 50 scanners.
      - serious
-     - Not taken. A credit maximum of 2 with the same 2-bit field was never
-       worse on any run of the review and leaves late stress seeds 25, 48
-       and 76. It needs the specification, model, references, scenarios and
-       a test run again. The README lists the miss among the known issues.
-     - Not in ``make accuracy``, whose late variant runs seeds 1 to 5 only
+     - None. The rate of admission is what keeps the sketch writes within
+       their target, and the threshold conversion follows the mean lead.
+       The README lists the miss among the known issues.
+     - ``make accuracy`` (seeds 26 and 73, missed, with the exact figure)
+   * - RR-03
+     - With a credit that every new bit of a holder restores, a scanner that
+       starts late in a set whose holders set a bit now and then must spend
+       their credit with several admitted destinations, and again after
+       each of their new bits. On seeds 1 to 200 the credit missed on late
+       seeds 13, 25, 48, 103, 110, 157 and 198, late stress seeds 7, 25,
+       39, 48, 59, 76, 97, 147, 148, 161, 175, 179 and 190.
+     - serious
+     - There is no credit. A holder that is not established is replaced by
+       the first admitted miss unless it is active beside an established
+       way, so a late scanner takes a way at its first admitted destination.
+     - ``make accuracy`` (those seeds), ``accuracy_late_stress_7``,
+       ``weaker_way_scanner``
    * - RR-04
-     - Every admitted miss chooses the way with fewer ones, so a stopped
-       source in the way with more ones keeps its credit through any number
-       of admitted misses, and the specification said it lost its way to the
-       fourth.
+     - A source that has stopped in an established way is never the
+       candidate beside a way that is not established, so it keeps its way
+       for the rest of the window.
      - minor
-     - The Sketch section now states the case.
+     - None. Such a source has counted a third of the way to the
+       threshold. The Sketch section states the case.
      - Not tested
    * - RR-05
      - The verification document's count of sketch writes left out the
-       credit write, which the model counts (0.0002 to 0.0005 per benign
-       header).
+       write of a miss that changes only the replacement state.
      - minor
-     - The Accuracy trace section now names it.
+     - The Accuracy trace section counts a refused miss that lowers the
+       activity as a write.
      - ``make accuracy``
+   * - RR-06
+     - A scanner replaces way 0 of a set whose ways both hold 1 one at an
+       activity of 0, which clears the activity of way 1. The next admitted
+       miss, before the scanner's second header, finds the same tie and
+       replaces way 0 again, so the scanner is next tracked at its 78th
+       header and ends with 45 ones (stress seed 346, outside ``make
+       accuracy``). Of the scanner replacements in the review, most hit a
+       slot of at most 2 ones.
+     - serious
+     - Not built. At equal activity and ones-count the candidate would be
+       the way that the set's latest allocation did not write, one bit per
+       row. On a sequential model this blocks every scanner of stress seed
+       346 and is worse on no seed of 1 to 400 of any variant. The README
+       lists the miss among the known issues.
+     - Not in ``make accuracy``
+   * - RR-07
+     - Below a third of the threshold two counting sources do not keep both
+       ways. A replacement of the other way clears a scanner's activity, and
+       the next admitted miss replaces the scanner when the new holder has
+       set one bit (trace seed 131, crossing at the 91st header instead of
+       the 59th, still blocked).
+     - minor
+     - None better found on the model. The Sketch section now says that both
+       ways are kept once one source is established.
+     - Not tested
+   * - RR-08
+     - A late scanner beside an established way and a holder whose activity
+       is stale is refused up to three times, each costing the gap to its
+       next admitted destination (late seed 68, crossing at the 110th header
+       instead of the 54th, still blocked).
+     - minor
+     - None. The bound of three refusals is the one the Sketch section
+       states, and the alternatives tried were worse on other seeds.
+     - ``weaker_way_limit``
 
 Volumetric meter
 ----------------

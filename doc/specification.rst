@@ -179,7 +179,7 @@ admitted miss into the set the holder that has set fewer new bits since then
 is the candidate. A source that has counted a third of the way to the threshold is
 established, and an admitted miss that would replace an active source beside
 it is refused, so two sources that are both counting towards the threshold
-in one set keep both ways. A refusal costs the candidate one step of
+in one set keep both ways once one of them is established. A refusal costs the candidate one step of
 activity, so a holder that has stopped is replaced after at most three
 refusals. An established way is never the candidate beside a way that is
 not, so an established source that has stopped keeps its way for the rest

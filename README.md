@@ -328,10 +328,10 @@ above.
 | --- | --- | --- | --- |
 | Verdict latency | fixed, at most 14 cycles | 11 cycles for every header | `make test` (scenario checks and the `fixed_latency` assertion) |
 | Upstream stall | none over 200,000 headers with verdict ready high | none | `make test` (`latency_200k`) |
-| Scanners blocked | at least 99% | missed: 100% on every seed of the trace, of its late variant and of the late stress variant, and on stress seeds 1 to 5, 11 and 12, 98% (49 of 50) on stress seed 26 | `make accuracy` |
+| Scanners blocked | at least 99% | missed: 100% on every seed of every variant but seeds 26 and 73, where every variant blocks 98% (49 of 50), each miss by admission alone | `make accuracy` |
 | Benign sources blocked | at most 0.1% | 0% on every seed of every variant | `make accuracy` |
-| Sketch writes per benign header | at most 0.15 | 0.1102 to 0.1147, the same with the late variant (stress variant 0.1190 to 0.1242, late stress variant 0.1189 to 0.1243) | `make accuracy` |
-| Sketch occupancy at the end of the trace | about 85% | 27.1% to 27.7%, the same with the late variant (stress variant 85.1% to 86.1%, late stress variant 85.4% to 86.0%) | `make accuracy` |
+| Sketch writes per benign header | at most 0.15 | 0.1112 to 0.1155 (late variant 0.1111 to 0.1160, stress variant 0.1216 to 0.1264, late stress variant 0.1186 to 0.1296) | `make accuracy` |
+| Sketch occupancy at the end of the trace | about 85% | 27.0% to 27.8%, the same with the late variant (stress variant 85.1% to 86.1%, late stress variant 85.0% to 86.0%) | `make accuracy` |
 | Line and branch coverage | 90% | 100% of 307 line points and 312 branch points, all 46 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
@@ -417,30 +417,25 @@ and corner are in `doc/synthesis.rst`.
   27% of the sketch slots valid at its end, not the 85% the requirement
   describes, because admission leaves most benign sources untracked. The
   stress variant of `make accuracy` reaches 85.1% to 86.1%.
-- The stress variant of `make accuracy` misses the detection target on seed
-  26, where 49 of the 50 scanners are blocked, so `make accuracy` fails. The
-  missed scanner has its first 74 destinations refused by admission, so its
-  slot counts only its last 54 and ends with 45 ones against the threshold
-  of 46, although it is never replaced. This admission delay gives a floor of
-  about 7e-5 misses per scanner, so about 0.4% of traces of 50
-  scanners miss the target whatever the replacement rule. Admitting every
-  miss into a set with a way that is not held blocks this scanner, but gives
-  0.22 sketch writes per benign header on the trace (target 0.15) and fills
-  the sketch to 99.8% under stress, so the admission rule is kept. Of the
-  trace on seeds 6 to 30 and the stress variant on seeds 31 to 60, run on
-  the model outside the target, two seeds miss with 49 of 50 scanners
-  blocked. The trace of seed 26 misses the same scanner as its stress
-  variant. Stress seed 58 misses by replacement. Its scanner is first
-  admitted at its 37th destination, loses its slot to a passing source
-  while it holds 2 ones, which the limit of 4 ones allows, and is admitted
-  again at its 71st, ending with 44 ones.
-- The credit of the sketch slots misses scanners that start late in a set
-  held by two sources above 4 ones (design review RR-03). Outside `make
-  accuracy`, the late variant misses one scanner on late seeds 13, 25 and 48
-  and late stress seeds 7, 25, 39, 48, 59, 76 and 97 of seeds 6 to 100,
-  where the rule before the credit misses only late stress seed 17. A credit
-  maximum of 2 was never worse on the reviewer's runs and leaves late stress
-  seeds 25, 48 and 76, but it has not been built or tested.
+- `make accuracy` misses the detection target on seeds 26 and 73, where
+  every variant blocks 49 of the 50 scanners, so it fails. Both misses come
+  from admission alone. The missed scanners are first admitted at their 75th
+  and 77th destination, and even a slot that nothing replaced would reach
+  only 45 and 44 ones against the threshold of 46. `make accuracy` prints the
+  exact rate of such misses, 7.4e-5 per scanner, so 3.7e-3 of traces of 50
+  scanners miss the target. Two changes were tried on a sequential model of
+  the Sketch section. Admitting a miss into a set with a way that is not held
+  at one in four raises the sketch writes to 0.169 per benign header (one in
+  one, to 0.228), against the target of 0.15, and still misses. A threshold
+  conversion with a lead of 16 destinations instead of the mean of 7 gives a
+  threshold of 40, misses no scanner on seeds 1 to 200 of any variant and
+  lowers the rate to 1.1e-3 of traces, but it also blocks half of the sources
+  of about 55 distinct destinations at a setting of 64, and no conversion
+  takes the rate below about 3e-4. The conversion and the admission rate are
+  kept, so the target stays missed at that rate.
+- An established source that stops sending keeps its way for the rest of the
+  window, and the admitted misses of its set then take turns in the other way
+  (design review RR-04). This is not tested.
 - The gate-level runs are zero-delay and check no timing.
 - `make ci` is not shown to meet its 2-core limit. The last `.ci/run` on 8
   cores took 8,543 s of processor time, within the 10,000 s budget, but no
