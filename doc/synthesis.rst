@@ -447,19 +447,16 @@ every 100 cycles and the window and scan logic run during the check. The
    * - Check
      - Result
    * - netlist at layout size
-     - 129,104 cells including 26 macros (18 ``fakeram7_2048x39``, 8
+     - 128,133 cells including 26 macros (18 ``fakeram7_2048x39``, 8
        ``fakeram7_256x256``)
    * - ``sw_interleave_layout`` on the netlist (Verilator)
      - pass
    * - control outputs after reset from X (Icarus)
      - pass, known in all 2,600 cycles
 
-These results were measured by ``make gls`` at commit 0dfd6d7. A run from a
-clean build folder took 16 minutes on an 8-core machine shared with layout
-runs at a load average of 12 to 16: 4.8 minutes for the netlist synthesis,
-8.5 minutes to build the netlist testbench in Verilator (run with ``-j 2`` in
-place of the ``-j 4`` of ``syn/gls.mk``), 34 seconds for the scenario and
-under 2 minutes for the Icarus run.
+These results were measured by ``make gls`` at commit 8d0bdde. A run from a
+clean build folder took 21 minutes on an 8-core machine shared with model
+and layout runs, 27 seconds of it for the scenario.
 
 Note that Icarus compiles the macro models with the ``SYNTHESIS`` define,
 which drops their assertions, because it cannot parse concurrent
@@ -1964,10 +1961,15 @@ The units below have not passed with the present constraint and budgets.
    * - ``shm_bl``
      - missed setup by 42.1 ps after global route and was stopped in
        detailed route at 20 GB (see above)
-   * - ``shm_evt``, ``shm_sketch``, ``shm_vol_cms``, ``shm_vol_pol``
+   * - ``shm_sketch``
+     - routed with no DRC violation and no unrouted net at commit f99f650,
+       but setup at WC misses by 201.1 ps (total −201.1 ps) on
+       ``i_s8_threshold[7]`` to ``o_s8_insert_req``, through the third of
+       the threshold and the way choice. BC setup +110.6 ps, hold +70.6 ps
+       at WC and +14.1 ps at BC, 56,822 cells, 82 minutes
+   * - ``shm_evt``, ``shm_vol_cms``, ``shm_vol_pol``
      - not laid out on their current RTL. Each needs the machine on its own
-       (12.7 GB and 17.2 GB in earlier detailed routes of ``shm_evt`` and
-       ``shm_sketch``)
+       (12.7 GB in an earlier detailed route of ``shm_evt``)
    * - ``shm_evt`` of the meter
      - shares the layout of ``shm_evt``
 

@@ -336,8 +336,8 @@ above.
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +810.3 ps (`i_time_ns[4]` to `u_age.u_time.epoch_r[15]`), between registers +1,159.8 ps (`u_bl.s9_row_r[291]` to `u_bl.rec_r[275]`), S8 loop +1,351.7 ps, 136,534 cells, 105 macros, 348,445.8 µm², with the 50 ps setup clock uncertainty included, at commit 663b27e | `make synth` |
-| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key`, `shm_hash`, `shm_age` and `shm_cfg` pass at both corners with no DRC violation and no unrouted net (worst setup at WC +7.1 ps and worst hold at BC +3.2 ps, both in `shm_age`). `shm_bl` missed setup by 42.1 ps after global route and was stopped in detailed route at 20 GB. `shm_evt` and `shm_sketch` have not been laid out on their current RTL (see Known issues) | `make pnr UNIT=<unit>` |
-| Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (129,104 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X, at commit 0dfd6d7 | `make gls` |
+| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key`, `shm_hash`, `shm_age` and `shm_cfg` pass at both corners with no DRC violation and no unrouted net (worst setup at WC +7.1 ps and worst hold at BC +3.2 ps, both in `shm_age`). `shm_bl` missed setup by 42.1 ps after global route and was stopped in detailed route at 20 GB. `shm_sketch` is routed with no DRC violation but misses setup at WC by 201.1 ps on `i_s8_threshold[7]` to `o_s8_insert_req` (BC setup +110.6 ps, hold +70.6 ps at WC and +14.1 ps at BC), at commit f99f650. `shm_evt` has not been laid out on its current RTL (see Known issues) | `make pnr UNIT=<unit>` |
+| Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (128,133 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X, at commit 8d0bdde | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
 once, to bring the sketch to about 85% occupancy. Its figures are scored on
@@ -377,9 +377,10 @@ and corner are in `doc/synthesis.rst`.
   its budgets leave 190 ps, and its detailed route was stopped after the
   first iteration at 20 GB with 17,312 violations to keep the machine for
   the test runs. A second attempt needs that path out of the S8 loop in the
-  RTL. `shm_evt`, `shm_sketch`, `shm_vol_cms` and `shm_vol_pol` have not
-  been laid out on their current RTL, because each detailed route needs the
-  machine on its own. The meter's event FIFO is `shm_evt` with the same
+  RTL. `shm_sketch` had one attempt on its present RTL and missed setup by
+  201.1 ps at WC (see below). `shm_evt`, `shm_vol_cms` and `shm_vol_pol`
+  have not been laid out on their current RTL, because each detailed route
+  needs the machine on its own. The meter's event FIFO is `shm_evt` with the same
   netlist, so one layout stands for both blocks. The armed flag still
   passes `i_bank_inflight` through one AND of each configuration unit. The
   meter's budgets were derived on its present RTL. The scan detector's were
@@ -433,6 +434,18 @@ and corner are in `doc/synthesis.rst`.
   of about 55 distinct destinations at a setting of 64, and no conversion
   takes the rate below about 3e-4. The conversion and the admission rate are
   kept, so the target stays missed at that rate.
+- The replacement rule misses one scanner on stress seed 346, outside `make
+  accuracy` (design review RR-06). A fresh scanner slot of 1 one ties with
+  the other way of 1 one at an activity of 0 and loses way 0 to the next
+  admitted miss before its second header. Breaking the tie against the way
+  of the set's latest allocation fixes it on a sequential model and is worse
+  on no seed of 1 to 400, but it needs one more bit per row and has not been
+  built.
+- `shm_sketch` misses setup in its layout by 201.1 ps at WC on the port path
+  from `i_s8_threshold` to `o_s8_insert_req`, which now passes the third of
+  the threshold, the established compare and the way choice within the S8
+  budget of the port. Taking the third of the threshold out of S8 (computed
+  per bank ahead of it) would shorten it. It has not been done.
 - An established source that stops sending keeps its way for the rest of the
   window, and the admitted misses of its set then take turns in the other way
   (design review RR-04). This is not tested.
