@@ -64,103 +64,103 @@ the condition holds, summed over every run.
      - Hits
    * - ``c_sk_forward_hop2``
      - Sketch row at S7 taken from the item two ahead
-     - 27,478
+     - 26,668
    * - ``c_sk_forward_hop3``
      - Sketch row at S7 taken from the item three ahead, none younger
-     - 17,850
+     - 16,974
    * - ``c_sk_forward_hop4``
      - Sketch row at S7 taken from the item four ahead, none younger
-     - 15,062
+     - 14,494
    * - ``c_sk_forward_hop5``
      - Sketch row at S7 taken from the item five ahead, none younger
-     - 12,905
+     - 12,393
    * - ``c_sk_forward_last_hop``
      - Sketch row at S8 taken from the item one ahead
-     - 27,607
+     - 26,585
    * - ``c_sk_reported_old_hit``
      - Header hit on a reported slot of an earlier window
-     - 3,634
+     - 3,838
    * - ``c_sk_restamp``
      - Reported slot of an earlier window restamped after a refused retry
-     - 3,059
+     - 3,348
    * - ``c_sk_restamp_last_hop``
      - Restamp of a reported slot whose row came from the item one ahead
-     - 1,610
+     - 1,633
    * - ``c_sk_refused_free``
      - Counted miss not admitted while a way was not held
-     - 429,844
+     - 579,555
    * - ``c_sk_held_victim``
      - Admitted miss into a set that holds a reported slot of an earlier
        window
-     - 2,796
+     - 2,687
    * - ``c_sk_both_reported``
      - Admitted miss left untracked because both ways were held and
        reported
-     - 1,484
+     - 2,604
    * - ``c_sk_refused``
      - Admitted miss refused because its candidate way was active beside an
        established way
-     - Not measured
+     - 2,154
    * - ``c_sk_replaced_active``
      - Admitted miss that replaced an active candidate way while neither way
        was established
-     - Not measured
+     - 7,161
    * - ``c_sk_replaced_established``
      - Admitted miss that replaced an established candidate way with an
        activity of 0 beside another established way
-     - Not measured
+     - 2,260
    * - ``c_sk_uncounted_reported``
      - Header that is not counted blocked by a reported slot
-     - 1,409
+     - 1,471
    * - ``c_sk_scan_retire_reported``
      - Reported slot retired by a scan op at age 128
-     - 26
+     - 19
    * - ``c_bl_s4_from_s9``
      - Blacklist row at S4 merged with the write at S9
-     - 2,631
+     - 2,629
    * - ``c_bl_s4_from_s10``
      - Blacklist row at S4 merged with the write at S10
-     - 2,624
+     - 2,628
    * - ``c_bl_update_s5``, ``c_bl_update_s6``, ``c_bl_update_s7``
      - Carried blacklist row updated by a decision at S8 while at S5, S6
        or S7
-     - 2,665, 2,728, 2,811
+     - 2,670, 2,733, 2,816
    * - ``c_bl_last_hop``
      - Blacklist row at S8 taken from the item one ahead
-     - 2,991
+     - 2,992
    * - ``c_crossing_at_window_end``
      - Crossing by a header accepted in a window-end cycle
-     - 8
+     - 7
    * - ``c_crossing_refused_full``
      - Crossing insert refused on a full set
-     - 1,630
+     - 1,625
    * - ``c_refresh``
      - Insert refreshes an expired entry of its key
-     - 675
+     - 674
    * - ``c_replace``
      - Insert replaces an expired entry of another key
      - 444
    * - ``c_retry_done``, ``c_retry_refused``
      - Retry from a reported slot stored or refused
-     - 740, 3,893
+     - 735, 4,007
    * - ``c_stale_refused``
      - Insert refused for an older blacklist salt generation
      - 186
    * - ``c_overdue_read``
      - Header reads an overdue set
-     - 34,860
+     - 57,565
    * - ``c_overdue_cleared``
      - Scan op clears an overdue set
-     - 59
+     - 96
    * - ``c_scan_sketch_only``
      - Scan op injected without its blacklist part
-     - 1,691
+     - 1,690
    * - ``c_scan_four_releases``
      - Scan op releases four entries
-     - 1,158
+     - 1,156
    * - ``c_event_loss``
      - Records dropped at a full event FIFO
-     - 96
+     - 97
    * - ``c_verdict_fifo_busy``
      - Verdict FIFO not empty
      - 3,394
@@ -178,10 +178,10 @@ the condition holds, summed over every run.
      - 16
    * - ``c_op_bl_insert``, ``c_op_bl_delete``, ``c_op_bl_read``
      - Blacklist software op at S8
-     - 4,769, 21, 23
+     - 4,777, 21, 23
    * - ``c_op_sk_insert``, ``c_op_sk_delete``, ``c_op_sk_read``
      - Sketch software op at S8
-     - 15, 13, 34
+     - 42, 13, 444
    * - ``c_time_step``
      - Time bus step detected
      - 14
@@ -263,9 +263,9 @@ run.
      - 8 of 8
      - 0
    * - ``shm_sketch.sv``
-     - 46 of 46
-     - 48 of 48
-     - 0
+     - 53 of 55
+     - 60 of 62
+     - 8
    * - ``shm_sweep.sv``
      - 3 of 3
      - 16 of 16
@@ -283,9 +283,12 @@ run.
      - 4 of 4
      - 0
    * - Total
-     - 307 of 307 (100.0%)
-     - 312 of 312 (100.0%)
-     - 20
+     - 314 of 316 (99.4%)
+     - 324 of 326 (99.4%)
+     - 28
 
-No line or branch point is missed. The figures and the cover point counts
+Two line points and two branch points of ``shm_sketch.sv`` are missed. They
+are the loop of the function that checks at elaboration that a third of the
+threshold is exact, which no simulation runs, and no exclusion has been
+written for them. The figures and the cover point counts
 above come from the coverage stage of one ``.ci/run`` on the present RTL.

@@ -267,28 +267,27 @@ CI on a 2-core machine has 2 hours for a run, so `make ci` of all three
 blocks must stay within 10,000 s of processor time and finish within 100
 minutes on 2 cores.
 
-`.ci/run` was run in a fresh clone of this tree with an empty HOME and
-`CI=true` on the 8-core machine, which three layout runs and other builds
-shared for the whole run at a load average of 10 to 19. `make ci` passed
-with 360 checks passed and 0 failed, in 3,390 s of wall time and 8,543 s of
-processor time, within the budget of 10,000 s.
+`.ci/run` was run in a fresh clone of this tree (commit ff3072a) with an
+empty HOME and `CI=true` on the 8-core machine, with no other run on it.
+`make ci` passed with 361 checks passed and 0 failed, in 941 s of wall time
+and 6,907 s of processor time, within the budget of 10,000 s.
 
 | Stage | Wall time | Processor time | Checks |
 | --- | --- | --- | --- |
-| `lint`, `vol-lint`, `syn-lint` | 10 s, 12 s, 13 s | 4 s, 4 s, 5 s | 1, 1, 1 |
-| `elab`, `vol-elab`, `syn-elab` | 5 s, 6 s, 16 s | 1 s, 1 s, 6 s | 1, 1, 1 |
-| `coverage` | 2,016 s | 1,086 s | 70 passed |
-| `vol-coverage` | 1,549 s | 767 s | 51 passed |
-| `syn-coverage` | 1,974 s | 983 s | 82 passed |
-| `formal` | 1,239 s | 571 s | 6 passed |
-| `vol-formal` | 1,809 s | 945 s | 11 passed |
-| `syn-formal` | 794 s | 469 s | 10 passed |
-| `mutants` | 1,374 s | 1,662 s | 49 passed |
-| `vol-mutants` | 1,214 s | 1,570 s | 45 passed |
-| `syn-mutants` | 956 s | 469 s | 30 passed |
+| `lint`, `vol-lint`, `syn-lint` | 4 s, 4 s, 4 s | 3 s, 4 s, 4 s | 1, 1, 1 |
+| `elab`, `vol-elab`, `syn-elab` | 2 s, 2 s, 6 s | 1 s, 1 s, 5 s | 1, 1, 1 |
+| `coverage` | 457 s | 810 s | 71 passed |
+| `vol-coverage` | 423 s | 630 s | 51 passed |
+| `syn-coverage` | 503 s | 814 s | 82 passed |
+| `formal` | 419 s | 438 s | 6 passed |
+| `vol-formal` | 503 s | 697 s | 11 passed |
+| `syn-formal` | 287 s | 356 s | 10 passed |
+| `mutants` | 436 s | 1,278 s | 49 passed |
+| `vol-mutants` | 416 s | 1,423 s | 45 passed |
+| `syn-mutants` | 330 s | 443 s | 30 passed |
 
 `make ci` has not been run on 2 cores on this tree, so the 100-minute limit
-on 2 cores is not shown to be met. Its processor time gives at least 72
+on 2 cores is not shown to be met. Its processor time gives at least 58
 minutes on 2 cores, and the stages do not keep 2 cores busy throughout.
 
 | Target | What it runs |
@@ -332,7 +331,7 @@ above.
 | Benign sources blocked | at most 0.1% | 0% on every seed of every variant | `make accuracy` |
 | Sketch writes per benign header | at most 0.15 | 0.1112 to 0.1155 (late variant 0.1111 to 0.1160, stress variant 0.1216 to 0.1264, late stress variant 0.1186 to 0.1296) | `make accuracy` |
 | Sketch occupancy at the end of the trace | about 85% | 27.0% to 27.8%, the same with the late variant (stress variant 85.1% to 86.1%, late stress variant 85.0% to 86.0%) | `make accuracy` |
-| Line and branch coverage | 90% | 100% of 307 line points and 312 branch points, all 46 cover points hit | `make coverage` |
+| Line and branch coverage | 90% | 99.4% of 316 line points and 326 branch points (the missed four are the elaboration-time check of the third of the threshold), all 46 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +810.3 ps (`i_time_ns[4]` to `u_age.u_time.epoch_r[15]`), between registers +1,159.8 ps (`u_bl.s9_row_r[291]` to `u_bl.rec_r[275]`), S8 loop +1,351.7 ps, 136,534 cells, 105 macros, 348,445.8 µm², with the 50 ps setup clock uncertainty included, at commit 663b27e | `make synth` |
@@ -451,7 +450,7 @@ and corner are in `doc/synthesis.rst`.
   (design review RR-04). This is not tested.
 - The gate-level runs are zero-delay and check no timing.
 - `make ci` is not shown to meet its 2-core limit. The last `.ci/run` on 8
-  cores took 8,543 s of processor time, within the 10,000 s budget, but no
+  cores took 6,907 s of processor time, within the 10,000 s budget, but no
   2-core run of the present tree was made, and a 2-core run of an earlier,
   smaller tree was stopped after 103 minutes against 100. Most of the
   coverage and mutant time is C++ compilation: each unit testbench's initial
