@@ -10,6 +10,7 @@ module shm_sketch
     input  item_t                   i_s7,
     input  item_t                   i_s8,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [CNT_W-1:0] i_s7_threshold,
     input  logic        [CNT_W-1:0] i_s8_threshold,
     /* verilator lint_off UNUSEDSIGNAL */  // key and arg belong to blacklist ops
     input  sw_cmd_t                 i_sw_cmd,
@@ -145,12 +146,14 @@ module shm_sketch
   logic        [ BM_BITS-1:0] s8_bit_mask_nxt;
   logic        [   CNT_W-1:0] s8_sw_count_nxt;
   sk_match_t                  s8_match_nxt;
+  logic        [   CNT_W-1:0] s8_established_nxt;
   sk_row_t                    s8_row_r;
   sk_counts_t                 s8_counts_r;
   logic                       s8_overdue_r;
   logic        [ BM_BITS-1:0] s8_bit_mask_r;
   logic        [   CNT_W-1:0] s8_sw_count_r;
   sk_match_t                  s8_match_r;
+  logic        [   CNT_W-1:0] s8_established_r;
 
   logic                       hop;
   sk_row_t                    row;
@@ -260,6 +263,7 @@ module shm_sketch
   assign s8_bit_mask_nxt = BM_BITS'(1'b1) << i_s7.hash.bit_index;
   assign s8_sw_count_nxt = ones(i_sw_cmd.bitmap);
   assign s8_match_nxt = match(s8_row_nxt, i_s7.ctx.epoch, i_s7.hash.fp, s8_overdue_nxt);
+  assign s8_established_nxt = third(i_s7_threshold);
   assign s7_load = i_s7.valid && i_s7.sk_read;
 
   always_ff @(posedge i_clk) begin
@@ -270,6 +274,7 @@ module shm_sketch
       s8_bit_mask_r <= s8_bit_mask_nxt;
       s8_sw_count_r <= s8_sw_count_nxt;
       s8_match_r <= s8_match_nxt;
+      s8_established_r <= s8_established_nxt;
     end
   end
 
@@ -282,7 +287,8 @@ module shm_sketch
   assign matched = hop ? hop_match : s8_match_r;
 
   // replacement ranks of both rows, so that only the select by hop is on the s8 loop
-  assign established_ones = third(i_s8_threshold);
+  // the established level comes from s7, because the item's bank is not written while it is in flight
+  assign established_ones = s8_established_r;
   assign s8_rank = rank(
       s8_row_r, s8_counts_r, s8_match_r.held, s8_match_r.held_reported, established_ones
   );

@@ -275,9 +275,11 @@ module shm_top
 
   // tables
   logic [BLOCK_MS_BITS-1:0] s8_block_ms;
+  logic [CNT_W-1:0] s7_threshold;
   logic [CNT_W-1:0] s8_threshold;
 
   assign s8_block_ms  = bank_cfg[stage[8].ctx.bank].block_ms;
+  assign s7_threshold = bank_cfg[stage[7].ctx.bank].threshold[CNT_W-1:0];
   assign s8_threshold = bank_cfg[stage[8].ctx.bank].threshold[CNT_W-1:0];
 
   shm_bl u_bl (
@@ -314,6 +316,7 @@ module shm_top
       .i_s6           (stage[6]),
       .i_s7           (stage[7]),
       .i_s8           (stage[8]),
+      .i_s7_threshold (s7_threshold),
       .i_s8_threshold (s8_threshold),
       .i_sw_cmd       (sw_cmd),
       .i_s8_listed    (s8_listed),

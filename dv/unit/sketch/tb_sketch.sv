@@ -115,6 +115,7 @@ module tb_sketch;
   item_t                   s6;
   item_t                   s7;
   item_t                   s8;
+  logic        [CNT_W-1:0] s7_threshold;
   logic        [CNT_W-1:0] s8_threshold;
   logic                    s8_listed;
   logic                    s8_can_insert;
@@ -133,6 +134,7 @@ module tb_sketch;
       .i_s6           (s6),
       .i_s7           (s7),
       .i_s8           (s8),
+      .i_s7_threshold (s7_threshold),
       .i_s8_threshold (s8_threshold),
       .i_sw_cmd       (sw_cmd),
       .i_s8_listed    (s8_listed),
@@ -602,6 +604,7 @@ module tb_sketch;
     s6 = pipe[6].item;
     s7 = pipe[7].item;
     s8 = pipe[8].item;
+    s7_threshold = pipe[7].threshold;
     s8_threshold = pipe[8].threshold;
     s8_listed = pipe[8].listed;
     s8_can_insert = pipe[8].can_insert;
@@ -1500,6 +1503,7 @@ module tb_sketch;
       pipe[k] = make_stage(bubble());
     end
     sw_cmd = '0;
+    s7_threshold = '0;
     s8_threshold = '0;
     s8_listed = 1'b0;
     s8_can_insert = 1'b0;
