@@ -76,9 +76,9 @@ Tables
 ------
 
 The sketch has 8,192 sets of two ways. A way (slot) holds a valid bit, a
-reported flag, a 2-bit activity, an 8-bit epoch stamp, a 32-bit fingerprint and
-a 128-bit bitmap. The blacklist has 1,024 sets of four ways, each holding a valid bit, a
-64-bit key and a 32-bit expiry in milliseconds. Row layouts are the packed
+reported flag, a 2-bit activity, a newest flag, an 8-bit epoch stamp, a 32-bit
+fingerprint and a 128-bit bitmap. The blacklist has 1,024 sets of four ways,
+each holding a valid bit, a 64-bit key and a 32-bit expiry in milliseconds. Row layouts are the packed
 structs ``sk_row_t`` and ``bl_row_t`` of ``shm_pkg``. Rows are read and
 written whole.
 
@@ -147,24 +147,27 @@ writes nothing, so a refused source is blocked on every protocol.
   new count is at least the threshold of its bank. A header whose bit was
   already set and that does not cross writes nothing. A header that sets a
   new bit also raises the activity of the slot by one, to at most 3.
-* Miss, admitted. The header takes the lowest way that is not held. When
+* Miss, admitted. When a way is not held, the header takes the lowest such
+  way and clears the activity and the newest flag of the other way. When
   both ways are held and reported it writes nothing and is untracked, so two
   refused sources in one set do not evict each other. Otherwise it chooses a
-  candidate way, as follows. A held way is established when its reported flag
-  is set or its ones-count is at least a third of the threshold of the
+  candidate way, as follows. A held way is established when its reported
+  flag is set or its ones-count is at least a third of the threshold of the
   header's bank, rounded down, and active when its activity is above 0.
   When one way is reported, or exactly one way is established, the candidate
-  is the other way. Otherwise it is the way with the lower activity, or with
-  the lower ones-count at equal activity (way 0 on a tie). The header is
-  refused when the candidate is active and the other way is established. A
-  refused header lowers the activity of each way that is above 0 by one,
-  writes the row with nothing else changed, and is untracked. Otherwise the
-  header replaces the candidate and clears the activity of the other way. A
-  header that takes a way that is not held leaves the other way alone. A
-  header that takes or replaces a way writes a slot with its stamp,
-  fingerprint, a bitmap holding only its bit, the reported flag clear and an
-  activity of 0. The new count is 1 and the header crosses if the threshold
-  is 1.
+  is the other way. Otherwise it is the way with the lower activity. At equal
+  activity, when neither way is established the candidate is way 1 if the
+  newest flag of way 0 is set and way 0 if not, and when both are
+  established it is the way with the lower ones-count (way 0 on a tie). The
+  header is refused when the candidate is active and the other way is
+  established. A refused header lowers the activity of the candidate, by one
+  when the candidate is established and to 0 when it is not, leaves the
+  other way alone, writes the row and is untracked. Otherwise the header
+  replaces the candidate, lowers the activity of the other way by one when it
+  is above 0 and clears the other way's newest flag. A header that takes or
+  replaces a way writes a slot with its stamp, fingerprint, a bitmap holding
+  only its bit, the reported flag clear, an activity of 0 and the newest flag
+  set. The new count is 1 and the header crosses if the threshold is 1.
 * Miss, not admitted. The header writes nothing and is untracked.
 
 The restamp of a reported slot, the freeing of a slot by a successful retry
@@ -174,17 +177,26 @@ software sketch insert writes the bitmap. There is at most one restamp per
 reported source and window.
 
 Activity tells a source that is still counting from one that has stopped. A
-replacement clears the activity of the way it keeps, so at the next
-admitted miss into the set the holder that has set fewer new bits since then
-is the candidate. A source that has counted a third of the way to the threshold is
-established, and an admitted miss that would replace an active source beside
-it is refused, so two sources that are both counting towards the threshold
-in one set keep both ways once one of them is established. A refusal costs the candidate one step of
-activity, so a holder that has stopped is replaced after at most three
-refusals. An established way is never the candidate beside a way that is
-not, so an established source that has stopped keeps its way for the rest
-of the window, and the admitted misses of the set take turns in the other
-way. Activity changes nothing else in the slot, and a hit never reads it.
+header that takes a free way clears the activity of the other way, whose
+holder had the set to itself, and a replacement lowers the activity of the way
+it keeps by one, so a holder keeps its way while it sets new bits faster than
+admitted misses arrive in its set. The newest flag marks the way of the set's
+last allocation by a header. Between two equally active ways that are not
+established the older one is the candidate, so a new slot outlasts the next
+admitted miss unless the other way is established. Between two established
+ways the one further from the threshold is the candidate.
+
+An admitted miss that would replace an active source beside an established
+one is refused, so two sources counting towards the threshold in one set keep
+both ways. A candidate that is not established spends all of its activity on
+one refusal, so a holder whose activity is old refuses at most one admitted
+miss before it is replaced, unless it sets a new bit in between. An
+established candidate spends one step per refusal, so two established sources
+survive a burst of admitted misses. An established way is never the candidate
+beside a way that is not, so an established source that has stopped keeps its
+way for the rest of the window, and the admitted misses of the set take turns
+in the other way. Activity and the newest flag change nothing else in the
+slot, and a hit never reads them.
 
 Admission delays the start of counting, so software converts a threshold of
 D distinct destinations into a ones-count threshold for 128-bit bitmaps as
@@ -474,11 +486,12 @@ salts of their own acceptance.
        not. Result done or not found.
    * - Sketch insert
      - A hit overwrites the bitmap with ``OP_BITMAP``, writes the item's
-       stamp, clears the reported flag and clears the activity. A miss takes
-       the lowest way that is not held, or else the way with the lower
-       ones-count (way 0 on a tie), without the admission rule or the
-       activity, and writes a slot with the item's stamp and an activity
-       of 0. It leaves the other way alone. Result done.
+       stamp and clears the reported flag, the activity and the newest flag.
+       A miss takes the lowest way that is not held, or else the way with
+       the lower ones-count (way 0 on a tie), without the admission rule or
+       the activity, and writes a slot with the item's stamp, an activity of
+       0 and the newest flag clear. It leaves the other way alone. Result
+       done.
    * - Sketch delete
      - A hit is cleared. Result done or not found.
    * - Sketch read
