@@ -147,27 +147,27 @@ writes nothing, so a refused source is blocked on every protocol.
   new count is at least the threshold of its bank. A header whose bit was
   already set and that does not cross writes nothing. A header that sets a
   new bit also raises the activity of the slot by one, to at most 3.
-* Miss, admitted. When a way is not held, the header takes the lowest such
-  way and clears the activity and the newest flag of the other way. When
-  both ways are held and reported it writes nothing and is untracked, so two
-  refused sources in one set do not evict each other. Otherwise it chooses a
-  candidate way, as follows. A held way is established when its reported
-  flag is set or its ones-count is at least a third of the threshold of the
-  header's bank, rounded down, and active when its activity is above 0.
-  When one way is reported, or exactly one way is established, the candidate
-  is the other way. Otherwise it is the way with the lower activity. At equal
-  activity, when neither way is established the candidate is way 1 if the
-  newest flag of way 0 is set and way 0 if not, and when both are
-  established it is the way with the lower ones-count (way 0 on a tie). The
+* Miss, admitted. When a way is not held, the header takes the lowest such way
+  and clears the activity and the newest flag of the other way, whether or not
+  that way is held. When both ways are held and reported it writes nothing and
+  is untracked, so two refused sources in one set do not evict each other.
+  Otherwise it chooses a candidate way, as follows. A held way is established
+  when its reported flag is set or its ones-count is at least a third of the
+  threshold of the header's bank, rounded down, and active when its activity
+  is above 0. When one way is reported, or exactly one way is established, the
+  candidate is the other way. Otherwise it is the way with the lower activity.
+  When neither way is established and both activities are 0, the candidate is
+  way 1 if the newest flag of way 0 is set and way 0 if not. At any other
+  equal activity it is the way with the lower ones-count (way 0 on a tie). The
   header is refused when the candidate is active and the other way is
   established. A refused header lowers the activity of the candidate, by one
-  when the candidate is established and to 0 when it is not, leaves the
-  other way alone, writes the row and is untracked. Otherwise the header
-  replaces the candidate, lowers the activity of the other way by one when it
-  is above 0 and clears the other way's newest flag. A header that takes or
-  replaces a way writes a slot with its stamp, fingerprint, a bitmap holding
-  only its bit, the reported flag clear, an activity of 0 and the newest flag
-  set. The new count is 1 and the header crosses if the threshold is 1.
+  when the candidate is established and to 0 when it is not, leaves the other
+  way alone, writes the row and is untracked. Otherwise the header replaces
+  the candidate, lowers the activity of the other way by one when it is above
+  0 and clears the other way's newest flag. A header that takes or replaces a
+  way writes a slot with its stamp, fingerprint, a bitmap holding only its
+  bit, the reported flag clear, an activity of 0 and the newest flag set. The
+  new count is 1 and the header crosses if the threshold is 1.
 * Miss, not admitted. The header writes nothing and is untracked.
 
 The restamp of a reported slot, the freeing of a slot by a successful retry
@@ -181,10 +181,11 @@ header that takes a free way clears the activity of the other way, whose
 holder had the set to itself, and a replacement lowers the activity of the way
 it keeps by one, so a holder keeps its way while it sets new bits faster than
 admitted misses arrive in its set. The newest flag marks the way of the set's
-last allocation by a header. Between two equally active ways that are not
-established the older one is the candidate, so a new slot outlasts the next
-admitted miss unless the other way is established. Between two established
-ways the one further from the threshold is the candidate.
+last allocation by a header. Between two ways that are not established and
+both at an activity of 0, the older one is the candidate, so a new slot is not
+replaced by the next admitted miss before its holder has had a chance to
+count, unless the older way is more active or established. Between two equally
+active ways otherwise, the one further from the threshold is the candidate.
 
 An admitted miss that would replace an active source beside an established
 one is refused, so two sources counting towards the threshold in one set keep
@@ -590,7 +591,7 @@ detector's values are given below and the meter's differ only where noted.
      - ``DEPTH`` (16), ``WIDTH`` (16)
      - Synchronous FIFO, used for verdicts
    * - ``shm_ram_1r1w``
-     - ``DEPTH``, ``WIDTH``, ``LIVE_IN_FLOPS`` (sketch 8,192 x 344 with a
+     - ``DEPTH``, ``WIDTH``, ``LIVE_IN_FLOPS`` (sketch 8,192 x 346 with a
        register-file live table, blacklist 1,024 x 388 with live bits in flops)
      - One-read one-write table built from two single-port copies and a
        live-copy table, with the read ordering given under Tables
