@@ -64,57 +64,73 @@ the condition holds, summed over every run.
      - Hits
    * - ``c_sk_forward_hop2``
      - Sketch row at S7 taken from the item two ahead
-     - 26,668
+     - 27,691
    * - ``c_sk_forward_hop3``
      - Sketch row at S7 taken from the item three ahead, none younger
-     - 16,974
+     - 17,532
    * - ``c_sk_forward_hop4``
      - Sketch row at S7 taken from the item four ahead, none younger
      - 14,494
    * - ``c_sk_forward_hop5``
      - Sketch row at S7 taken from the item five ahead, none younger
-     - 12,393
+     - 12,417
    * - ``c_sk_forward_last_hop``
      - Sketch row at S8 taken from the item one ahead
-     - 26,585
+     - 27,608
    * - ``c_sk_reported_old_hit``
      - Header hit on a reported slot of an earlier window
-     - 3,838
+     - 3,353
    * - ``c_sk_restamp``
      - Reported slot of an earlier window restamped after a refused retry
-     - 3,348
+     - 2,876
    * - ``c_sk_restamp_last_hop``
      - Restamp of a reported slot whose row came from the item one ahead
-     - 1,633
+     - 1,576
    * - ``c_sk_refused_free``
      - Counted miss not admitted while a way was not held
-     - 579,555
+     - 576,574
    * - ``c_sk_held_victim``
      - Admitted miss into a set that holds a reported slot of an earlier
        window
-     - 2,687
+     - 2,782
    * - ``c_sk_both_reported``
      - Admitted miss left untracked because both ways were held and
        reported
-     - 2,604
+     - 1,500
    * - ``c_sk_refused``
      - Admitted miss refused because its candidate way was active beside an
        established way
-     - 2,154
+     - 2,374
    * - ``c_sk_replaced_active``
      - Admitted miss that replaced an active candidate way while neither way
        was established
-     - 7,161
+     - 7,737
    * - ``c_sk_replaced_established``
      - Admitted miss that replaced an established candidate way with an
        activity of 0 beside another established way
-     - 2,260
+     - 2,782
+   * - ``c_sk_refused_step``
+     - Admitted miss refused by an established candidate way, whose activity
+       drops by one
+     - 1,685
+   * - ``c_sk_refused_cleared``
+     - Admitted miss refused by a candidate way that is not established, whose
+       activity drops to 0
+     - 689
+   * - ``c_sk_tie_older_way0``, ``c_sk_tie_older_way1``
+     - Admitted miss into two ways at an activity of 0, neither established,
+       whose candidate is way 0 or way 1 by the newest flag of way 0
+     - 7,388, 4,443
+   * - ``c_sk_take_clears_active``
+     - Header that takes a way that is not held and clears the activity of the
+       active way beside it
+     - 9,732
    * - ``c_sk_uncounted_reported``
      - Header that is not counted blocked by a reported slot
-     - 1,471
+     - 1,358
    * - ``c_sk_scan_retire_reported``
      - Reported slot retired by a scan op at age 128
-     - 19
+     - 21
    * - ``c_bl_s4_from_s9``
      - Blacklist row at S4 merged with the write at S9
      - 2,629
@@ -148,10 +164,10 @@ the condition holds, summed over every run.
      - 186
    * - ``c_overdue_read``
      - Header reads an overdue set
-     - 57,565
+     - 43,202
    * - ``c_overdue_cleared``
      - Scan op clears an overdue set
-     - 96
+     - 68
    * - ``c_scan_sketch_only``
      - Scan op injected without its blacklist part
      - 1,690

@@ -160,6 +160,7 @@ package shm_pkg;
     logic                  valid;
     logic                  reported;
     sk_activity_t          activity;
+    logic                  newest;
     logic [STAMP_BITS-1:0] stamp;
     logic [FP_BITS-1:0]    fp;
     logic [BM_BITS-1:0]    bitmap;

@@ -46,11 +46,15 @@ module shm_sketch
   } sk_match_t;
 
   typedef struct packed {
-    logic [SK_WAYS-1:0] established;
-    logic [SK_WAYS-1:0] active;
-    logic               even_activity;
-    logic               lower_activity_way;
-    logic               fewer_ones_way;
+    logic [SK_WAYS-1:0]         established;
+    logic [SK_WAYS-1:0]         active;
+    logic [SK_WAYS-1:0]         cleared;
+    sk_activity_t [SK_WAYS-1:0] lowered_activity;
+    sk_activity_t [SK_WAYS-1:0] spent_activity;
+    logic                       even_activity;
+    logic                       lower_activity_way;
+    logic                       fewer_ones_way;
+    logic                       tie_way;
   } sk_rank_t;
 
   if (SK_WAYS != 2) begin : g_ways_check
@@ -120,10 +124,15 @@ module shm_sketch
       result.established[w] = reported_way[w] ||
           (held_way[w] && (ones_count[w] >= established_ones));
       result.active[w] = r[w].activity != '0;
+      result.cleared[w] = !result.active[w] && !r[w].newest;
+      result.lowered_activity[w] = result.active[w] ? r[w].activity - 1'b1 : '0;
+      result.spent_activity[w] = result.established[w] ? result.lowered_activity[w] : '0;
     end
     result.even_activity = r[1].activity == r[0].activity;
     result.lower_activity_way = r[1].activity < r[0].activity;
     result.fewer_ones_way = ones_count[1] < ones_count[0];
+    result.tie_way = (|result.established || result.active[0]) ? result.fewer_ones_way :
+        r[0].newest;
     return result;
   endfunction
 
@@ -177,6 +186,7 @@ module shm_sketch
   sk_slot_t                   slot;
   logic        [   CNT_W-1:0] slot_count;
   sk_slot_t                   freed_slot;
+  sk_slot_t                   other_slot;
 
   logic                       hdr_item;
   logic                       hdr_active;
@@ -320,7 +330,7 @@ module shm_sketch
     end else if (!ranked.even_activity) begin
       candidate = ranked.lower_activity_way;
     end else begin
-      candidate = ranked.fewer_ones_way;
+      candidate = ranked.tie_way;
     end
   end
 
@@ -349,6 +359,13 @@ module shm_sketch
     freed_slot.valid = 1'b0;
   end
 
+  // the way beside an allocation
+  always_comb begin
+    other_slot = row[!way];
+    other_slot.activity = replacing ? ranked.lowered_activity[!way] : '0;
+    other_slot.newest = 1'b0;
+  end
+
   // header update
   assign hdr_active = i_s8.valid && hdr_item && !i_s8_listed;
   assign bit_seen = way_bit_seen[way];
@@ -370,6 +387,7 @@ module shm_sketch
     if (hit_any && !bit_seen && (slot.activity != SK_ACTIVITY_W'(SK_ACTIVITY_MAX))) begin
       hdr_slot.activity = slot.activity + 1'b1;
     end
+    hdr_slot.newest = !hit_any || slot.newest;
     hdr_slot.stamp = i_s8.ctx.epoch;
     hdr_slot.fp = i_s8.hash.fp;
     hdr_slot.bitmap = hdr_bitmap;
@@ -380,6 +398,7 @@ module shm_sketch
     sw_slot.valid = 1'b1;
     sw_slot.reported = 1'b0;
     sw_slot.activity = '0;
+    sw_slot.newest = 1'b0;
     sw_slot.stamp = i_s8.ctx.epoch;
     sw_slot.fp = i_s8.hash.fp;
     sw_slot.bitmap = i_sw_cmd.bitmap;
@@ -420,33 +439,30 @@ module shm_sketch
         outcome = SK_UNTRACKED;
         if (refused) begin
           wr_en_nxt = 1'b1;
-          for (int w = 0; w < SK_WAYS; w++) begin
-            if (row[w].activity != '0) begin
-              wr_nxt.row[w].activity = row[w].activity - 1'b1;
-            end
-          end
+          wr_nxt.row[way].activity = ranked.spent_activity[way];
         end
       end else if (crossing) begin
         outcome = SK_CROSSING;
         insert_req = 1'b1;
         if (i_s8_can_insert) begin
-          wr_en_nxt = slot.valid;
+          // a take of an empty way still writes when it clears the other way
+          wr_en_nxt = slot.valid || !ranked.cleared[!way];
           wr_nxt.row[way] = freed_slot;
         end else begin
           wr_en_nxt = 1'b1;
           wr_nxt.row[way] = hdr_slot;
           wr_nxt.counts[way] = hdr_count;
         end
-        if (replacing) begin
-          wr_nxt.row[!way].activity = '0;
+        if (!hit_any) begin
+          wr_nxt.row[!way] = other_slot;
         end
       end else begin
         outcome = SK_COUNTED;
         wr_en_nxt = !(hit_any && bit_seen);
         wr_nxt.row[way] = hdr_slot;
         wr_nxt.counts[way] = hdr_count;
-        if (replacing) begin
-          wr_nxt.row[!way].activity = '0;
+        if (!hit_any) begin
+          wr_nxt.row[!way] = other_slot;
         end
       end
     end
@@ -543,15 +559,19 @@ module shm_sketch
   logic sw_insert;
   logic hdr_refusal;
   logic hdr_allocation;
+  logic hdr_contest;
   logic hdr_hit_write;
+  logic even_activity;
   logic [SK_WAYS-1:0] rest_kept;
   logic [SK_WAYS-1:0] activity_lowered;
+  logic [SK_WAYS-1:0] way_established;
   sk_activity_t hit_activity;
 
   function automatic sk_slot_t slot_rest(sk_slot_t s);
     sk_slot_t result;
     result = s;
     result.activity = '0;
+    result.newest = 1'b0;
     return result;
   endfunction
 
@@ -565,6 +585,7 @@ module shm_sketch
   assign sw_insert = sw_active && (i_sw_cmd.op == OP_SK_INSERT);
   assign hdr_refusal = hdr_active && i_s8.counted && refused;
   assign hdr_allocation = hdr_active && i_s8.counted && !hit_any && tracked;
+  assign hdr_contest = hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && contested;
   assign hdr_hit_write = hdr_active && i_s8.counted && hit_any && !reported_hit && wr_en_nxt &&
       wr_nxt.row[way].valid;
   assign hit_activity = (bit_seen || (&slot.activity)) ? slot.activity : slot.activity + 1'b1;
@@ -573,8 +594,11 @@ module shm_sketch
     for (int w = 0; w < SK_WAYS; w++) begin
       rest_kept[w] = slot_rest(wr_nxt.row[w]) == slot_rest(row[w]);
       activity_lowered[w] = lowered(row[w].activity, wr_nxt.row[w].activity);
+      way_established[w] = held_reported[w] || (held[w] && (counts[w] >= s8_established_r));
     end
   end
+
+  assign even_activity = row[0].activity == row[1].activity;
 
   assign wr_twin = wr_nxt.row[0].valid && wr_nxt.row[1].valid &&
       (wr_nxt.row[0].stamp == wr_nxt.row[1].stamp) && (wr_nxt.row[0].fp == wr_nxt.row[1].fp);
@@ -618,32 +642,66 @@ module shm_sketch
   a_sw_done_sketch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s9_sw_done |-> $past(s8_sw));
 
-  // activity
+  // activity and newest flag
+  a_header_change_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_active |-> wr_en_nxt || (wr_nxt.row == row));
+
+  a_tie_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_contest && (way_established == '0) && even_activity && (row[0].activity == '0) |->
+        way == row[0].newest);
+
+  a_tie_fewer_ones :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_contest && !(|held_reported) && (way_established[0] == way_established[1]) &&
+        even_activity && ((&way_established) || (row[0].activity != '0)) |->
+        way == (counts[1] < counts[0]));
+
   a_refusal_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_refusal |-> wr_en_nxt && (row[way].activity != '0) &&
-        (&rest_kept) && (wr_nxt.counts == counts));
+    hdr_refusal |-> wr_en_nxt && (row[way].activity != '0) && (&rest_kept) &&
+        (wr_nxt.row[way].newest == row[way].newest) && (wr_nxt.counts == counts));
 
-  a_refusal_activity :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_refusal |-> &activity_lowered);
-
-  a_replace_clears_other :
+  a_refusal_leaves_other :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_allocation && replacing |-> wr_en_nxt && (wr_nxt.row[!way].activity == '0) &&
-        rest_kept[!way]);
+    hdr_refusal |-> wr_nxt.row[!way] == row[!way]);
 
-  a_take_leaves_other :
+  a_refusal_established_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_allocation && !replacing |-> wr_nxt.row[!way] == row[!way]);
+    hdr_refusal && way_established[way] |-> activity_lowered[way]);
 
-  a_new_slot_activity :
+  a_refusal_clears_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (hdr_allocation || sw_insert) && wr_nxt.row[way].valid |->
-        wr_en_nxt && (wr_nxt.row[way].activity == '0));
+    hdr_refusal && !way_established[way] |-> wr_nxt.row[way].activity == '0);
+
+  a_replace_lowers_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_allocation && replacing |-> wr_en_nxt && activity_lowered[!way] &&
+        !wr_nxt.row[!way].newest && rest_kept[!way]);
+
+  a_take_clears_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_allocation && !replacing |-> (wr_nxt.row[!way].activity == '0) &&
+        !wr_nxt.row[!way].newest && rest_kept[!way]);
+
+  a_new_slot_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_allocation && wr_nxt.row[way].valid |->
+        wr_en_nxt && (wr_nxt.row[way].activity == '0) && wr_nxt.row[way].newest);
+
+  a_sw_insert_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sw_insert |-> wr_en_nxt && (wr_nxt.row[way].activity == '0) && !wr_nxt.row[way].newest &&
+        (wr_nxt.row[!way] == row[!way]));
 
   a_hit_activity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hdr_hit_write |-> wr_nxt.row[way].activity == hit_activity);
+
+  a_hit_keeps_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_hit_write |-> (wr_nxt.row[way].newest == slot.newest) && (wr_nxt.row[!way] == row[!way]));
 `endif
 
 endmodule

@@ -71,7 +71,10 @@ module shm_cover_sketch (
     input logic       i_scan_retire,
     input logic       i_refused,
     input logic       i_replaced,
+    input logic       i_taken,
+    input logic       i_contest,
     input logic       i_way,
+    input logic [1:0] i_held,
     input logic [1:0] i_established,
     input logic [1:0] i_active
 );
@@ -118,10 +121,20 @@ module shm_cover_sketch (
   // replacement of a held way
   c_sk_refused :
   cover property (i_refused);
+  c_sk_refused_step :
+  cover property (i_refused && i_established[i_way]);
+  c_sk_refused_cleared :
+  cover property (i_refused && !i_established[i_way]);
   c_sk_replaced_active :
   cover property (i_replaced && i_active[i_way] && (i_established == '0));
   c_sk_replaced_established :
   cover property (i_replaced && !i_active[i_way] && (&i_established));
+  c_sk_tie_older_way0 :
+  cover property (i_contest && (i_established == '0) && (i_active == '0) && !i_way);
+  c_sk_tie_older_way1 :
+  cover property (i_contest && (i_established == '0) && (i_active == '0) && i_way);
+  c_sk_take_clears_active :
+  cover property (i_taken && i_held[!i_way] && i_active[!i_way]);
 endmodule
 
 module shm_cover_bl (
@@ -257,7 +270,10 @@ bind shm_sketch shm_cover_sketch u_cover (
     .i_scan_retire       (scan_active && !s8_overdue_r && (|(expired & {row[1].reported, row[0].reported}))),
     .i_refused           (hdr_active && i_s8.counted && refused),
     .i_replaced          (hdr_active && i_s8.counted && tracked && replacing),
+    .i_taken             (hdr_active && i_s8.counted && tracked && !hit_any && !replacing),
+    .i_contest           (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && contested),
     .i_way               (way),
+    .i_held              (held),
     .i_established       (ranked.established),
     .i_active            (ranked.active)
 );

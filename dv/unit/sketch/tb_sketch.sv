@@ -9,19 +9,25 @@ module tb_sketch;
   localparam int REPORT_LIMIT = 20;
   localparam int RAM_DISTANCE = HOPS + 1;
   localparam int ACTIVITY_DISTANCE = HOPS + 2;
-  localparam sk_case_e HELD_CASES[21] = '{
+  localparam sk_case_e HELD_CASES[27] = '{
       CASE_HIT_REPORTED,
       CASE_HIT_REPORTED_OLD,
       CASE_ALLOC_FREE,
+      CASE_TAKE_CLEARED,
       CASE_ALLOC_REPLACE,
       CASE_REFUSED_FREE,
       CASE_SPARED_REPORTED,
       CASE_BOTH_REPORTED,
       CASE_CANDIDATE_ESTABLISHED,
       CASE_CANDIDATE_ACTIVITY,
+      CASE_CANDIDATE_NEWEST,
+      CASE_CANDIDATE_OLDER,
       CASE_MISS_REFUSED,
+      CASE_REFUSAL_STEP,
+      CASE_REFUSAL_CLEARED,
       CASE_REPLACE_ACTIVE,
       CASE_REPLACE_ESTABLISHED,
+      CASE_REPLACE_LOWERED,
       CASE_ACTIVITY_RAISED,
       CASE_UNCOUNTED_REPORTED,
       CASE_RETRY_INSERTED,
@@ -841,11 +847,11 @@ module tb_sketch;
     for (int i = 0; i < 7; i++) expect_outcome(tags[5+i], SK_UNTRACKED, 0, 0, "admission");
     for (int i = 7; i < 16; i++) expect_outcome(tags[5+i], SK_COUNTED, 0, 0, "admission");
     expect_writes(tags[5], tags[20], 1, "admission");
-    expect_read(tags[21], RES_OK, 0, 3, 0, bits_from(0, 2), "admission");
-    expect_read(tags[22], RES_NOT_FOUND, 0, 0, 0, '0, "admission");
-    expect_read(tags[23], RES_OK, 1, 1, 0, bits_from(9, 9), "admission");
+    expect_read(tags[21], RES_NOT_FOUND, 0, 0, 0, '0, "admission");
+    expect_read(tags[22], RES_OK, 1, 2, 0, bits_from(0, 1), "admission");
+    expect_read(tags[23], RES_OK, 0, 1, 0, bits_from(9, 9), "admission");
 
-    // equal counts, and way 0 has the lower activity
+    // way 1 has the lower activity and is replaced
     list.delete();
     list.push_back(header(2, KEY_C, 10, BM_BITS));
     list.push_back(header(2, KEY_C, 11, BM_BITS));
@@ -854,9 +860,9 @@ module tb_sketch;
     list.push_back(software(OP_SK_READ, 2, KEY_A, '0));
     list.push_back(software(OP_SK_READ, 2, KEY_D, '0));
     run_list(list, tags);
-    expect_outcome(tags[2], SK_COUNTED, 0, 0, "admission tie");
-    expect_read(tags[3], RES_NOT_FOUND, 0, 0, 0, '0, "admission tie");
-    expect_read(tags[4], RES_OK, 0, 1, 0, bits_from(0, 0), "admission tie");
+    expect_outcome(tags[2], SK_COUNTED, 0, 0, "admission activity");
+    expect_read(tags[3], RES_NOT_FOUND, 0, 0, 0, '0, "admission activity");
+    expect_read(tags[4], RES_OK, 1, 1, 0, bits_from(0, 0), "admission activity");
   endtask
 
   // scan ops on overdue sets and on old slots
@@ -949,25 +955,27 @@ module tb_sketch;
     end
   endfunction
 
-  // the slot that an item wrote in the given way
+  // the slot that an item wrote in the given way, with the newest flag checked unless it is -1
   function automatic void expect_slot(int tag, int way, logic [FP_BITS-1:0] fp, int ones,
-                                      int activity, string name, bit reported = 0);
+                                      int activity, string name, bit reported = 0, int newest = -1);
     sk_slot_t slot;
     bit ok = seen.exists(tag) && seen[tag].wrote;
     if (ok) begin
       slot = seen[tag].row[way];
       ok = slot.valid && (slot.fp == fp) && ($countones(slot.bitmap) == ones) &&
-          (slot.reported == reported) && (slot.activity == SK_ACTIVITY_W'(activity));
+          (slot.reported == reported) && (slot.activity == SK_ACTIVITY_W'(activity)) &&
+          ((newest < 0) || (slot.newest == 1'(newest)));
     end
     report(ok, $sformatf(
-           "%s: tag %0d expected a write of way %0d fp %08x ones %0d reported %0d activity %0d",
+           "%s: tag %0d expected way %0d fp %08x ones %0d reported %0d activity %0d newest %0d",
            name,
            tag,
            way,
            fp,
            ones,
            reported,
-           activity
+           activity,
+           newest
            ));
   endfunction
 
@@ -981,8 +989,8 @@ module tb_sketch;
     report(ok, $sformatf("%s: software insert tag %0d expected in way %0d", name, tag, way));
   endfunction
 
-  // activity and the candidate of admitted misses, each decision taken distance items behind the
-  // write that it depends on
+  // activity, newest flag and the candidate of admitted misses, each decision taken distance items
+  // behind the write that it depends on
   task automatic directed_activity(int distance);
     spec_t list[$];
     int tags[$];
@@ -992,9 +1000,11 @@ module tb_sketch;
     int replaced[$];
     int fewer[$];
     int beside[$];
+    int newest[$];
     int take;
     int new_bit;
     int after_bit;
+    int cleared_at;
     int edge_at;
     int below_at;
     int soft_hit;
@@ -1005,6 +1015,9 @@ module tb_sketch;
     int after_cross;
     int rival;
     int cross_refused;
+    int active_at;
+    int newest_hit;
+    int newest_miss;
     string name;
     string what;
     localparam int LIMIT = 12;
@@ -1018,6 +1031,8 @@ module tb_sketch;
     localparam logic [FP_BITS-1:0] KEY_B = 32'h2b2b_0002;
     localparam logic [FP_BITS-1:0] KEY_C = 32'h3c3c_0003;
     localparam logic [FP_BITS-1:0] KEY_D = 32'h4d4d_0004;
+    localparam logic [FP_BITS-1:0] KEY_E = 32'h6f6f_0006;
+    localparam logic [FP_BITS-1:0] KEY_F = 32'h7a7a_0007;
     localparam logic [FP_BITS-1:0] KEY_X = 32'h5e5e_0005;
 
     name = $sformatf("activity at distance %0d", distance);
@@ -1041,20 +1056,25 @@ module tb_sketch;
     after_bit = list.size();
     list.push_back(header(1, KEY_C, 13, LIMIT));
 
-    // equal ways, three refusals and then way 0 replaced
-    count_source(list, 2, KEY_A, 0, 4, 1);
-    count_source(list, 2, KEY_B, 0, 4, distance);
-    miss_run(list, tie, 2, KEY_C, 8, 4, distance, LIMIT);
+    // a take clears the other way, and between two equally active ways that are not established
+    // the one that is not the newest is replaced
+    count_source(list, 2, KEY_A, 0, 3, distance);
+    cleared_at = list.size();
+    count_source(list, 2, KEY_B, 8, 1, distance);
+    miss_run(list, tie, 2, KEY_C, 9, 1, distance, LIMIT);
+    miss_run(list, tie, 2, KEY_D, 10, 1, distance, LIMIT);
+    miss_run(list, tie, 2, KEY_X, 11, 1, distance, LIMIT);
 
-    // unequal activities, each lowered by one
+    // unequal activities, and only the candidate is lowered
     count_source(list, 3, KEY_A, 0, 4, 1);
-    count_source(list, 3, KEY_B, 0, 2, distance);
+    count_source(list, 3, KEY_B, 0, 2, 1);
+    count_source(list, 3, KEY_A, 4, 2, distance);
     miss_run(list, lowered, 3, KEY_C, 8, 2, distance, LIMIT_LOW);
 
     // established at exactly a third of the threshold and one below
     pad(list, STAGES, 1);
     count_source(list, 0, KEY_A, 0, 4, 1);
-    count_source(list, 0, KEY_B, 8, 2, distance);
+    count_source(list, 0, KEY_B, 8, 3, distance);
     edge_at = list.size();
     list.push_back(header(0, KEY_C, 12, LIMIT_EDGE));
     count_source(list, 1, KEY_A, 0, 3, 1);
@@ -1062,18 +1082,19 @@ module tb_sketch;
     below_at = list.size();
     list.push_back(header(1, KEY_C, 12, LIMIT_EDGE));
 
-    // a replacement clears way 0, which the next miss needs
+    // a replacement lowers the kept way by one, which the next miss needs
     count_source(list, 2, KEY_A, 0, 4, 1);
     count_source(list, 2, KEY_X, 8, 3, distance);
     miss_run(list, replaced, 2, KEY_B, 12, 1, distance, LIMIT_WIDE);
     miss_run(list, replaced, 2, KEY_C, 13, 1, distance, LIMIT);
 
-    // fewer ones, then lower activity against more ones
+    // fewer ones at equal activity, then lower activity against more ones
     count_source(list, 3, KEY_A, 0, 5, 1);
-    count_source(list, 3, KEY_B, 0, 4, distance);
+    count_source(list, 3, KEY_B, 0, 4, 1);
+    count_source(list, 3, KEY_A, 5, 3, distance);
     miss_run(list, fewer, 3, KEY_C, 8, 4, distance, LIMIT);
-    count_source(list, 3, KEY_C, 12, 2, distance);
-    miss_run(list, fewer, 3, KEY_D, 14, 1, distance, LIMIT_LOW);
+    count_source(list, 3, KEY_C, 12, 3, distance);
+    miss_run(list, fewer, 3, KEY_D, 0, 3, distance, LIMIT_LOW);
 
     // software insert on a hit
     pad(list, STAGES, 1);
@@ -1118,6 +1139,26 @@ module tb_sketch;
     cross_refused = list.size();
     list.push_back(header(2, KEY_B, 9, 1));
     list[$].can_insert = 0;
+
+    // an active candidate is replaced beside a way that is not established
+    count_source(list, 0, KEY_A, 0, 1, distance);
+    count_source(list, 0, KEY_B, 8, 3, 1);
+    count_source(list, 0, KEY_A, 1, 1, distance);
+    active_at = list.size();
+    list.push_back(header(0, KEY_C, 12, LIMIT));
+
+    // software inserts write the newest flag clear, so the next tie replaces their way
+    count_source(list, 1, KEY_A, 0, 1, 1);
+    count_source(list, 1, KEY_B, 8, 1, distance);
+    miss_run(list, newest, 1, KEY_C, 10, 1, distance, LIMIT);
+    newest_hit = list.size();
+    list.push_back(software(OP_SK_INSERT, 1, KEY_C, bits_from(0, 2)));
+    pad(list, distance - 1);
+    miss_run(list, newest, 1, KEY_D, 11, 1, distance, LIMIT);
+    newest_miss = list.size();
+    list.push_back(software(OP_SK_INSERT, 1, KEY_E, bits_from(0, 2)));
+    pad(list, distance - 1);
+    miss_run(list, newest, 1, KEY_F, 12, 1, distance, LIMIT);
     run_list(list, tags);
 
     what = {name, " raised"};
@@ -1126,81 +1167,92 @@ module tb_sketch;
       if ((i != 0) && (RAISE_ONES[i] == RAISE_ONES[i-1])) begin
         expect_writes(tags[raise[i]], tags[raise[i]], 0, what);
       end else begin
-        expect_slot(tags[raise[i]], 0, KEY_A, RAISE_ONES[i], RAISE_ACTIVITY[i], what);
+        expect_slot(tags[raise[i]], 0, KEY_A, RAISE_ONES[i], RAISE_ACTIVITY[i], what, 0, 1);
       end
     end
 
     what = {name, " new bit"};
     expect_outcome(tags[take], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[take], 0, KEY_A, 5, 0, what);
-    expect_slot(tags[take], 1, KEY_B, 1, 0, what);
+    expect_slot(tags[take], 0, KEY_A, 5, 0, what, 0, 0);
+    expect_slot(tags[take], 1, KEY_B, 1, 0, what, 0, 1);
     expect_slot(tags[new_bit], 0, KEY_A, 6, 1, what);
     expect_outcome(tags[after_bit], SK_UNTRACKED, 0, 0, what);
     expect_slot(tags[after_bit], 0, KEY_A, 6, 0, what);
-    expect_slot(tags[after_bit], 1, KEY_B, 4, 2, what);
+    expect_slot(tags[after_bit], 1, KEY_B, 4, 3, what);
+
+    what = {name, " take"};
+    expect_outcome(tags[cleared_at], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[cleared_at], 0, KEY_A, 3, 0, what, 0, 0);
+    expect_slot(tags[cleared_at], 1, KEY_B, 1, 0, what, 0, 1);
 
     what = {name, " tie"};
-    for (int i = 0; i < 3; i++) begin
-      expect_outcome(tags[tie[i]], SK_UNTRACKED, 0, 0, what);
-      expect_slot(tags[tie[i]], 0, KEY_A, 4, 2 - i, what);
-      expect_slot(tags[tie[i]], 1, KEY_B, 4, 2 - i, what);
-    end
-    expect_outcome(tags[tie[3]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[tie[3]], 0, KEY_C, 1, 0, what);
-    expect_slot(tags[tie[3]], 1, KEY_B, 4, 0, what);
+    expect_outcome(tags[tie[0]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[tie[0]], 0, KEY_C, 1, 0, what, 0, 1);
+    expect_slot(tags[tie[0]], 1, KEY_B, 1, 0, what, 0, 0);
+    expect_outcome(tags[tie[1]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[tie[1]], 0, KEY_C, 1, 0, what, 0, 0);
+    expect_slot(tags[tie[1]], 1, KEY_D, 1, 0, what, 0, 1);
+    expect_outcome(tags[tie[2]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[tie[2]], 0, KEY_X, 1, 0, what, 0, 1);
+    expect_slot(tags[tie[2]], 1, KEY_D, 1, 0, what, 0, 0);
 
     what = {name, " lowered"};
     expect_outcome(tags[lowered[0]], SK_UNTRACKED, 0, 0, what);
-    expect_slot(tags[lowered[0]], 0, KEY_A, 4, 2, what);
-    expect_slot(tags[lowered[0]], 1, KEY_B, 2, 0, what);
+    expect_slot(tags[lowered[0]], 0, KEY_A, 6, 2, what, 0, 0);
+    expect_slot(tags[lowered[0]], 1, KEY_B, 2, 0, what, 0, 1);
     expect_outcome(tags[lowered[1]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[lowered[1]], 0, KEY_A, 4, 0, what);
-    expect_slot(tags[lowered[1]], 1, KEY_C, 1, 0, what);
+    expect_slot(tags[lowered[1]], 0, KEY_A, 6, 1, what, 0, 0);
+    expect_slot(tags[lowered[1]], 1, KEY_C, 1, 0, what, 0, 1);
 
     what = {name, " established edge"};
     expect_outcome(tags[edge_at], SK_UNTRACKED, 0, 0, what);
-    expect_slot(tags[edge_at], 0, KEY_A, 4, 2, what);
-    expect_slot(tags[edge_at], 1, KEY_B, 2, 0, what);
+    expect_slot(tags[edge_at], 0, KEY_A, 4, 0, what);
+    expect_slot(tags[edge_at], 1, KEY_B, 3, 0, what);
     expect_outcome(tags[below_at], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[below_at], 0, KEY_A, 3, 0, what);
-    expect_slot(tags[below_at], 1, KEY_C, 1, 0, what);
+    expect_slot(tags[below_at], 0, KEY_C, 1, 0, what, 0, 1);
+    expect_slot(tags[below_at], 1, KEY_B, 2, 0, what, 0, 0);
 
     what = {name, " replaced"};
     expect_outcome(tags[replaced[0]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[replaced[0]], 0, KEY_A, 4, 0, what);
-    expect_slot(tags[replaced[0]], 1, KEY_B, 1, 0, what);
+    expect_slot(tags[replaced[0]], 0, KEY_B, 1, 0, what, 0, 1);
+    expect_slot(tags[replaced[0]], 1, KEY_X, 3, 1, what, 0, 0);
     expect_outcome(tags[replaced[1]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[replaced[1]], 0, KEY_A, 4, 0, what);
-    expect_slot(tags[replaced[1]], 1, KEY_C, 1, 0, what);
+    expect_slot(tags[replaced[1]], 0, KEY_C, 1, 0, what, 0, 1);
+    expect_slot(tags[replaced[1]], 1, KEY_X, 3, 0, what, 0, 0);
 
     what = {name, " fewer ones"};
     for (int i = 0; i < 3; i++) begin
       expect_outcome(tags[fewer[i]], SK_UNTRACKED, 0, 0, what);
-      expect_slot(tags[fewer[i]], 0, KEY_A, 5, 2 - i, what);
+      expect_slot(tags[fewer[i]], 0, KEY_A, 8, 3, what);
       expect_slot(tags[fewer[i]], 1, KEY_B, 4, 2 - i, what);
     end
     expect_outcome(tags[fewer[3]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[fewer[3]], 0, KEY_A, 5, 0, what);
-    expect_slot(tags[fewer[3]], 1, KEY_C, 1, 0, what);
-    expect_outcome(tags[fewer[4]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[fewer[4]], 0, KEY_D, 1, 0, what);
-    expect_slot(tags[fewer[4]], 1, KEY_C, 3, 0, what);
+    expect_slot(tags[fewer[3]], 0, KEY_A, 8, 2, what, 0, 0);
+    expect_slot(tags[fewer[3]], 1, KEY_C, 1, 0, what, 0, 1);
+    for (int i = 4; i < 6; i++) begin
+      expect_outcome(tags[fewer[i]], SK_UNTRACKED, 0, 0, what);
+      expect_slot(tags[fewer[i]], 0, KEY_A, 8, 5 - i, what);
+      expect_slot(tags[fewer[i]], 1, KEY_C, 4, 3, what);
+    end
+    expect_outcome(tags[fewer[6]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[fewer[6]], 0, KEY_D, 1, 0, what, 0, 1);
+    expect_slot(tags[fewer[6]], 1, KEY_C, 4, 2, what, 0, 0);
 
     what = {name, " software insert hit"};
     expect_sw_way(tags[soft_hit], 0, what);
-    expect_slot(tags[soft_hit], 0, KEY_A, 5, 0, what);
-    expect_slot(tags[soft_hit], 1, KEY_B, 4, 3, what);
+    expect_slot(tags[soft_hit], 0, KEY_A, 5, 0, what, 0, 0);
+    expect_slot(tags[soft_hit], 1, KEY_B, 4, 3, what, 0, 1);
     expect_outcome(tags[after_hit], SK_COUNTED, 0, 0, what);
     expect_slot(tags[after_hit], 0, KEY_C, 1, 0, what);
-    expect_slot(tags[after_hit], 1, KEY_B, 4, 0, what);
+    expect_slot(tags[after_hit], 1, KEY_B, 4, 2, what, 0, 0);
 
     what = {name, " software insert miss"};
     expect_sw_way(tags[soft_miss], 1, what);
-    expect_slot(tags[soft_miss], 0, KEY_A, 5, 3, what);
-    expect_slot(tags[soft_miss], 1, KEY_D, 6, 0, what);
+    expect_slot(tags[soft_miss], 0, KEY_A, 5, 0, what);
+    expect_slot(tags[soft_miss], 1, KEY_D, 6, 0, what, 0, 0);
     expect_outcome(tags[after_miss], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[after_miss], 0, KEY_A, 5, 0, what);
-    expect_slot(tags[after_miss], 1, KEY_C, 1, 0, what);
+    expect_slot(tags[after_miss], 0, KEY_C, 1, 0, what);
+    expect_slot(tags[after_miss], 1, KEY_D, 6, 0, what);
 
     what = {name, " crossing replacement"};
     expect_outcome(tags[cross_at], SK_CROSSING, 1, 0, what);
@@ -1211,12 +1263,12 @@ module tb_sketch;
     expect_slot(tags[after_cross], 1, KEY_C, 1, 0, what);
     expect_outcome(tags[rival], SK_COUNTED, 0, 0, what);
     expect_slot(tags[rival], 0, KEY_D, 1, 0, what);
-    expect_slot(tags[rival], 1, KEY_C, 4, 0, what);
+    expect_slot(tags[rival], 1, KEY_C, 4, 2, what);
 
     what = {name, " beside reported"};
     for (int i = 0; i < 3; i++) begin
       expect_outcome(tags[beside[i]], SK_UNTRACKED, 0, 0, what);
-      expect_slot(tags[beside[i]], 0, KEY_A, 3, (i == 0) ? 1 : 0, what, 1);
+      expect_slot(tags[beside[i]], 0, KEY_A, 3, 0, what, 1);
       expect_slot(tags[beside[i]], 1, KEY_B, 4, 2 - i, what);
     end
     expect_outcome(tags[beside[3]], SK_COUNTED, 0, 0, what);
@@ -1227,6 +1279,26 @@ module tb_sketch;
     expect_outcome(tags[cross_refused], SK_CROSSING, 1, 0, what);
     expect_slot(tags[cross_refused], 0, KEY_A, 4, 0, what);
     expect_slot(tags[cross_refused], 1, KEY_B, 1, 0, what, 1);
+
+    what = {name, " active candidate"};
+    expect_outcome(tags[active_at], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[active_at], 0, KEY_C, 1, 0, what, 0, 1);
+    expect_slot(tags[active_at], 1, KEY_B, 3, 1, what, 0, 0);
+
+    what = {name, " software newest"};
+    expect_outcome(tags[newest[0]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[newest[0]], 0, KEY_C, 1, 0, what, 0, 1);
+    expect_sw_way(tags[newest_hit], 0, what);
+    expect_slot(tags[newest_hit], 0, KEY_C, 3, 0, what, 0, 0);
+    expect_slot(tags[newest_hit], 1, KEY_B, 1, 0, what, 0, 0);
+    expect_outcome(tags[newest[1]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[newest[1]], 0, KEY_D, 1, 0, what, 0, 1);
+    expect_slot(tags[newest[1]], 1, KEY_B, 1, 0, what, 0, 0);
+    expect_sw_way(tags[newest_miss], 0, what);
+    expect_slot(tags[newest_miss], 0, KEY_E, 3, 0, what, 0, 0);
+    expect_outcome(tags[newest[2]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[newest[2]], 0, KEY_F, 1, 0, what, 0, 1);
+    expect_slot(tags[newest[2]], 1, KEY_B, 1, 0, what, 0, 0);
   endtask
 
   // a reported slot is hit across windows by counted and uncounted headers, restamped once per

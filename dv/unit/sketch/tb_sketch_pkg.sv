@@ -10,17 +10,23 @@ package tb_sketch_pkg;
     CASE_HIT_REPORTED,
     CASE_HIT_REPORTED_OLD,
     CASE_ALLOC_FREE,
+    CASE_TAKE_CLEARED,
     CASE_ALLOC_REPLACE,
     CASE_REFUSED_FREE,
     CASE_SPARED_REPORTED,
     CASE_BOTH_REPORTED,
     CASE_CANDIDATE_ESTABLISHED,
     CASE_CANDIDATE_ACTIVITY,
+    CASE_CANDIDATE_NEWEST,
+    CASE_CANDIDATE_OLDER,
     CASE_CANDIDATE_ONES,
     CASE_CANDIDATE_TIE,
     CASE_MISS_REFUSED,
+    CASE_REFUSAL_STEP,
+    CASE_REFUSAL_CLEARED,
     CASE_REPLACE_ACTIVE,
     CASE_REPLACE_ESTABLISHED,
+    CASE_REPLACE_LOWERED,
     CASE_ACTIVITY_RAISED,
     CASE_ACTIVITY_FULL,
     CASE_UNCOUNTED_REPORTED,
@@ -76,11 +82,12 @@ package tb_sketch_pkg;
       text = {
         text,
         $sformatf(
-            " w%0d[v%0d r%0d a%0d s%02x fp%08x bm%0x]",
+            " w%0d[v%0d r%0d a%0d n%0d s%02x fp%08x bm%0x]",
             w,
             r[w].valid,
             r[w].reported,
             r[w].activity,
+            r[w].newest,
             r[w].stamp,
             r[w].fp,
             r[w].bitmap
@@ -119,15 +126,15 @@ package tb_sketch_pkg;
 
     // candidate of an admitted miss when both ways are held and not both reported
     local function int candidate(sk_row_t r, int threshold, output sk_case_e reason,
-                                 output bit refused, output bit both_established);
+                                 output bit refused, output bit established_way[SK_WAYS]);
       int ones[SK_WAYS];
       bit established[SK_WAYS];
       int way;
       for (int w = 0; w < SK_WAYS; w++) begin
         ones[w] = $countones(r[w].bitmap);
         established[w] = r[w].reported || (ones[w] >= threshold / 3);
+        established_way[w] = established[w];
       end
-      both_established = established[0] && established[1];
 
       if (r[0].reported != r[1].reported) begin
         way = r[0].reported ? 1 : 0;
@@ -138,6 +145,10 @@ package tb_sketch_pkg;
       end else if (r[0].activity != r[1].activity) begin
         way = (r[1].activity < r[0].activity) ? 1 : 0;
         reason = CASE_CANDIDATE_ACTIVITY;
+      end else if (!established[0] && (r[0].activity == '0)) begin
+        // of two ways that are not established and not active, the older one
+        way = r[0].newest ? 1 : 0;
+        reason = r[0].newest ? CASE_CANDIDATE_NEWEST : CASE_CANDIDATE_OLDER;
       end else if (ones[0] != ones[1]) begin
         way = (ones[1] < ones[0]) ? 1 : 0;
         reason = CASE_CANDIDATE_ONES;
@@ -168,7 +179,7 @@ package tb_sketch_pkg;
       bit crossing;
       bit new_bit;
       bit refused;
-      bit both_established;
+      bit established[SK_WAYS];
       sk_case_e reason;
 
       e.cases = {};
@@ -202,6 +213,7 @@ package tb_sketch_pkg;
       fresh_slot.valid = 1;
       fresh_slot.reported = 0;
       fresh_slot.activity = '0;
+      fresh_slot.newest = 1;
       fresh_slot.stamp = item.ctx.epoch;
       fresh_slot.fp = item.hash.fp;
       fresh_slot.bitmap = '0;
@@ -245,11 +257,13 @@ package tb_sketch_pkg;
                 r[hit_way].bitmap = cmd.bitmap;
                 r[hit_way].reported = 0;
                 r[hit_way].activity = '0;
+                r[hit_way].newest = 0;
                 r[hit_way].stamp = item.ctx.epoch;
                 e.sw_resp.way = 2'(hit_way);
               end else begin
                 way = victim(r, held);
                 r[way] = fresh_slot;
+                r[way].newest = 0;
                 r[way].bitmap = cmd.bitmap;
                 e.sw_resp.way = 2'(way);
               end
@@ -307,24 +321,37 @@ package tb_sketch_pkg;
                 if (!held[0] || !held[1]) begin
                   e.cases.push_back(CASE_ALLOC_FREE);
                   way = victim(r, held);
+                  if (held[1-way] && (r[1-way].activity != '0))
+                    e.cases.push_back(CASE_TAKE_CLEARED);
+                  r[1-way].activity = '0;
+                  r[1-way].newest = 0;
                   r[way] = fresh_slot;
                 end else if (r[0].reported && r[1].reported) begin
                   e.cases.push_back(CASE_BOTH_REPORTED);
                 end else begin
-                  way = candidate(r, int'(threshold), reason, refused, both_established);
+                  way = candidate(r, int'(threshold), reason, refused, established);
                   e.cases.push_back(reason);
                   if (refused) begin
-                    // a refused header lowers every active way by one and writes nothing else
+                    // a refused header lowers only the candidate's activity and writes nothing else
                     e.cases.push_back(CASE_MISS_REFUSED);
-                    for (int w = 0; w < SK_WAYS; w++) begin
-                      if (r[w].activity != '0) r[w].activity = r[w].activity - 1'b1;
+                    if (established[way]) begin
+                      e.cases.push_back(CASE_REFUSAL_STEP);
+                      r[way].activity = r[way].activity - 1'b1;
+                    end else begin
+                      e.cases.push_back(CASE_REFUSAL_CLEARED);
+                      r[way].activity = '0;
                     end
                     way = -1;
                   end else begin
                     e.cases.push_back(CASE_ALLOC_REPLACE);
                     if (r[way].activity != '0) e.cases.push_back(CASE_REPLACE_ACTIVE);
-                    else if (both_established) e.cases.push_back(CASE_REPLACE_ESTABLISHED);
-                    r[1-way].activity = '0;
+                    else if (established[0] && established[1])
+                      e.cases.push_back(CASE_REPLACE_ESTABLISHED);
+                    if (r[1-way].activity != '0) begin
+                      e.cases.push_back(CASE_REPLACE_LOWERED);
+                      r[1-way].activity = r[1-way].activity - 1'b1;
+                    end
+                    r[1-way].newest = 0;
                     r[way] = fresh_slot;
                   end
                 end
