@@ -184,39 +184,53 @@ that is not overdue and younger than 128 windows. A header hits a held slot
 with its fingerprint. A reported hit blocks every header, counted or not,
 and frees the slot when the insert succeeds or otherwise restamps it when
 its stamp differs. A hit that sets a new bit raises the activity of its
-slot by one, up to 3. An admitted miss takes the lowest way that is not held
-and leaves the other way alone. When both ways are held and reported it is
-untracked with no write. Otherwise a way is established when it is reported
-or its ones-count is at least the threshold of the header's bank divided by
-3 and rounded down, and active when its activity is above 0. The candidate
-is the way beside a reported way, else the way beside the only established
-way, else the way with the lower activity and then with fewer ones (way 0
-on a tie). A miss whose candidate is active beside an established way is
-refused. It lowers every activity above 0 by one and is untracked. Any
-other miss replaces the candidate and clears the activity of the other way.
-A software sketch insert that misses takes the lowest way that is not held,
-or else the way with fewer ones, reported or not and whatever its
-activity. Software sketch ops, sketch scans and initialization items are
-predicted as well. Overdue is computed from the sweep position and pass
-flags that the item carries, as in the specification. The blacklist outcome (listed, insert possible) and the
+slot by one, up to 3. An admitted miss takes the lowest way that is not
+held, if there is one. When both ways are held and reported it is untracked
+with no write. Otherwise a way is established when it is reported or its
+ones-count is at least the threshold of the header's bank divided by 3 and
+rounded down, and active when its activity is above 0. The candidate is the
+way beside a reported way, else the way beside the only established way,
+else the way with the lower activity. At equal activity it is way 1 when the
+newest flag of way 0 is set and way 0 when it is clear if neither way is
+established and both activities are 0, and otherwise the way with fewer
+ones (way 0 on a tie). A
+miss whose candidate is active beside an established way is refused and
+untracked. Any other miss replaces the candidate. A software sketch insert
+that misses takes the lowest way that is not held, or else the way with
+fewer ones, reported or not and whatever its activity. Software sketch ops,
+sketch scans and initialization items are predicted as well. Overdue is
+computed from the sweep position and pass flags that the item carries, as in
+the specification. The blacklist outcome (listed, insert possible) and the
 threshold are taken from the RTL, because the expiry and commit groups check
 them. The ones-counts are also taken from the RTL, because
 ``f_sketch_counts`` checks them against the row and a popcount on both sides
 is slow to prove equal.
 
-The proofs compare whole rows, so the reference writes the activity
-exactly. An allocation and a software insert, on a hit or a miss, write an
-activity of 0, and a replacement also clears the activity of the other way,
-even when the replacing header crosses and frees its slot. A hit that sets a
-new bit writes its activity plus one, up to 3, also when it crosses and its
-insert is refused. A refused crossing without a new bit and a restamp leave
-the activity unchanged, and a hit whose bit is already set and that does not
-cross writes nothing. A refused miss writes the row with only the
-activities changed. A slot freed by a crossing or a retry, deleted or
-retired keeps every field but the valid bit, which is cleared.
-Initialization writes zero rows. The warm start allows every activity with
-every count, including a valid slot with an activity above its ones-count,
-which the design never writes, so the rule is checked on a wider set of rows
+The proofs compare whole rows, so the reference writes the activity and the
+newest flag exactly. A header that takes or replaces a way clears the newest
+flag of the other way. Taking a way that is not held also clears the
+activity of the other way, whether that way is held or not, while a
+replacement lowers it by one when it is above 0. The other way changes in
+this way also when the header crosses and frees its slot. The slot that such
+a header writes has an activity of 0 and the newest flag set. A software
+insert, on a hit or a miss, writes an activity of 0 and the newest flag
+clear and leaves the other way alone. A hit that sets a new bit writes its
+activity plus one, up to 3, also when it crosses and its insert is refused,
+and keeps its newest flag. A refused crossing without a new bit and a
+restamp leave the activity unchanged, and a hit whose bit is already set and
+that does not cross writes nothing. A refused miss writes the row with only
+the candidate's activity changed, lowered by one when the candidate is
+established and to 0 when it is not. A slot freed by a crossing or a retry,
+deleted or retired keeps every field but the valid bit, which is cleared.
+Initialization writes zero rows.
+
+The warm start allows every activity with every count and every pair of
+newest flags. This includes a valid slot with an activity above its
+ones-count and a row with both newest flags set, neither of which the design
+writes, because every allocation clears the flag of the other way and
+software and initialization only clear flags. No invariant excludes such
+rows, because the specification names a candidate for every pair of flags
+(way 1 when both are set), so the rule is checked on a wider set of rows
 than it meets.
 
 The release bound follows from the scanner rules. Let the last scan op

@@ -168,6 +168,8 @@ module shm_shadow
       candidate = established[0];
     end else if (o_sk_row[0].activity != o_sk_row[1].activity) begin
       candidate = o_sk_row[1].activity < o_sk_row[0].activity;
+    end else if (!established[0] && (o_sk_row[0].activity == '0)) begin
+      candidate = o_sk_row[0].newest;
     end else begin
       candidate = held_count[1] < held_count[0];
     end
@@ -181,17 +183,20 @@ module shm_shadow
       ((i_sw_cmd.op == OP_SK_INSERT) || (i_sw_cmd.op == OP_SK_DELETE) ||
        (i_sw_cmd.op == OP_SK_READ));
 
-  // a miss starts a count of one, a hit adds the bit when it is new and raises the activity
+  // a miss starts a newest slot with a count of one, a hit adds the bit when it is new and raises
+  // the activity
   always_comb begin
     new_slot.valid = 1'b1;
     new_slot.reported = 1'b0;
     new_slot.activity = '0;
+    new_slot.newest = 1'b1;
     new_slot.stamp = i_s8.ctx.epoch;
     new_slot.fp = i_s8.hash.fp;
     new_slot.bitmap = bit_mask;
     new_bit = !(|(o_sk_row[hit_way].bitmap & bit_mask));
     new_count = CNT_W'(1);
     if (|hit) begin
+      new_slot.newest = o_sk_row[hit_way].newest;
       new_slot.activity = o_sk_row[hit_way].activity;
       if (new_bit && (new_slot.activity != SK_ACTIVITY_W'(SK_ACTIVITY_MAX))) begin
         new_slot.activity = new_slot.activity + 1'b1;
@@ -227,9 +232,14 @@ module shm_shadow
       end else if ((|hit) || (i_s8.hash.admit && !(&held_reported) && !refused)) begin
         o_sk_outcome = crossing ? SK_CROSSING : SK_COUNTED;
         o_sk_insert_req = crossing;
-        // a replacement clears the other way, a free way leaves it alone
-        if (!(|hit) && (&held)) begin
-          rule_row[!target].activity = '0;
+        // a replacement spends one step of the kept way's activity, a take of a free way clears it
+        if (!(|hit)) begin
+          rule_row[!target].newest = 1'b0;
+          if (!(&held)) begin
+            rule_row[!target].activity = '0;
+          end else if (active[!target]) begin
+            rule_row[!target].activity = o_sk_row[!target].activity - 1'b1;
+          end
         end
         if (crossing && i_s8_can_insert) begin
           rule_row[target].valid = 1'b0;
@@ -241,13 +251,10 @@ module shm_shadow
         end
       end else begin
         o_sk_outcome = SK_UNTRACKED;
-        // a refused miss lowers every active way by one
+        // a refused miss spends one step of an established candidate and all of any other
         if (i_s8.hash.admit && !(&held_reported)) begin
-          for (int w = 0; w < SK_WAYS; w++) begin
-            if (active[w]) begin
-              rule_row[w].activity = o_sk_row[w].activity - 1'b1;
-            end
-          end
+          rule_row[candidate].activity = established[candidate] ?
+              o_sk_row[candidate].activity - 1'b1 : '0;
           rule_write = 1'b1;
         end
       end
@@ -257,6 +264,7 @@ module shm_shadow
       if (i_sw_cmd.op == OP_SK_INSERT) begin
         rule_row[sw_target] = new_slot;
         rule_row[sw_target].activity = '0;
+        rule_row[sw_target].newest = 1'b0;
         rule_row[sw_target].bitmap = i_sw_cmd.bitmap;
         rule_write = 1'b1;
       end else if ((i_sw_cmd.op == OP_SK_DELETE) && (|hit)) begin

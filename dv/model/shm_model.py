@@ -14,7 +14,8 @@ M32 = 0xFFFFFFFF
 ACTIVITY_MAX = 3
 
 # slot fields
-VALID, REPORTED, ACTIVITY, STAMP, FP, BITMAP = range(6)
+SLOT_FIELDS = 7
+VALID, REPORTED, ACTIVITY, NEWEST, STAMP, FP, BITMAP = range(SLOT_FIELDS)
 # blacklist entry fields
 KEY, EXPIRY = 1, 2
 
@@ -68,7 +69,7 @@ class Tables:
 
     def clear(self):
         prof = self.prof
-        self.sk = [[[0, 0, 0, 0, 0, 0] for _ in range(prof.sk_ways)] for _ in range(prof.sk_sets)]
+        self.sk = [[[0] * SLOT_FIELDS for _ in range(prof.sk_ways)] for _ in range(prof.sk_sets)]
         self.bl = [[[0, 0, 0] for _ in range(prof.bl_ways)] for _ in range(prof.bl_sets)]
         self.occupancy = 0
         self.sketch_writes = 0
@@ -106,23 +107,28 @@ class Tables:
 
     @staticmethod
     def candidate(row, held, threshold):
-        """Way that an admitted header miss takes and whether it is refused, or None when both are reported."""
+        """Way that an admitted header miss takes, whether it is refused and whether that way is
+        established, or None when both are reported."""
         for way in range(len(row)):
             if not held[way]:
-                return way, False
+                return way, False, False
         reported = [bool(slot[REPORTED]) for slot in row]
         if all(reported):
-            return None, False
+            return None, False, False
         counts = [slot[BITMAP].bit_count() for slot in row]
         established = [reported[w] or counts[w] >= threshold // 3 for w in range(2)]
         if reported[0] != reported[1]:
             way = 0 if reported[1] else 1
         elif established[0] != established[1]:
             way = 0 if established[1] else 1
+        elif row[0][ACTIVITY] != row[1][ACTIVITY]:
+            way = 0 if row[0][ACTIVITY] < row[1][ACTIVITY] else 1
+        elif not established[0] and not row[0][ACTIVITY]:
+            way = 1 if row[0][NEWEST] else 0
         else:
-            way = 0 if (row[0][ACTIVITY], counts[0]) <= (row[1][ACTIVITY], counts[1]) else 1
+            way = 0 if counts[0] <= counts[1] else 1
         refused = row[way][ACTIVITY] > 0 and established[1 - way]
-        return way, refused
+        return way, refused, established[way]
 
     # blacklist insert with the precedence of the specification
 
@@ -213,20 +219,25 @@ class Tables:
             item.reason = RSN_COUNTED
             return
 
-        way, refused = self.candidate(row, held, cfg.threshold) if item.admit else (None, False)
+        way, refused, established = None, False, False
+        if item.admit:
+            way, refused, established = self.candidate(row, held, cfg.threshold)
         if way is None:
             item.reason = RSN_UNTRACKED
             return
         if refused:
-            for other in row:
-                other[ACTIVITY] = max(0, other[ACTIVITY] - 1)
+            slot = row[way]
+            slot[ACTIVITY] = slot[ACTIVITY] - 1 if established else 0
             self.sk_written(item)
             item.reason = RSN_UNTRACKED
             return
-        if held[way]:
-            row[1 - way][ACTIVITY] = 0
+
+        # a replacement spends one step of the kept way's activity, a take of a free way clears it
+        other = row[1 - way]
+        other[ACTIVITY] = max(0, other[ACTIVITY] - 1) if held[way] else 0
+        other[NEWEST] = 0
         slot = row[way]
-        slot[VALID], slot[REPORTED], slot[ACTIVITY] = 1, 0, 0
+        slot[VALID], slot[REPORTED], slot[ACTIVITY], slot[NEWEST] = 1, 0, 0, 1
         slot[STAMP], slot[FP], slot[BITMAP] = stamp, item.fp, 0
         if bit.bit_count() >= cfg.threshold:
             self.crossing(item, slot, bit, expiry, gen_now, False)
@@ -295,12 +306,13 @@ class Tables:
                 if hit is not None:
                     slot = row[hit]
                     slot[BITMAP], slot[REPORTED], slot[STAMP] = item.op_bitmap & mask, 0, item.epoch & 0xFF
-                    slot[ACTIVITY] = 0
+                    slot[ACTIVITY], slot[NEWEST] = 0, 0
                     res["way"] = hit
                 else:
                     way = self.victim(row, held)
                     slot = row[way]
-                    slot[VALID], slot[REPORTED], slot[ACTIVITY], slot[STAMP] = 1, 0, 0, item.epoch & 0xFF
+                    slot[VALID], slot[REPORTED], slot[ACTIVITY], slot[NEWEST] = 1, 0, 0, 0
+                    slot[STAMP] = item.epoch & 0xFF
                     slot[FP], slot[BITMAP] = item.fp, item.op_bitmap & mask
                     res["way"] = way
                 self.sk_written(item)
@@ -342,7 +354,7 @@ class Tables:
         elif item.kind == "scan":
             self.scan(item)
         elif item.kind == "init":
-            self.sk[item.init_row] = [[0, 0, 0, 0, 0, 0] for _ in range(self.prof.sk_ways)]
+            self.sk[item.init_row] = [[0] * SLOT_FIELDS for _ in range(self.prof.sk_ways)]
             if item.init_row < self.prof.bl_sets:
                 self.bl[item.init_row] = [[0, 0, 0] for _ in range(self.prof.bl_ways)]
 
