@@ -56,9 +56,9 @@ class Source:
             if self.admitted(dst, wsalt, field, **mode):
                 return dst
 
-    def distinct_dsts(self, count, wsalt=0, field=0, avoid=(), admitted=(0,), **mode):
-        """Destinations whose bitmap bits differ from each other and from avoid, admitted at the listed
-        positions."""
+    def distinct_dsts(self, count, wsalt=0, field=0, avoid=(), admitted=(0,), refused=(), **mode):
+        """Destinations whose bitmap bits differ from each other and from avoid, admitted at the positions
+        in admitted and not admitted at those in refused."""
         # an admitted destination sets one of the bits whose low three bits match the fingerprint
         if len(set(admitted)) > self.builder.prof.bm_bits // 8:
             raise ScenarioError("more admitted destinations of distinct bits than a key allows")
@@ -70,6 +70,8 @@ class Source:
             if bit in used:
                 continue
             if len(out) in admitted and not self.admitted(dst, wsalt, field, **mode):
+                continue
+            if len(out) in refused and self.admitted(dst, wsalt, field, **mode):
                 continue
             used.add(bit)
             out.append(dst)
@@ -2698,8 +2700,12 @@ class SetSlots:
             way = clear[0]
         elif len(established) == 1:
             way = 1 - established[0]
+        elif self.activity(0) != self.activity(1):
+            way = 0 if self.activity(0) < self.activity(1) else 1
+        elif not established and self.activity(0) == 0:
+            way = 1 if self.ways[0]["newest"] else 0
         else:
-            way = min((0, 1), key=lambda w: (self.activity(w), self.count(w), w))
+            way = 0 if self.count(0) <= self.count(1) else 1
         return way, self.activity(way) > 0 and self.established(1 - way)
 
     def header(self, src, dst):
@@ -2726,12 +2732,15 @@ class SetSlots:
         if way is None:
             return RSN_UNTRACKED, False
         if refused:
-            for slot in self.ways:
-                slot["activity"] = max(0, slot["activity"] - 1)
+            slot = self.ways[way]
+            slot["activity"] = max(0, slot["activity"] - 1) if self.established(way) else 0
             return RSN_UNTRACKED, True
-        if self.ways[way] is not None:
-            self.ways[1 - way]["activity"] = 0
-        self.ways[way] = {"src": src, "bitmap": bit, "activity": 0, "reported": False, "dsts": [dst]}
+        other = self.ways[1 - way]
+        if other is not None:
+            other["activity"] = 0 if self.ways[way] is None else max(0, other["activity"] - 1)
+            other["newest"] = False
+        self.ways[way] = {"src": src, "bitmap": bit, "activity": 0, "newest": True, "reported": False,
+                          "dsts": [dst]}
         if self.count(way) >= self.threshold:
             return self.crossing(way)
         return RSN_COUNTED, True
@@ -2750,8 +2759,8 @@ class SetSlots:
         way = self.way_of(src)
         if way is None:
             way = self.ways.index(None) if None in self.ways else (0 if self.count(0) <= self.count(1) else 1)
-        self.ways[way] = {"src": src, "bitmap": bits_of(src, dsts), "activity": 0, "reported": False,
-                          "dsts": list(dsts)}
+        self.ways[way] = {"src": src, "bitmap": bits_of(src, dsts), "activity": 0, "newest": False,
+                          "reported": False, "dsts": list(dsts)}
         return way
 
     def delete(self, src):
@@ -2872,12 +2881,13 @@ def weaker_way_scanner(b, threshold=20, benign_ones=4, benign_every=16):
     benign, scanner, passers = group[0], group[1], group[2:]
     slots = SetSlots(threshold)
 
-    # benign way 0, then way 1 replaced twice
-    cycle, seen = play(slots, hdrs, b.done + 10, group, [(0, benign_ones), (2, 1), (3, 1), (1, 1)])
-    b.check(seen == "T0T1T1T1" and slots.activity(0) == 0, f"set up as {seen}")
+    # benign way 0, then way 1 replaced three times, each lowering the benign activity
+    steps = [(0, 1), (2, 1), (0, benign_ones - 1), (3, 1), (4, 1), (1, 1)]
+    cycle, seen = play(slots, hdrs, b.done + 10, group, steps)
+    b.check(seen == "T0T1T1T1T1" and slots.activity(0) == 0, f"set up as {seen}")
 
     # young scanner beside the benign way
-    cycle, seen = play(slots, hdrs, cycle, group, [(0, 1), (1, 2), (4, 1)])
+    cycle, seen = play(slots, hdrs, cycle, group, [(0, 1), (1, 2), (5, 1)])
     b.check(seen == "T0" and slots.way_of(scanner) == 1 and slots.count(1) == 3 and slots.way_of(benign) is None,
             "young scanner slot not kept beside the benign way")
     early, at = read_slots(b, slots, [scanner, benign] + passers, cycle + 20)
@@ -2962,8 +2972,9 @@ def weaker_way_scanner(b, threshold=20, benign_ones=4, benign_every=16):
 
 def weaker_way_limit(b, thresholds=(12, 14), cycles_per_ms=400):
     b.note("admitted misses into two held clear ways, one case per window: the way chosen by establishment,"
-           " activity and ones-count, refusals while it is active beside an established way, each lowering"
-           " both activities, and the established level of a third of the threshold at 12 and at 14")
+           " activity, the newest flag between two inactive ways and ones-count, refusals while it is active"
+           " beside an established way, each lowering its activity by one when it is established and to 0 when"
+           " not, and the established level of a third of the threshold at 12 and at 14")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
     b.configure(threshold=thresholds[0], window_ms=1, mode=mode_word(action=2))
@@ -2972,23 +2983,25 @@ def weaker_way_limit(b, thresholds=(12, 14), cycles_per_ms=400):
     first = [(0, 1), (1, 1)]
     misses = [(2, 1)] * 6
     cases = [
-        (0, first + [(1, 2), (0, 5)] + misses[:3], "T0T1RRT1"),
-        (0, first + [(1, 2), (0, 5), (2, 1), (1, 0)] + misses[:2], "T0T1RRT1"),
-        (0, first + [(1, 2), (0, 5), (2, 1), (1, 1)] + misses[:3], "T0T1RRRT1"),
-        (0, first + [(0, 6), (1, 4), (2, 1), (1, 1)] + misses[:3], "T0T1RRRT0"),
+        (0, first + [(1, 2), (0, 5)] + misses[:2], "T0T1RT1"),
+        (0, first + [(1, 2), (0, 5), (2, 1), (1, 0)] + misses[:1], "T0T1RT1"),
+        (0, first + [(1, 1), (0, 5), (2, 1), (1, 1)] + misses[:2], "T0T1RRT1"),
+        (0, first + [(0, 6), (1, 4), (2, 1), (1, 1)] + misses[:4], "T0T1RRRRT1"),
         (0, first + [(0, 5), (2, 1), (2, 4), (0, 1), (3, 1), (0, 2)] + [(3, 1)] * 3, "T0T1T1RRRT1"),
-        (0, first + [(0, 5), (2, 1), (2, 2), (3, 1), (2, 1), (3, 1)], "T0T1T1RT0"),
+        (0, first + [(0, 5), (2, 1), (2, 2), (3, 1), (2, 1), (3, 1), (3, 1)], "T0T1T1RRT1"),
         (0, first + [(0, 4), (1, 4)] + misses[:4], "T0T1RRRT0"),
         (0, first + [(0, 4), (1, 3)] + misses[:4], "T0T1RRRT1"),
         (0, first + [(0, 2), (1, 2), (2, 1)], "T0T1T0"),
-        (0, first + [(0, 2), (2, 1), (3, 1)], "T0T1T1T1"),
-        (0, [(0, 3), (1, 2), (2, 1)], "T0T1T1"),
+        (0, first + [(0, 2), (2, 1), (3, 1), (2, 1)], "T0T1T1T1T0"),
+        (0, first + [(0, 2), (2, 1), (2, 1), (3, 1)], "T0T1T1T1"),
+        (0, [(0, 3), (1, 2), (2, 1)], "T0T1T0"),
+        (0, [(0, 3), (1, 1), (2, 1), (3, 1)], "T0T1T0T1"),
         (0, first + [(1, 1), (0, 3)] + misses[:2], "T0T1RT1"),
         (0, first + [(1, 1), (0, 2), (2, 1)], "T0T1T1"),
         (1, first + [(1, 1), (0, 3)] + misses[:2], "T0T1RT1"),
         (1, first + [(1, 1), (0, 2), (2, 1)], "T0T1T1"),
-        (1, first + [(0, 5), (1, 4), (2, 1), (1, 1), (2, 1), (0, 1), (2, 1), (1, 1), (2, 1), (2, 1)],
-         "T0T1RRRRT0"),
+        (1, first + [(0, 5), (1, 4), (2, 1), (1, 1), (2, 1), (0, 1), (2, 1), (1, 1)] + misses[:4],
+         "T0T1RRRRRRT0"),
     ]
     ends = window_starts(b, len(cases), cycles_per_ms)
     hdrs = SlotPlan(2)
@@ -3022,17 +3035,18 @@ def weaker_way_limit(b, thresholds=(12, 14), cycles_per_ms=400):
     b.checks.append(check)
 
 
-def clear_way_limit(b, low=3, threshold=10):
+def clear_way_limit(b, low=3, threshold=12):
     b.note("a reported slot beside a clear way, where admitted misses choose the clear way, are refused while"
-           " its activity is above 0, each lowering it by one, and replace it at 0")
+           " its activity is above 0, each lowering it by one when the clear way is established and to 0 when"
+           " not, and replace it at 0")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=low, mode=mode_word(action=3))
     b.keep_items = True
     # reported way, ones of the clear way, a header of the clear holder after some misses, and the outcome
     # of every miss
-    cases = [(0, 1, None, "T1"), (1, 2, None, "RT0"), (0, 3, None, "RRT1"), (1, 5, None, "RRRT0"),
-             (0, 4, ("new", 2), "RRRRT1"), (1, 4, ("repeat", 1), "RRRT0")]
+    cases = [(0, 1, None, "T1"), (1, 2, None, "RT0"), (0, 3, None, "RT1"), (1, 5, None, "RRRT0"),
+             (0, 4, ("new", 2), "RRRRT1"), (1, 4, ("repeat", 1), "RRRT0"), (0, 3, ("new", 1), "RRT1")]
     reporters, fillers = reported_group(b, len(cases))
     groups = [one_set(b, src, 2) for src in reporters]
     keys = {src.key() for group in groups for src in group} | {src.key() for src in fillers}
@@ -3088,8 +3102,9 @@ def clear_way_limit(b, low=3, threshold=10):
 
 
 def weaker_way_forwarded(b, strong=7, threshold=14, cycles_per_ms=200):
-    b.note("headers one per clock in one set, where the activity that decides an admitted miss comes from the"
-           " item 1 to 7 ahead: a new bit, a refusal, a replacement or a software sketch insert")
+    b.note("headers one per clock in one set, where the activity and the newest flag that decide an admitted"
+           " miss come from the item 1 to 7 ahead: a new bit, a refusal, a replacement or a software sketch"
+           " insert")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, window_ms=1, mode=mode_word(action=2))
@@ -3097,11 +3112,12 @@ def weaker_way_forwarded(b, strong=7, threshold=14, cycles_per_ms=200):
     cases = []
     for kind in ("raise", "drain"):
         cases += [(kind, distance, fill) for distance in range(1, 8) for fill in ("repeat", "write")]
-    cases += [("clear", distance, ("repeat", "late")[distance % 2]) for distance in range(2, 8)]
+    cases += [("replace", distance, "repeat") for distance in range(1, 8)]
+    cases += [("newest", distance, "repeat") for distance in range(1, 8)]
     cases += [("insert", distance, "repeat") for distance in range(1, 8)]
     cases += [("insert", 3, "write"), ("new", 1, "repeat"), ("new", 3, "repeat")]
     # outcome of the misses, with the strong source in way 0 and the weak one in way 1
-    expected = {"raise": "R", "drain": "RT1", "clear": "T1T0", "insert": "T1", "new": "T1"}
+    expected = {"raise": "R", "drain": "RT1", "replace": "T1T0", "newest": "T0T1", "insert": "T1", "new": "T1"}
     ends = window_starts(b, len(cases), cycles_per_ms)
     hdrs = SlotPlan(2)
     outcomes = []
@@ -3113,8 +3129,10 @@ def weaker_way_forwarded(b, strong=7, threshold=14, cycles_per_ms=200):
         start = ends[index] + 2
         if kind == "raise":
             setup = [(0, 1), (1, 1), (0, strong - 1)]
-        elif kind == "clear":
-            setup = [(0, 1), (1, 1), (0, 2)]
+        elif kind == "replace":
+            setup = [(0, 1), (1, 1), (0, 1)]
+        elif kind == "newest":
+            setup = [(0, 1), (1, 1)]
         else:
             setup = [(0, 1), (1, 1), (1, 1), (0, strong - 1)]
         cycle, _ = play(slots, hdrs, start, group, setup)
@@ -3129,12 +3147,11 @@ def weaker_way_forwarded(b, strong=7, threshold=14, cycles_per_ms=200):
             event = [(1, 1)] if kind == "raise" else [(2, 1)]
             cycle, seen = play(slots, hdrs, cycle, group, event)
             cycle = between(cycle, distance - 1)
-        elif kind == "clear":
-            cycle, seen = play(slots, hdrs, cycle, group, [(2, 1)])
-            if fill == "repeat":
-                cycle, _ = play(slots, hdrs, cycle, group, [(2, 1)] + [(0, 0)] * (distance - 2))
-            else:
-                cycle, _ = play(slots, hdrs, cycle, group, [(0, 0)] * (distance - 2) + [(2, 1)])
+        elif kind == "replace":
+            cycle, seen = play(slots, hdrs, cycle, group, [(2, 1)] + [(0, 0)] * (distance - 1))
+            newcomer = other
+        elif kind == "newest":
+            cycle, seen = play(slots, hdrs, cycle, group, [(2, 1)] + [(1, 0)] * (distance - 1))
             newcomer = other
         else:
             # the insert takes the free cycle that the headers leave after its OP_CMD write
@@ -3149,7 +3166,8 @@ def weaker_way_forwarded(b, strong=7, threshold=14, cycles_per_ms=200):
         cycle, last = play(slots, hdrs, cycle, [newcomer], [(0, 1)])
         seen += last
         b.check(seen == expected[kind], f"case {index} ({kind}, {distance}): misses {seen}")
-        shown = {"clear": [strong_src, other], "new": [other, newcomer]}.get(kind, [weak, newcomer])
+        shown = {"replace": [strong_src, other], "newest": [group[2], other], "new": [other, newcomer]}
+        shown = shown.get(kind, [weak, newcomer])
         reads, _ = read_slots(b, slots, shown, cycle + 10)
         b.check(b.rnext < ends[index + 1], f"case {index} runs past its window")
         outcomes.append((index, kind, reads))
@@ -3167,8 +3185,8 @@ def weaker_way_forwarded(b, strong=7, threshold=14, cycles_per_ms=200):
 
 def sw_insert_weaker_way(b, low=3, threshold=12):
     b.note("software sketch inserts take the way with fewer ones (way 0 on a tie) whatever its activity or"
-           " reported flag, write an activity of 0 and leave the other way alone, as the next admitted miss"
-           " shows")
+           " reported flag, write an activity of 0 and a clear newest flag and leave the other way alone, as"
+           " the next admitted miss shows")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=low, mode=mode_word(action=2))
@@ -3182,7 +3200,9 @@ def sw_insert_weaker_way(b, low=3, threshold=12):
         ([(0, 1), (1, 1), (1, 2), (0, 5), (4, 1)], "T0T1R", 1, None, 1, "T1"),
         ([(0, 1), (1, 1), (1, 3), (0, 2)], "T0T1", 0, 6, 0, "T0"),
         ([(0, 1), (1, 1), (1, 5)], "T0T1", 3, 2, 0, "T0"),
-        ([(0, 1), (1, 1), (1, 2)], "T0T1", 3, 5, 0, "RRT1"),
+        ([(0, 1), (1, 1), (1, 2)], "T0T1", 3, 5, 0, "RT1"),
+        ([(0, 1), (1, 1)], "T0T1", 3, 1, 0, "T0"),
+        ([(0, 1), (1, 1), (2, 1)], "T0T1T0", 2, None, 0, "T0"),
     ]
     (reporter,), fillers = reported_group(b, 1)
     used = {reporter.sketch_set()}
@@ -3280,8 +3300,8 @@ def late_scanner_locked_set(b, threshold=46, ones=(8, 6), destinations=128, pass
     b.check(seen == "T0T1" and not slots.established(0) and not slots.established(1), "benign sources")
     early, at = read_slots(b, slots, [first, second, scanner], cycle + 10)
 
-    # passing sources wait for the scanner's second bit, because a slot of one bit is the candidate of the
-    # next admitted miss
+    # passing sources wait for the scanner's fourth bit, because until then the stopped source beside it,
+    # left at an activity of 2 by the replacement, is at least as active
     scanner_dsts = scanner.distinct_dsts(destinations, admitted=())
     cycle = at + gap_ms * cycles_per_ms
     started = cycle
@@ -3290,12 +3310,13 @@ def late_scanner_locked_set(b, threshold=46, ones=(8, 6), destinations=128, pass
     for index, dst in enumerate(scanner_dsts):
         if taken is None and scanner.admitted(dst):
             taken = cycle
+            taken_index = index
             b.check(slots.way_of(scanner) is None and not slots.established(0) and not slots.established(1),
                     "holders before the scanner's first admitted destination")
         hdrs.send(slots, cycle, scanner, dst)
         if taken == cycle:
             b.check(slots.way_of(scanner) == 1 and slots.way_of(second) is None, "way taken by the scanner")
-        if taken is not None and taken < cycle and index % 3 == 2:
+        if taken is not None and index >= taken_index + 3 and index % 3 == 2:
             src = passing_miss(slots, passers, turn)
             turn += 1
             play(slots, hdrs, cycle + 1, group, [(group.index(src), 1)])
@@ -3324,6 +3345,169 @@ def late_scanner_locked_set(b, threshold=46, ones=(8, 6), destinations=128, pass
         b.check(insert["kind"] == REC_INSERT and insert["cause"] == 0 and insert["key"] == scanner.key()
                 and insert["set"] == scanner.bl_set() and insert["way"] == 0
                 and insert["expiry"] == ms_before(result, crossing) + 60000, "insert record")
+    b.checks.append(check)
+
+
+def scanner_verdicts(b, result, cycles, threshold, starts, label):
+    """Checks that the headers of a scanner (cycles, each of a new bit) are untracked up to one of the indexes
+    in starts, counted from there up to the threshold-th counted header, which crosses, and listed after.
+    Returns the index of the first counted header."""
+    reasons = [reason_of(verdict_at(result, at)) for at in cycles]
+    first = next((index for index, reason in enumerate(reasons) if reason != RSN_UNTRACKED), None)
+    b.check(first in starts, f"{label}: scanner counted first at header {first}, expected at one of {starts}")
+    b.check(first + threshold <= len(cycles), f"{label}: too few headers to cross after header {first}")
+    expected = [RSN_UNTRACKED] * first + [RSN_COUNTED] * (threshold - 1) + [RSN_CROSSING]
+    expected += [RSN_LISTED] * (len(cycles) - len(expected))
+    for index, (at, reason, want) in enumerate(zip(cycles, reasons, expected)):
+        action = verdict_at(result, at) & 3
+        b.check(reason == want and (action != 0) == (want in BLOCKING),
+                f"{label}: scanner header {index} in cycle {at} has reason {reason} and action {action},"
+                f" expected reason {want}")
+    return first
+
+
+def scanner_slot(b, result, reads, scanner, dsts, label):
+    """Checks the sketch read of the scanner among reads against the bits of dsts (None: no slot)."""
+    cycles = next(cycles for src, cycles, _ in reads if src is scanner)
+    found = slot_found(result, cycles)
+    if dsts is None:
+        b.check(found is None, f"{label}: scanner still holds a slot ({found})")
+        return
+    b.check(found is not None, f"{label}: scanner holds no slot")
+    bits = bits_of(scanner, dsts)
+    b.check(found["bitmap"] == bits and found["count"] == bits.bit_count() and not found["reported"],
+            f"{label}: scanner slot {found}, expected bitmap {bits:x}")
+
+
+def new_slot_returning_source(b, returning="displaced", threshold=46, extra=4, cycles_per_ms=100):
+    b.note("a scanner takes the way of a one-bit benign source beside a benign source of 4 ones, a benign"
+           " source that has lost its way returns to its own admitted destination, and the scanner keeps"
+           " its slot, counts every header and is blocked")
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=2))
+    b.keep_items = True
+    group = one_set(b, b.source(), 4)
+    earlier, benign, middle, holder, scanner = group
+    slots = SetSlots(threshold)
+    hdrs = SlotPlan(2)
+
+    # way 0 passes from the earlier source to the holder, each replacement lowering the benign activity
+    cycle, seen = play(slots, hdrs, b.done + 10, group, [(0, 1)])
+    earlier_dst = slots.repeat_dst(earlier)
+    cycle, more = play(slots, hdrs, cycle, group, [(1, 1), (1, 3), (2, 1), (3, 1)])
+    seen += more
+    holder_dst = slots.repeat_dst(holder)
+    b.check(seen == "T0T1T0T0" and slots.way_of(holder) == 0 and slots.count(0) == 1 and slots.activity(0) == 0
+            and slots.count(1) == 4 and slots.activity(1) == 1, f"set up as {seen}")
+    early, at = read_slots(b, slots, group, cycle + 10)
+
+    # scanner's first admitted miss, the return, and the scanner's next headers
+    dsts = scanner.distinct_dsts(threshold + extra, admitted=(0,), refused=(1, 2))
+    before = 1 if returning == "displaced" else 2
+    returner, returner_dst = (holder, holder_dst) if returning == "displaced" else (earlier, earlier_dst)
+    cycle = at + 20
+    sent = []
+    for dst in dsts[:before]:
+        hdrs.send(slots, cycle, scanner, dst)
+        sent.append(cycle)
+        cycle += 2
+    hdrs.send(slots, cycle, returner, returner_dst)
+    returned, at = read_slots(b, slots, group, cycle + 10)
+    cycle = at + 20
+    for dst in dsts[before:]:
+        hdrs.send(slots, cycle, scanner, dst)
+        sent.append(cycle)
+        cycle += 2
+    late, at = read_slots(b, slots, group, cycle + 20)
+    b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], at)
+    hdrs.stimulus(b)
+
+    def check(result):
+        b.check(not [end for end in result.trace["window_end"] if end > b.done], "window end during the test")
+        scanner_verdicts(b, result, sent, threshold, (0,), "scanner")
+        scanner_slot(b, result, returned, scanner, dsts[:before], "after the return")
+        found = {src.key(): slot_found(result, cycles) for src, cycles, _ in returned}
+        b.check(found[returner.key()] is not None and found[returner.key()]["way"] == 1
+                and found[benign.key()] is None, "after the return: returning source not in the benign way")
+        scanner_slot(b, result, late, scanner, None, "after the crossing")
+        fields = [record_fields(value) for value in records(result)]
+        b.check([(field["kind"], field["key"]) for field in fields] == [(REC_INSERT, scanner.key())],
+                "records other than the scanner's insert")
+        hdrs.check(b, result)
+        check_slots(b, result, early, "before the scanner")
+        check_slots(b, result, returned, "after the return")
+        check_slots(b, result, late, "after the crossing")
+    b.checks.append(check)
+
+
+def stale_activity_refusal(b, threshold=46, ones=(9, 16), destinations=60, admitted=(0, 8, 16), gap_ms=30,
+                           revisit_ms=3, cycles_per_ms=100):
+    b.note("a benign source of 9 ones that set its bits early in a window and since then only revisits"
+           " them, beside an established benign source, gives way to a late scanner of sparse admitted"
+           " destinations by its second admitted miss, and the scanner is blocked")
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=2))
+    b.keep_items = True
+    group = one_set(b, b.source(), 2)
+    stale, established, scanner = group
+    slots = SetSlots(threshold)
+    hdrs = SlotPlan(2)
+    cycle, seen = play(slots, hdrs, b.done + 10, group, [(0, 1), (1, 1), (0, ones[0] - 1), (1, ones[1] - 1)])
+    b.check(seen == "T0T1" and slots.slot(stale)["count"] == ones[0] and slots.slot(established)["count"] == ones[1]
+            and slots.established(1), "benign sources")
+    early, at = read_slots(b, slots, group, cycle + 10)
+
+    # revisits of set bits only, and none of an admitted destination, which could contest the set later
+    revisits = [[dst for dst in slots.ways[way]["dsts"] if not src.admitted(dst)]
+                for way, src in ((0, stale), (1, established))]
+    b.check(all(revisits), "no destination of a benign source to revisit")
+    cycle = at + 20
+    turn = 0
+    while cycle < at + gap_ms * cycles_per_ms:
+        hdrs.send(slots, cycle, stale, revisits[0][turn % len(revisits[0])])
+        hdrs.send(slots, cycle + 1, established, revisits[1][turn % len(revisits[1])])
+        turn += 1
+        cycle += revisit_ms * cycles_per_ms
+
+    # scanner among revisits, with a pause for sketch reads after its second admitted destination
+    dsts = scanner.distinct_dsts(destinations, admitted=admitted,
+                                 refused=[index for index in range(destinations) if index not in admitted])
+    pause = admitted[1] + 2
+    sent = []
+    for index, dst in enumerate(dsts):
+        hdrs.send(slots, cycle, scanner, dst)
+        sent.append(cycle)
+        cycle += 2
+        if index % 3 == 2:
+            src = group[turn % 2]
+            hdrs.send(slots, cycle, src, revisits[turn % 2][turn // 2 % len(revisits[turn % 2])])
+            turn += 1
+            cycle += 2
+        if index == pause:
+            middle, at = read_slots(b, slots, group, cycle + 10)
+            cycle = at + 20
+    late, at = read_slots(b, slots, group, cycle + 20)
+    b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], at)
+    hdrs.stimulus(b)
+
+    def check(result):
+        b.check(not [end for end in result.trace["window_end"] if end > b.done], "window end during the test")
+        first = scanner_verdicts(b, result, sent, threshold, admitted[:2], "scanner")
+        scanner_slot(b, result, middle, scanner, dsts[first:pause + 1], "after the second admitted miss")
+        found = {src.key(): slot_found(result, cycles) for src, cycles, _ in middle}
+        b.check(found[stale.key()] is None, "after the second admitted miss: the stale source keeps its way")
+        b.check(found[established.key()] is not None,
+                "after the second admitted miss: the established source lost its way")
+        scanner_slot(b, result, late, scanner, None, "after the crossing")
+        fields = [record_fields(value) for value in records(result)]
+        b.check([(field["kind"], field["key"]) for field in fields] == [(REC_INSERT, scanner.key())],
+                "records other than the scanner's insert")
+        hdrs.check(b, result)
+        check_slots(b, result, early, "early in the window")
+        check_slots(b, result, middle, "after the second admitted miss")
+        check_slots(b, result, late, "after the crossing")
     b.checks.append(check)
 
 
@@ -3380,6 +3564,8 @@ GENERATORS = {
     "weaker_way_forwarded": weaker_way_forwarded,
     "sw_insert_weaker_way": sw_insert_weaker_way,
     "late_scanner_locked_set": late_scanner_locked_set,
+    "new_slot_returning_source": new_slot_returning_source,
+    "stale_activity_refusal": stale_activity_refusal,
 }
 
 
