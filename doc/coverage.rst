@@ -64,19 +64,19 @@ the condition holds, summed over every run.
      - Hits
    * - ``c_sk_forward_hop2``
      - Sketch row at S7 taken from the item two ahead
-     - 27,691
+     - 27,688
    * - ``c_sk_forward_hop3``
      - Sketch row at S7 taken from the item three ahead, none younger
-     - 17,532
+     - 17,548
    * - ``c_sk_forward_hop4``
      - Sketch row at S7 taken from the item four ahead, none younger
-     - 14,494
+     - 14,514
    * - ``c_sk_forward_hop5``
      - Sketch row at S7 taken from the item five ahead, none younger
-     - 12,417
+     - 12,428
    * - ``c_sk_forward_last_hop``
      - Sketch row at S8 taken from the item one ahead
-     - 27,608
+     - 27,589
    * - ``c_sk_reported_old_hit``
      - Header hit on a reported slot of an earlier window
      - 3,353
@@ -85,80 +85,80 @@ the condition holds, summed over every run.
      - 2,876
    * - ``c_sk_restamp_last_hop``
      - Restamp of a reported slot whose row came from the item one ahead
-     - 1,576
+     - 1,575
    * - ``c_sk_refused_free``
      - Counted miss not admitted while a way was not held
-     - 576,574
+     - 723,091
    * - ``c_sk_held_victim``
      - Admitted miss into a set that holds a reported slot of an earlier
        window
-     - 2,782
+     - 2,783
    * - ``c_sk_both_reported``
      - Admitted miss left untracked because both ways were held and
        reported
-     - 1,500
+     - 1,504
    * - ``c_sk_refused``
      - Admitted miss refused because its candidate way was active beside an
        established way
-     - 2,374
+     - 2,462
    * - ``c_sk_replaced_active``
      - Admitted miss that replaced an active candidate way while neither way
        was established
-     - 7,737
+     - 11,214
    * - ``c_sk_replaced_established``
      - Admitted miss that replaced an established candidate way with an
        activity of 0 beside another established way
-     - 2,782
+     - 2,776
    * - ``c_sk_refused_step``
      - Admitted miss refused by an established candidate way, whose activity
        drops by one
-     - 1,685
+     - 1,684
    * - ``c_sk_refused_cleared``
      - Admitted miss refused by a candidate way that is not established, whose
        activity drops to 0
-     - 689
+     - 778
    * - ``c_sk_tie_older_way0``, ``c_sk_tie_older_way1``
      - Admitted miss into two ways at an activity of 0, neither established,
        whose candidate is way 0 or way 1 by the newest flag of way 0
-     - 7,388, 4,443
+     - 7,979, 4,885
    * - ``c_sk_take_clears_active``
      - Header that takes a way that is not held and clears the activity of the
        active way beside it
-     - 9,732
+     - 12,988
    * - ``c_sk_uncounted_reported``
      - Header that is not counted blocked by a reported slot
-     - 1,358
+     - 1,364
    * - ``c_sk_scan_retire_reported``
      - Reported slot retired by a scan op at age 128
      - 21
    * - ``c_bl_s4_from_s9``
      - Blacklist row at S4 merged with the write at S9
-     - 2,629
+     - 2,631
    * - ``c_bl_s4_from_s10``
      - Blacklist row at S4 merged with the write at S10
-     - 2,628
+     - 2,630
    * - ``c_bl_update_s5``, ``c_bl_update_s6``, ``c_bl_update_s7``
      - Carried blacklist row updated by a decision at S8 while at S5, S6
        or S7
-     - 2,670, 2,733, 2,816
+     - 2,671, 2,734, 2,819
    * - ``c_bl_last_hop``
      - Blacklist row at S8 taken from the item one ahead
-     - 2,992
+     - 2,993
    * - ``c_crossing_at_window_end``
      - Crossing by a header accepted in a window-end cycle
-     - 7
+     - 8
    * - ``c_crossing_refused_full``
      - Crossing insert refused on a full set
-     - 1,625
+     - 1,627
    * - ``c_refresh``
      - Insert refreshes an expired entry of its key
-     - 674
+     - 675
    * - ``c_replace``
      - Insert replaces an expired entry of another key
-     - 444
+     - 447
    * - ``c_retry_done``, ``c_retry_refused``
      - Retry from a reported slot stored or refused
-     - 735, 4,007
+     - 735, 3,997
    * - ``c_stale_refused``
      - Insert refused for an older blacklist salt generation
      - 186
@@ -170,13 +170,13 @@ the condition holds, summed over every run.
      - 68
    * - ``c_scan_sketch_only``
      - Scan op injected without its blacklist part
-     - 1,690
+     - 1,691
    * - ``c_scan_four_releases``
      - Scan op releases four entries
-     - 1,156
+     - 1,158
    * - ``c_event_loss``
      - Records dropped at a full event FIFO
-     - 97
+     - 101
    * - ``c_verdict_fifo_busy``
      - Verdict FIFO not empty
      - 3,394
@@ -197,7 +197,7 @@ the condition holds, summed over every run.
      - 4,777, 21, 23
    * - ``c_op_sk_insert``, ``c_op_sk_delete``, ``c_op_sk_read``
      - Sketch software op at S8
-     - 42, 13, 444
+     - 44, 13, 554
    * - ``c_time_step``
      - Time bus step detected
      - 14
@@ -280,7 +280,7 @@ run.
      - 0
    * - ``shm_sketch.sv``
      - 53 of 55
-     - 60 of 62
+     - 66 of 68
      - 8
    * - ``shm_sweep.sv``
      - 3 of 3
@@ -300,7 +300,7 @@ run.
      - 0
    * - Total
      - 314 of 316 (99.4%)
-     - 324 of 326 (99.4%)
+     - 330 of 332 (99.4%)
      - 28
 
 Two line points and two branch points of ``shm_sketch.sv`` are missed. They

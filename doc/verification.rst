@@ -693,87 +693,111 @@ so a source cannot have more admitted destinations of distinct bits.
    * - ``weaker_way_scanner``
      - full
      - At a threshold of 20, where a way is established at 6 ones, a benign
-       source sets 4 bits in way 0. A passing source takes way 1 and a second
-       one replaces it, which clears the benign activity, and a scanner
-       replaces the second. The benign source then sets one new bit and the
-       scanner two, so the next admitted miss replaces the benign way of 5
-       ones and the scanner keeps its way with 3 ones. Every later scanner
-       header sets a new bit and is followed by one to three admitted misses
-       of passing sources, and in every fourth round the passing holder of
-       way 0 sets a new bit first. The misses replace way 0 in turn, or are
-       refused while its holder is active beside the established scanner.
-       The scanner crosses at its 20th bit with the drop action and one
-       insert record, and a passing source takes the freed way. In a second
-       set two benign sources hold 3 and 2 ones and each sets a bit now and
-       then. A late scanner sends distinct bits every second cycle, takes a
-       way at its first admitted destination while neither holder is
-       established, keeps it and crosses.
+       source takes way 0 and a passing source takes way 1. The benign source
+       sets 3 more bits, and two more passing sources and then a scanner
+       replace way 1, each replacement lowering the benign activity by one,
+       to 0. The benign source then sets one new bit and the scanner two, so
+       the next admitted miss replaces the less active benign way of 5 ones
+       and the scanner keeps its way with 3 ones. Each later scanner header
+       sets a new bit and is followed by one to three admitted misses of
+       passing sources, and in every fourth round the passing holder of way 0
+       sets a new bit first. The misses replace way 0 in turn, or are refused
+       while its holder is active beside the established scanner. The scanner
+       crosses at its 20th bit with the drop action and one insert record,
+       and a passing source takes the freed way. In a second set two benign
+       sources hold 3 and 2 ones. A late scanner sends distinct bits every
+       second cycle, and one benign source in turn sends a new destination
+       ahead of each eighth scanner header, except while the scanner holds a
+       slot of one bit. The late scanner takes a way at its first admitted
+       destination while neither holder is established, keeps it and crosses.
+       Sketch reads of the sources of the first set come before and after the
+       crossing, and of the second set at the end.
    * - ``weaker_way_limit``, ``weaker_way_limit_formal``
      - full, formal
-     - One case per window of 1 ms, at a threshold of 12 and, after a
-       commit, 14, where a way is established at 4 ones in both. Two holders
-       set their first bits in ways 0 and 1 and then count, and admitted
-       misses of one or two newcomers follow. Beside an established way, a
-       way that is not established is refused once for each step of its
-       activity and then replaced. A repeated bit between the misses adds no
-       refusal. With both ways established, the way with lower activity is
-       refused and then replaced although it holds more ones. The way that
-       is not chosen also loses one step at every refusal, which decides a
-       later choice, and a way at 0 stays at 0. Equal activity and
-       ones-count choose way 0, and at equal activity the way with fewer
-       ones is chosen, whether both are established or neither. A way of
-       exactly 4 ones is established at both thresholds, so a miss beside it
-       is refused, and a way of 3 ones is not, so the miss replaces the less
-       active way at once. In one case way 0 has 3 ones and an activity of 2
-       when way 1 is taken, which leaves that activity alone, so the next
-       miss replaces way 1. The generator checks in the model the outcome of
-       every miss, that every refusal writes the sketch, and sketch reads of
-       all sources of the case.
+     - One case per window of 1 ms, at a threshold of 12 and, after a commit,
+       14, where a way is established at 4 ones in both. Two holders take ways
+       0 and 1 and count, and admitted misses of one or two newcomers follow.
+       Beside an established way, a way that is not established is refused
+       once, which takes its activity to 0, and the next miss replaces it. A
+       new bit of that way between the misses adds one refusal, and a repeated
+       bit adds none. With both ways established, a refusal lowers the activity
+       of the candidate by one and leaves the other way alone, and new bits of
+       either holder between the misses decide later choices, so that one case
+       sees six refusals before way 0 is replaced. A way that sets its fourth
+       bit after a refusal becomes established and is refused again. Between
+       two ways that are not established the less active way is replaced at
+       once. When both are at an activity of 0, the way without the newest flag
+       is replaced although it holds more ones, and the next miss replaces the
+       other way. At any other equal activity the way with fewer ones is the
+       candidate, and way 0 when the counts are equal too. A take of a free way
+       clears the activity of the other way and a replacement lowers it by one,
+       so a holder of 3 ones at an activity of 2 loses its way to the next miss
+       after one take or two replacements beside it. A way of exactly 4 ones is
+       established at both thresholds, so a miss beside it is refused, and a
+       way of 3 ones is not, so the miss replaces the less active way at once.
+       The generator checks in the model the outcome of every miss, that every
+       refusal writes the sketch, and sketch reads of all sources of the case.
    * - ``clear_way_limit``
      - full
-     - Six scanners are refused by a full blacklist set at a threshold of 3,
-       three in way 0 and three in way 1, each beside a clear slot of one
-       bit. After a commit to a threshold of 10 the clear holders set 0 to 4
-       new bits. Admitted misses, each followed by a header of the scanner
-       (reason 6), choose the clear way. Each miss is refused while the
-       clear way is active and lowers its activity by one, and the miss that
-       finds it at 0 replaces it. A clear holder with 4 new bits is refused
-       three times, because the activity stops at 3. A new bit after the
-       second miss adds one refusal, and a repeated bit after the first adds
-       none. Sketch reads find the reported slots unchanged.
+     - Seven scanners are refused by a full blacklist set at a threshold of 3,
+       four in way 0 and three in way 1, each beside a clear slot of one bit.
+       After a commit to a threshold of 12, where a way is established at 4
+       ones, the clear holders set 0 to 4 new bits. Admitted misses, each
+       followed by a header of the scanner (reason 6), choose the clear way and
+       replace it when its activity is 0. A clear way of 2 or 3 ones is refused
+       once, which takes its activity to 0. A clear way of 4 or 5 ones is
+       established, so each refusal lowers its activity by one, and a clear
+       holder with 4 new bits is refused three times, because the activity
+       stops at 3. A new bit after the second miss adds one refusal, and a
+       repeated bit after the first adds none. A clear holder of 3 ones that
+       sets its fourth bit after the first refusal becomes established and is
+       refused once more. Sketch reads of all sources find the reported slots
+       unchanged.
    * - ``weaker_way_forwarded``, ``weaker_way_forwarded_formal``
      - full, formal
-     - One case per window of 1 ms at a threshold of 14, with headers one
-       per clock in one set. A strong source holds way 0 with 7 ones and a
-       weak one holds way 1. The item 1 to 7 ahead of an admitted miss
-       changes its outcome, and the headers between repeat a bit of way 0 or
-       set new bits of way 0, so a younger row of the set is forwarded as
-       well. A new bit of a weak slot of one bit makes it active, and the
-       miss is refused. The refusal of an earlier miss takes the weak slot
-       from an activity of 1 to 0, and the miss replaces it. With neither
-       way established (3 ones and 1), an earlier miss 2 to 7 items ahead
-       replaces way 1 and clears the activity of way 0, and after one new
-       bit of the new holder the miss replaces way 0 instead of way 1. A
-       software sketch insert in the free cycle 1 to 7 items ahead rewrites
-       the active weak slot with its own bitmap, or writes a new source with
-       two bits into way 1 (1 and 3 items ahead), and the activity of 0 lets
-       the miss replace it.
+     - One case per window of 1 ms at a threshold of 14, where a way is
+       established at 4 ones, with headers one per clock in one set. The item 1
+       to 7 ahead of an admitted miss changes its outcome. In most cases a
+       strong source holds way 0 with 7 ones and a weak one holds way 1, and
+       the headers between repeat a bit of way 0 or set new bits of way 0, so a
+       younger row of the set is forwarded as well. A new bit of a weak slot of
+       one bit makes it active, and the miss is refused. The refusal of an
+       earlier miss takes a weak slot of 2 ones from an activity of 1 to 0, and
+       the miss replaces it. A software sketch insert in the free cycle 1 to 7
+       items ahead rewrites the active weak slot with its own bitmap, or writes
+       a new source with two bits into way 1 (1 and 3 items ahead), and the
+       activity of 0 lets the miss replace it. Two further groups of cases
+       start with neither way established, and their headers between repeat a
+       bit of the way that is kept. When way 0 holds 2 ones at an activity of 1
+       beside a new slot of one bit, an earlier miss replaces way 1 and lowers
+       way 0 to 0, so the miss replaces way 0, which is not the newest. When
+       both ways hold one bit at an activity of 0, an earlier miss replaces way
+       0, which is not the newest, and sets its newest flag, so the miss
+       replaces way 1. Each case ends with sketch reads of two of its sources.
    * - ``sw_insert_weaker_way``
      - full
-     - At a threshold of 12, six sets check software sketch inserts against
-       the next admitted misses. An insert of a new source replaces the way
-       with fewer ones although it is the more active one (4 ones against
-       5), and way 0 at equal counts although way 1 is inactive. A hit
-       insert of an active slot with its own bitmap, or with 6 bits, writes
-       an activity of 0, so the next miss replaces it instead of being
-       refused. A new source inserted with 2 bits beside an established way
-       is replaced by the next miss. A new source inserted with 5 bits beside
-       an active way that is not established leaves that activity alone, so
-       two misses are refused before the third replaces the active way. In a
-       seventh set a scanner is refused by a full blacklist set at a
-       threshold of 3 before a commit to 12, and an insert of a new source
-       with 11 bits replaces the reported way, which has fewer ones than the
-       clear way of 6. That source crosses at its next new bit.
+     - A scanner is refused by a full blacklist set at a threshold of 3 in way
+       1 beside a clear slot of one bit, and a commit then sets a threshold of
+       12, where a way is established at 4 ones. Eight other sets check
+       software sketch inserts against the next admitted misses. An insert of a
+       new source replaces the way with fewer ones although it is the more
+       active one (4 ones against 5), and way 0 at equal counts although way 1
+       is the less active one. A hit insert of an active slot of 3 ones with 6
+       bits writes an activity of 0, so the next miss replaces it instead of
+       being refused. A refused slot rewritten by a hit insert with its own
+       bitmap stays at an activity of 0 and is replaced by the next miss. A new
+       source inserted with 2 bits beside an established way is replaced by the
+       next miss. A new source inserted with 5 bits beside an active way that
+       is not established leaves that activity alone, so one miss is refused
+       before the next replaces the active way. An insert writes a clear newest
+       flag, so a new source of one bit inserted into way 0 beside a new slot
+       of one bit, and a hit insert of the newest slot of one bit with its own
+       bitmap, are both replaced by the next miss, which would otherwise
+       replace way 1. In the scanner's set the clear holder reaches 6 ones, and
+       an insert of a new source with 11 bits replaces the reported way, which
+       has fewer ones. That source crosses at its next new bit. The result of
+       each insert gives the way written, and sketch reads of the sources of
+       the set follow each insert and the misses after it.
    * - ``late_scanner_locked_set``
      - full
      - Two benign sources of one sketch set count 8 and 6 destinations at the
@@ -781,12 +805,54 @@ so a source cannot have more admitted destinations of distinct bits.
        established level of 15 ones at a threshold of 46. 30 ms later in the
        same window a scanner of that set sends 128 destinations of distinct
        bits, one every second cycle. Its first admitted destination replaces
-       the slot of 6 ones, which has fewer ones at equal activity. From its
-       second bit on, a passing source sends an admitted destination behind
-       every third scanner header. These misses replace the slot of 8 ones,
-       whose activity the scanner's replacement cleared, and then each
-       other. The scanner keeps its way, crosses with the drop action and
-       one insert record, and its later headers are listed.
+       the slot of 6 ones, which has fewer ones at equal activity, and lowers
+       the activity of the slot of 8 ones to 2. From the scanner's fourth bit
+       on, a passing source sends an admitted destination behind every third
+       scanner header. These misses replace the slot of 8 ones and then each
+       other. The scanner keeps its way, crosses with the drop action and one
+       insert record, and its later headers are listed.
+   * - ``new_slot_returning_source``
+     - full
+     - At a threshold of 46, where a way is established at 15 ones, a benign
+       source of 4 ones holds way 1. Way 0 passes from an earlier source
+       through a second one to a holder of one bit, and each replacement lowers
+       the benign activity by one, to 1. Within one window a scanner's first
+       destination is admitted and replaces the holder, which lowers the benign
+       activity to 0, and the replaced holder sends its admitted destination
+       again before the scanner's next header. The scanner's new slot has the
+       newest flag, so this miss replaces the benign way of 4 ones. The scanner
+       sends 50 destinations of distinct bits, one every second cycle, and its
+       second and third are not admitted. Each of its headers is counted, the
+       46th crosses with the drop action and one insert record, and the later
+       ones are listed. Sketch reads of the five sources are taken before the
+       scanner, after the return and after the crossing. After the return the
+       scanner holds way 0 and the returning source way 1, and after the
+       crossing the scanner has no slot.
+   * - ``new_slot_earlier_holder``
+     - full
+     - The same set-up, except that the scanner's second destination, which is
+       not admitted, is counted before the earlier source, the first holder of
+       way 0, sends its admitted destination again. The scanner's slot then
+       holds 2 ones at an activity of 1 beside the benign way at 0, so that
+       miss replaces the benign way, and the scanner is counted and crosses as
+       in ``new_slot_returning_source``. The outcome does not depend on the
+       newest flag, and the case guards the present rule.
+   * - ``stale_activity_refusal``
+     - full
+     - At a threshold of 46, where a way is established at 15 ones, a benign
+       source sets 9 bits in way 0 at the start of a window and a second one 16
+       bits in way 1. Both then only revisit destinations of bits they hold
+       that are not admitted, one header each every 3 ms, so way 0 keeps the
+       activity of 3 from its early bits. 30 ms later in the same window a
+       scanner of that set sends 60 destinations of distinct bits, one every
+       second cycle, and only its 1st, 9th and 17th are admitted. Behind every
+       third scanner header one benign source in turn sends a revisit. The
+       first admitted miss is refused and takes way 0 to an activity of 0, and
+       the second replaces it, so the scanner is counted from its 9th header.
+       It crosses at its 46th counted header with the drop action and one
+       insert record, and the later headers are listed. A sketch read after the
+       scanner's 11th header finds its 3 bits in way 0, no slot of the source
+       of 9 ones and the established source in way 1.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,
@@ -801,6 +867,11 @@ so a source cannot have more admitted destinations of distinct bits.
      - full
      - The stress variant of seed 11 (below), with the sketch about 85% full,
        checked as ``accuracy_1``.
+   * - ``accuracy_stress_346``
+     - full
+     - The stress variant of seed 346 (below), with the sketch about 85% full,
+       checked as ``accuracy_1``. On this trace a new scanner slot ties with an
+       older slot of one bit, both at an activity of 0.
    * - ``accuracy_late_stress_7``
      - full
      - The late stress variant of seed 7 (below), with every scanner header
@@ -820,18 +891,22 @@ variants (below) run on the seeds listed here.
    * - Variant
      - Seeds
    * - Trace
-     - 1 to 5, 26, 73
+     - 1 to 5, 26, 73, 426
    * - Stress
-     - 1 to 5, 11, 12, 26, 58, 73
+     - 1 to 5, 11, 12, 26, 58, 73, 346, 416, 426, 949
    * - Late
      - 1 to 5, 13, 25, 26, 48, 73, 103, 110, 157, 198
    * - Late stress
      - 1 to 5, 7, 25, 26, 39, 48, 59, 73, 76, 97, 147, 148, 161, 175, 179,
-       190
+       190, 728, 942
 
-Each list holds seeds 1 to 5 and every seed from 1 to 200 on which the
-previous replacement rule of the sketch missed the scanner target in that
-variant. The stress variant also runs on seeds 11 and 12.
+Seeds 26 and 73 are traces on which a scanner misses by admission alone
+(below). Each other seed beyond 1 to 5 is a trace on which a scanner's slot is
+contested in one of the ways that the replacement rule must handle: a new slot
+beside an older one when a source that lost its way returns, a holder whose
+activity is old beside an established way, two sources counting in one set,
+or a set whose holders stopped before a late scanner arrives (design review,
+Replacement rule).
 
 * 14,000 distinct IPv4 sources drawn at random. The first 50 in a shuffled
   order are scanners.
@@ -894,7 +969,7 @@ Accuracy results
 ----------------
 
 ``make accuracy`` runs ``python3 dv/model/accuracy.py --stress --late`` on the
-model, every variant on each of its seeds, 51 runs in all. It fails when a
+model, every variant on each of its seeds, 58 runs in all. It fails when a
 target is missed on any seed. Occupancy is the share of the 16,384 sketch
 slots that are valid at the end.
 
@@ -911,127 +986,157 @@ slots that are valid at the end.
      - 1
      - 100%
      - 0
-     - 0.1112
+     - 0.1111
      - 27.1%
    * - Accuracy
      - 2
      - 100%
      - 0
-     - 0.1132
+     - 0.1136
      - 27.6%
    * - Accuracy
      - 3
      - 100%
      - 0
-     - 0.1148
+     - 0.1151
      - 27.8%
    * - Accuracy
      - 4
      - 100%
      - 0
-     - 0.1135
+     - 0.1139
      - 27.1%
    * - Accuracy
      - 5
      - 100%
      - 0
-     - 0.1150
+     - 0.1151
      - 27.7%
    * - Accuracy
      - 26
      - 98%
      - 0
-     - 0.1155
+     - 0.1157
      - 27.2%
    * - Accuracy
      - 73
      - 98%
      - 0
-     - 0.1123
+     - 0.1122
      - 27.0%
+   * - Accuracy
+     - 426
+     - 100%
+     - 0
+     - 0.1155
+     - 27.4%
    * - Stress
      - 1
      - 100%
      - 0
-     - 0.1216
+     - 0.1240
      - 86.0%
    * - Stress
      - 2
      - 100%
      - 0
-     - 0.1244
-     - 85.7%
+     - 0.1275
+     - 85.6%
    * - Stress
      - 3
      - 100%
      - 0
-     - 0.1255
+     - 0.1280
      - 85.5%
    * - Stress
      - 4
      - 100%
      - 0
-     - 0.1236
+     - 0.1265
      - 86.0%
    * - Stress
      - 5
      - 100%
      - 0
-     - 0.1264
+     - 0.1296
      - 86.1%
    * - Stress
      - 11
      - 100%
      - 0
-     - 0.1234
+     - 0.1262
      - 85.1%
    * - Stress
      - 12
      - 100%
      - 0
-     - 0.1254
+     - 0.1278
      - 85.3%
    * - Stress
      - 26
      - 98%
      - 0
-     - 0.1252
+     - 0.1277
      - 85.1%
    * - Stress
      - 58
      - 100%
      - 0
-     - 0.1236
+     - 0.1261
      - 86.1%
    * - Stress
      - 73
      - 98%
      - 0
-     - 0.1228
+     - 0.1244
      - 85.5%
+   * - Stress
+     - 346
+     - 100%
+     - 0
+     - 0.1271
+     - 85.7%
+   * - Stress
+     - 416
+     - 100%
+     - 0
+     - 0.1259
+     - 85.6%
+   * - Stress
+     - 426
+     - 100%
+     - 0
+     - 0.1273
+     - 85.3%
+   * - Stress
+     - 949
+     - 100%
+     - 0
+     - 0.1272
+     - 85.3%
    * - Late
      - 1
      - 100%
      - 0
-     - 0.1111
+     - 0.1110
      - 27.1%
    * - Late
      - 2
      - 100%
      - 0
-     - 0.1133
+     - 0.1137
      - 27.6%
    * - Late
      - 3
      - 100%
      - 0
-     - 0.1147
+     - 0.1151
      - 27.7%
    * - Late
      - 4
      - 100%
      - 0
-     - 0.1135
+     - 0.1139
      - 27.1%
    * - Late
      - 5
@@ -1043,19 +1148,19 @@ slots that are valid at the end.
      - 13
      - 100%
      - 0
-     - 0.1132
+     - 0.1130
      - 27.4%
    * - Late
      - 25
      - 100%
      - 0
-     - 0.1153
+     - 0.1152
      - 27.5%
    * - Late
      - 26
      - 98%
      - 0
-     - 0.1155
+     - 0.1158
      - 27.2%
    * - Late
      - 48
@@ -1073,146 +1178,158 @@ slots that are valid at the end.
      - 103
      - 100%
      - 0
-     - 0.1147
+     - 0.1148
      - 27.3%
    * - Late
      - 110
      - 100%
      - 0
-     - 0.1124
+     - 0.1127
      - 27.1%
    * - Late
      - 157
      - 100%
      - 0
-     - 0.1160
+     - 0.1162
      - 27.8%
    * - Late
      - 198
      - 100%
      - 0
-     - 0.1146
+     - 0.1147
      - 27.1%
    * - Late stress
      - 1
      - 100%
      - 0
-     - 0.1216
+     - 0.1239
      - 85.8%
    * - Late stress
      - 2
      - 100%
      - 0
-     - 0.1245
+     - 0.1276
      - 85.5%
    * - Late stress
      - 3
      - 100%
      - 0
-     - 0.1256
+     - 0.1280
      - 85.4%
    * - Late stress
      - 4
      - 100%
      - 0
-     - 0.1236
+     - 0.1266
      - 85.9%
    * - Late stress
      - 5
      - 100%
      - 0
-     - 0.1264
+     - 0.1297
      - 86.0%
    * - Late stress
      - 7
      - 100%
      - 0
-     - 0.1226
+     - 0.1253
      - 85.8%
    * - Late stress
      - 25
      - 100%
      - 0
-     - 0.1254
+     - 0.1276
      - 85.9%
    * - Late stress
      - 26
      - 98%
      - 0
-     - 0.1252
+     - 0.1277
      - 85.0%
    * - Late stress
      - 39
      - 100%
      - 0
-     - 0.1199
+     - 0.1222
      - 85.2%
    * - Late stress
      - 48
      - 100%
      - 0
-     - 0.1244
+     - 0.1271
      - 85.4%
    * - Late stress
      - 59
      - 100%
      - 0
-     - 0.1232
-     - 85.0%
+     - 0.1258
+     - 85.1%
    * - Late stress
      - 73
      - 98%
      - 0
-     - 0.1228
+     - 0.1244
      - 85.4%
    * - Late stress
      - 76
      - 100%
      - 0
-     - 0.1262
+     - 0.1285
      - 85.7%
    * - Late stress
      - 97
      - 100%
      - 0
-     - 0.1214
+     - 0.1245
      - 85.1%
    * - Late stress
      - 147
      - 100%
      - 0
-     - 0.1223
+     - 0.1243
      - 85.5%
    * - Late stress
      - 148
      - 100%
      - 0
-     - 0.1229
+     - 0.1247
      - 85.7%
    * - Late stress
      - 161
      - 100%
      - 0
-     - 0.1237
+     - 0.1269
      - 85.1%
    * - Late stress
      - 175
      - 100%
      - 0
-     - 0.1186
+     - 0.1213
      - 85.5%
    * - Late stress
      - 179
      - 100%
      - 0
-     - 0.1261
+     - 0.1286
      - 85.6%
    * - Late stress
      - 190
      - 100%
      - 0
-     - 0.1296
+     - 0.1324
      - 85.8%
+   * - Late stress
+     - 728
+     - 100%
+     - 0
+     - 0.1278
+     - 85.7%
+   * - Late stress
+     - 942
+     - 100%
+     - 0
+     - 0.1255
+     - 85.3%
 
 Every variant meets the benign and sketch-write targets on every seed, and
 the scanner target on every seed but 26 and 73. On these two seeds 49 of the
@@ -1226,18 +1343,18 @@ late variants keep the destinations of every scanner in their order, so the
 same scanner misses in every variant of the seed.
 
 The worst figures are 98% of the scanners blocked (seeds 26 and 73), no
-benign source blocked, and 0.1160 sketch writes per benign header on the
-trace and its late variant (late variant, seed 157) and 0.1296 on the stress
+benign source blocked, and 0.1162 sketch writes per benign header on the
+trace and its late variant (late variant, seed 157) and 0.1324 on the stress
 variants (late stress variant, seed 190). No extra source of a stress variant
 is blocked either. Counted over every benign header of the stress variants,
-the extra ones included, the writes are 0.1962 to 0.2015 per header, because
+the extra ones included, the writes are 0.1974 to 0.2031 per header, because
 an extra source sends to each destination once and repeats none.
 
-The RTL ran the trace of seed 1 (``accuracy_1``), the stress variant of seed
-11 (``accuracy_stress_11``) and the late stress variant of seed 7
-(``accuracy_late_stress_7``) with every verdict equal to the model's, so its
-figures for those three runs are the model's. The other seeds were run on
-the model only.
+The RTL ran the trace of seed 1 (``accuracy_1``), the stress variant of seeds
+11 and 346 (``accuracy_stress_11``, ``accuracy_stress_346``) and the late
+stress variant of seed 7 (``accuracy_late_stress_7``) with every verdict equal
+to the model's, so its figures for those four runs are the model's. The other
+seeds were run on the model only.
 
 Mutants
 -------
