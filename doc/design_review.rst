@@ -281,9 +281,12 @@ no part in it, who read the requirements, the plan and the specification,
 worked cases through it and replayed a sequential model of the Sketch
 section on the accuracy trace and its stress, late and late stress variants.
 The table keeps the failing cases of those reviews, each with the part of
-the present rule that fixes it. RR-06 to RR-08 come from the review of the
-present rule, on seeds 1 to 400 of the trace, stress and late stress
-variants and 1 to 1,000 of the late variant.
+the present rule that fixes it. RR-09 to RR-13 come from the review of the
+rule before the newest flag, on seeds 1 to 1,000 of every variant and on
+cases worked by hand, and RR-14 and RR-15 from the review of the present
+rule, on seeds 1 to 2,000 of every variant with a sequential model written
+from the specification alone, and from the scenario work. Both models agree with ``dv/model`` on every
+scanner and write of seeds 1 to 20 of every variant.
 
 .. list-table::
    :header-rows: 1
@@ -302,8 +305,8 @@ variants and 1 to 1,000 of the late variant.
        of 4 ones below which any admitted miss replaces a way leaves the same
        fault for a young scanner slot (stress seed 58).
      - serious
-     - A replacement clears the activity of the way it keeps, and the
-       candidate of the next admitted miss is the less active way, so a
+     - The candidate of an admitted miss is the less active way, and a
+       replacement lowers the activity of the way it keeps by one, so a
        source that is still counting keeps its way.
      - ``make accuracy`` (stress seeds 11, 12 and 58),
        ``weaker_way_scanner``, ``accuracy_stress_11``
@@ -314,8 +317,8 @@ variants and 1 to 1,000 of the late variant.
        and a scanner of that set that starts later is never tracked.
      - serious
      - A way that is not established is replaced by any admitted miss
-       unless it is active beside an established way, and each refusal
-       lowers the activity of both ways by one.
+       unless it is active beside an established way, and a refusal spends
+       the candidate's activity.
      - ``make accuracy`` (late and late stress variants),
        ``late_scanner_locked_set``
    * - RR-02
@@ -333,9 +336,9 @@ variants and 1 to 1,000 of the late variant.
      - With a credit that every new bit of a holder restores, a scanner that
        starts late in a set whose holders set a bit now and then must spend
        their credit with several admitted destinations, and again after
-       each of their new bits. On seeds 1 to 200 the credit missed on late
-       seeds 13, 25, 48, 103, 110, 157 and 198, late stress seeds 7, 25,
-       39, 48, 59, 76, 97, 147, 148, 161, 175, 179 and 190.
+       each of their new bits (late seeds 13, 25, 48, 103, 110, 157 and 198,
+       late stress seeds 7, 25, 39, 48, 59, 76, 97, 147, 148, 161, 175, 179
+       and 190).
      - serious
      - There is no credit. A holder that is not established is replaced by
        the first admitted miss unless it is active beside an established
@@ -359,38 +362,120 @@ variants and 1 to 1,000 of the late variant.
      - ``make accuracy``
    * - RR-06
      - A scanner replaces way 0 of a set whose ways both hold 1 one at an
-       activity of 0, which clears the activity of way 1. The next admitted
-       miss, before the scanner's second header, finds the same tie and
-       replaces way 0 again, so the scanner is next tracked at its 78th
-       header and ends with 45 ones (stress seed 346, outside ``make
-       accuracy``). Of the scanner replacements in the review, most hit a
-       slot of at most 2 ones.
+       activity of 0. The next admitted miss, before the scanner's second
+       header, finds the same tie and replaces way 0 again, so the scanner
+       is next tracked at its 78th header and ends with 45 ones (stress
+       seed 346).
      - serious
-     - Not built. At equal activity and ones-count the candidate would be
-       the way that the set's latest allocation did not write, one bit per
-       row. On a sequential model this blocks every scanner of stress seed
-       346 and is worse on no seed of 1 to 400 of any variant. The README
-       lists the miss among the known issues.
-     - Not in ``make accuracy``
+     - The newest flag. Between two ways at an activity of 0 that are not
+       established, the older way is the candidate.
+     - ``make accuracy`` (stress seed 346), ``accuracy_stress_346``
    * - RR-07
      - Below a third of the threshold two counting sources do not keep both
-       ways. A replacement of the other way clears a scanner's activity, and
-       the next admitted miss replaces the scanner when the new holder has
-       set one bit (trace seed 131, crossing at the 91st header instead of
+       ways. At equal activity the way with fewer ones is the candidate, and
+       a source beside a more active one is the candidate whatever its
+       ones-count (trace seed 131, crossing at the 91st header instead of
        the 59th, still blocked).
      - minor
-     - None better found on the model. The Sketch section now says that both
-       ways are kept once one source is established.
+     - None. Refusing every miss into two active ways missed on more
+       traces of every variant on the sequential model. The Sketch section
+       says that both ways are kept once one source is established.
      - Not tested
    * - RR-08
      - A late scanner beside an established way and a holder whose activity
-       is stale is refused up to three times, each costing the gap to its
-       next admitted destination (late seed 68, crossing at the 110th header
-       instead of the 54th, still blocked).
+       is old is refused up to three times, each costing the gap to its next
+       admitted destination (late seed 68, crossing at the 110th header
+       instead of the 54th; on an independent late trace the scanner missed).
+     - serious
+     - A refusal by a candidate that is not established takes all its
+       activity, so such a holder refuses one admitted miss at most.
+     - ``stale_activity_refusal``, ``make accuracy`` (late stress seeds 728
+       and 942)
+   * - RR-09
+     - A new slot has an activity of 0 and 1 one, and the replacement that
+       made it cleared the activity of the other way. The next admitted miss
+       of the set, often a benign source that lost its way and revisits its
+       admitted destination, replaces it before its holder sends another
+       header, and does so again at each of the scanner's admitted
+       destinations (an independent trace of about 27% occupancy, 49 of 50
+       scanners blocked).
+     - serious
+     - A replacement lowers the activity of the way it keeps by one instead
+       of clearing it, and the newest flag makes the older of two inactive
+       ways that are not established the candidate.
+     - ``new_slot_returning_source``, ``new_slot_earlier_holder``
+   * - RR-10
+     - A header that takes a free way leaves the other way's activity alone,
+       and that activity may be old. A scanner that takes the free way beside
+       a benign holder at an activity of 3 is less active than it at the
+       next admitted miss and is replaced (stress seeds 416 and 949).
+     - serious
+     - A take clears the activity and the newest flag of the other way.
+     - ``make accuracy`` (stress seeds 416 and 949)
+   * - RR-11
+     - A refusal lowered the activity of both ways. Two established scanners
+       in one set lose their activity to a burst of three refused misses,
+       and the fourth replaces the one at 0 with 38 ones (trace and stress
+       seed 426).
+     - serious
+     - A refusal lowers only the candidate's activity, by one when the
+       candidate is established.
+     - ``make accuracy`` (trace and stress seed 426)
+   * - RR-12
+     - With a refusal that clears an established candidate, two established
+       scanners lose the less active one to two refused misses in a row
+       (trace seed 12). With a new slot at an activity of 1, a new benign
+       slot beside an established way refuses the scanner's next admitted
+       miss (stress seed 409).
+     - serious
+     - Neither was kept. An established candidate spends one step per
+       refusal, and a new slot starts at an activity of 0.
+     - Sequential model, seeds 1 to 1,000
+   * - RR-13
+     - With the newest flag deciding every tie between ways that are not
+       established, the older of two equally active counting ways is
+       replaced even when it has counted further: a scanner with 13 ones
+       beside a scanner with 4, both at an activity of 3 (trace and stress
+       seed 1736, stress seed 1376).
+     - serious
+     - The newest flag decides only between two ways at an activity of 0.
+       At any other equal activity the way with fewer ones is the
+       candidate.
+     - Sequential model, seeds 1,001 to 2,000
+   * - RR-14
+     - A young scanner beside an established way is always the candidate,
+       and it is refused out only while it is active. Benign sources that
+       lost their way and revisit their admitted destinations replace it
+       whenever it has set no new bit since the last admitted miss, and a
+       young benign candidate that has just set a bit refuses the scanner's
+       admitted misses (late stress seed 1230). In a set with a second
+       scanner, the same returning sources replace the less active scanner
+       below the established level or drain an established one one step per
+       refusal (trace and stress seeds 1577 and 1656).
+     - serious
+     - None. Of the rules tried on seeds 1 to 2,000, the present one misses
+       by replacement on the fewest traces. The README lists the misses
+       among the known issues.
+     - Sequential model, seeds 1,001 to 2,000
+   * - RR-15
+     - The sentence of the Sketch section on the newest flag claimed that a
+       new slot outlasts the next admitted miss whenever the other way is
+       not established, which fails when the older way is more active.
      - minor
-     - None. The bound of three refusals is the one the Sketch section
-       states, and the alternatives tried were worse on other seeds.
-     - ``weaker_way_limit``
+     - The sentence names the exception.
+     - Reading
+   * - RR-16
+     - A replacement takes one step from the activity of the way it keeps,
+       so a holder that stopped at an activity of 3 keeps 2 after a late
+       scanner replaces the other way. The scanner's new slot is the
+       candidate of the next admitted miss until it has set three new bits
+       (``late_scanner_locked_set`` places its first passing miss after the
+       scanner's fourth bit). On the sequential model no late or late stress
+       trace of seeds 1 to 2,000 misses by it.
+     - minor
+     - None. The single step keeps the lead of a kept source that is still
+       counting over the new slot (RR-09).
+     - ``late_scanner_locked_set``
 
 Volumetric meter
 ----------------
