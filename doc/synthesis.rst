@@ -101,9 +101,9 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the full-size design at
-commit 663b27e. They include the setup clock uncertainty of 50 ps, which moves
-every capture edge 50 ps earlier. The run took 17 minutes 17 seconds on an
-8-core machine shared with test and model runs at a load average of 6 to 17.
+commit 0620f7f. They include the setup clock uncertainty of 50 ps, which moves
+every capture edge 50 ps earlier. The run took 4 minutes 47 seconds on an
+8-core machine shared with a layout run.
 
 .. list-table::
    :header-rows: 1
@@ -113,18 +113,18 @@ every capture edge 50 ps earlier. The run took 17 minutes 17 seconds on an
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 136,534
+     - 136,287
    * - macros
      - 105 (72 ``fakeram7_2048x39``, 32 ``fakeram7_256x256``, 1
        ``fakeregfile_128x64``)
    * - area
-     - 348,445.8 µm²
+     - 348,408.6 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +810.3 ps
+     - +968.0 ps
    * - worst slack between registers
-     - +1,159.8 ps
+     - +1,289.7 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -136,26 +136,26 @@ Worst paths
 
    * - Slack
      - Path
-   * - +810.3 ps
+   * - +968.0 ps
      - ``i_time_ns[4]`` through the millisecond compare of ``shm_age`` into
-       ``u_age.u_time.epoch_r[15]``
-   * - +1,159.8 ps
-     - a bit of the S9 blacklist row register (``u_bl.s9_row_r[291]``)
-       through the last-hop forwarding and the S8 decision into the
-       blacklist record register (``u_bl.rec_r[275]``)
-   * - +1,351.7 ps
-     - the S8 loop, from a stamp bit of way 1 in the S9 sketch write
-       register (``u_sketch.wr_r[350]``) through the last-hop freshness
-       check, the replacement rank and the way choice into a bitmap bit of
-       way 0 of the next write (``u_sketch.wr_r[103]``), with an arrival of
-       1,577.7 ps
+       ``u_age.u_time.ms_r[31]``
+   * - +1,289.7 ps
+     - the copy select register of a sketch macro bank
+       (``u_sketch.u_ram.g_banks.out_bank_r[0]``) through the read data
+       select and the forwarding match into the S8 match register
+       (``u_sketch.s8_match_r[3]``)
+   * - +1,312.1 ps
+     - the S8 loop, from a bit of way 1 in the S9 sketch write register
+       (``u_sketch.wr_r[374]``) through the last-hop freshness check, the
+       replacement rank and the way choice into a bitmap bit of way 0 of
+       the next write (``u_sketch.wr_r[111]``), with an arrival of 1,628.2 ps
 
 The first row is the worst path of the run, and the second is the worst path
 between registers that the run reports. The third is the worst path from
 ``u_sketch.wr_r`` back to ``u_sketch.wr_r``, queried with OpenSTA on the same
 netlist. The ten worst paths of the run all start at ``i_time_ns`` and end in
-the epoch and millisecond boundary registers of ``shm_age``, at +810.3 to
-+858.9 ps.
+the millisecond registers of ``shm_age`` and the counters of ``shm_cfg``, at
++968.0 to +1,018.7 ps.
 
 The sketch read takes three cycles. The live bit is looked up at S4, the copy
 select is registered per macro bank and copy, and the macros are read at S6
@@ -447,16 +447,16 @@ every 100 cycles and the window and scan logic run during the check. The
    * - Check
      - Result
    * - netlist at layout size
-     - 128,133 cells including 26 macros (18 ``fakeram7_2048x39``, 8
+     - 128,288 cells including 26 macros (18 ``fakeram7_2048x39``, 8
        ``fakeram7_256x256``)
    * - ``sw_interleave_layout`` on the netlist (Verilator)
      - pass
    * - control outputs after reset from X (Icarus)
      - pass, known in all 2,600 cycles
 
-These results were measured by ``make gls`` at commit 8d0bdde. A run from a
-clean build folder took 21 minutes on an 8-core machine shared with model
-and layout runs, 27 seconds of it for the scenario.
+These results were measured by ``make gls`` at commit a62b993, whose RTL is
+that of 0620f7f. A run from a clean build folder took 11 minutes on an 8-core
+machine shared with test runs, 27 seconds of it for the scenario.
 
 Note that Icarus compiles the macro models with the ``SYNTHESIS`` define,
 which drops their assertions, because it cannot parse concurrent
@@ -1752,7 +1752,8 @@ The figures are read by ``syn/pnr_check.py`` from the final reports of
 ``make pnr UNIT=<unit>``, per corner, with the budgets of
 ``syn/pnr_budgets.tcl`` and the clock uncertainty of ``syn/pnr.sdc``, so every
 slack below has the uncertainty taken off. The layouts were made from commit
-4285d9b, whose RTL of these units is that of the present tree. Slack is
+4285d9b, whose RTL of these units is that of the present tree, except that of
+``shm_sketch``, which was made from commit 0620f7f in 67 minutes. Slack is
 worst / total in picoseconds. Peak memory is the largest figure that the
 flow logged for any of its steps. The last column is the clock latency of
 the reference pin less the median latency of the unit's flops at WC
@@ -1774,6 +1775,19 @@ the reference pin less the median latency of the unit's flops at WC
      - Unrouted nets
      - Peak memory (GB)
      - Reference less median (ps)
+   * - ``shm_sketch``
+     - first on its present RTL
+     - pass
+     - 56,431 with 18 macros
+     - 66,054.7 with the macros
+     - +16.2 / 0
+     - +70.0 / 0
+     - +118.9 / 0
+     - +7.6 / 0
+     - 0
+     - 0
+     - 17.0
+     - +4.7
    * - ``shm_age``
      - first
      - pass
@@ -1920,6 +1934,15 @@ repair described below.
      - 4.4
      - no clock
 
+The worst setup path of ``shm_sketch`` at WC runs from the S8 item
+(``i_s8[65]``) through the way choice to ``o_s8_insert_req``, and its worst
+hold path at BC from ``i_s8_listed`` to the same output. The established
+level, a third of the threshold, is registered from ``i_s7_threshold`` with
+the S8 row, so the threshold port reaches the insert request only through the
+crossing compare. ``i_s7_threshold`` has no budget and keeps the default
+input delay of 600 ps, more than the bank register and the select of the
+glue take before placement.
+
 The worst setup path of ``shm_vol_cost`` at WC runs from ``i_s7_now`` into an
 S8 cost register, and its worst hold path at BC from an S8 cost register to
 its output. In ``shm_vol_age`` the worst setup path is the feed-through from
@@ -1961,12 +1984,6 @@ The units below have not passed with the present constraint and budgets.
    * - ``shm_bl``
      - missed setup by 42.1 ps after global route and was stopped in
        detailed route at 20 GB (see above)
-   * - ``shm_sketch``
-     - routed with no DRC violation and no unrouted net at commit f99f650,
-       but setup at WC misses by 201.1 ps (total −201.1 ps) on
-       ``i_s8_threshold[7]`` to ``o_s8_insert_req``, through the third of
-       the threshold and the way choice. BC setup +110.6 ps, hold +70.6 ps
-       at WC and +14.1 ps at BC, 56,822 cells, 82 minutes
    * - ``shm_evt``, ``shm_vol_cms``, ``shm_vol_pol``
      - not laid out on their current RTL. Each needs the machine on its own
        (12.7 GB in an earlier detailed route of ``shm_evt``)

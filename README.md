@@ -267,27 +267,28 @@ CI on a 2-core machine has 2 hours for a run, so `make ci` of all three
 blocks must stay within 10,000 s of processor time and finish within 100
 minutes on 2 cores.
 
-`.ci/run` was run in a fresh clone of this tree (commit ff3072a) with an
-empty HOME and `CI=true` on the 8-core machine, with no other run on it.
-`make ci` passed with 361 checks passed and 0 failed, in 941 s of wall time
-and 6,907 s of processor time, within the budget of 10,000 s.
+`.ci/run` was run in a fresh clone of this tree (commit ca7e57f) with an
+empty HOME and `CI=true` on the 8-core machine, with no other heavy run on it.
+`make ci` passed with 365 checks passed and 0 failed, in 732 s of wall time
+and 5,651 s of processor time, within the budget of 10,000 s. The whole
+`.ci/run` took 12 minutes 17 seconds.
 
 | Stage | Wall time | Processor time | Checks |
 | --- | --- | --- | --- |
-| `lint`, `vol-lint`, `syn-lint` | 4 s, 4 s, 4 s | 3 s, 4 s, 4 s | 1, 1, 1 |
-| `elab`, `vol-elab`, `syn-elab` | 2 s, 2 s, 6 s | 1 s, 1 s, 5 s | 1, 1, 1 |
-| `coverage` | 457 s | 810 s | 71 passed |
-| `vol-coverage` | 423 s | 630 s | 51 passed |
-| `syn-coverage` | 503 s | 814 s | 82 passed |
-| `formal` | 419 s | 438 s | 6 passed |
-| `vol-formal` | 503 s | 697 s | 11 passed |
-| `syn-formal` | 287 s | 356 s | 10 passed |
-| `mutants` | 436 s | 1,278 s | 49 passed |
-| `vol-mutants` | 416 s | 1,423 s | 45 passed |
-| `syn-mutants` | 330 s | 443 s | 30 passed |
+| `lint`, `vol-lint`, `syn-lint` | 3 s, 3 s, 3 s | 3 s, 3 s, 3 s | 1, 1, 1 |
+| `elab`, `vol-elab`, `syn-elab` | 2 s, 2 s, 5 s | 1 s, 1 s, 5 s | 1, 1, 1 |
+| `coverage` | 459 s | 825 s | 75 passed |
+| `vol-coverage` | 438 s | 611 s | 51 passed |
+| `syn-coverage` | 449 s | 778 s | 82 passed |
+| `formal` | 325 s | 452 s | 6 passed |
+| `vol-formal` | 450 s | 654 s | 11 passed |
+| `syn-formal` | 307 s | 346 s | 10 passed |
+| `mutants` | 273 s | 683 s | 49 passed |
+| `vol-mutants` | 268 s | 847 s | 45 passed |
+| `syn-mutants` | 213 s | 439 s | 30 passed |
 
 `make ci` has not been run on 2 cores on this tree, so the 100-minute limit
-on 2 cores is not shown to be met. Its processor time gives at least 58
+on 2 cores is not shown to be met. Its processor time gives at least 47
 minutes on 2 cores, and the stages do not keep 2 cores busy throughout.
 
 | Target | What it runs |
@@ -331,7 +332,7 @@ above.
 | Benign sources blocked | at most 0.1% | 0% on every seed of every variant | `make accuracy` |
 | Sketch writes per benign header | at most 0.15 | 0.1112 to 0.1155 (late variant 0.1111 to 0.1160, stress variant 0.1216 to 0.1264, late stress variant 0.1186 to 0.1296) | `make accuracy` |
 | Sketch occupancy at the end of the trace | about 85% | 27.0% to 27.8%, the same with the late variant (stress variant 85.1% to 86.1%, late stress variant 85.0% to 86.0%) | `make accuracy` |
-| Line and branch coverage | 90% | 99.4% of 316 line points and 326 branch points (the missed four are the elaboration-time check of the third of the threshold), all 46 cover points hit | `make coverage` |
+| Line and branch coverage | 90% | 99.4% of 316 line points and 332 branch points (the missed four are the elaboration-time check of the third of the threshold), all 51 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +810.3 ps (`i_time_ns[4]` to `u_age.u_time.epoch_r[15]`), between registers +1,159.8 ps (`u_bl.s9_row_r[291]` to `u_bl.rec_r[275]`), S8 loop +1,351.7 ps, 136,534 cells, 105 macros, 348,445.8 µm², with the 50 ps setup clock uncertainty included, at commit 663b27e | `make synth` |
@@ -362,7 +363,7 @@ and corner are in `doc/synthesis.rst`.
 
 - Layout (`make pnr UNIT=<unit>`, `make vol-pnr UNIT=<unit>`, `make syn-pnr
   UNIT=<unit>`), signed off with a clock uncertainty of 50 ps for setup and
-  20 ps for hold: `shm_key`, `shm_hash`, `shm_age`, `shm_cfg`, `shm_vol_key`,
+  20 ps for hold: `shm_key`, `shm_hash`, `shm_age`, `shm_cfg`, `shm_sketch`, `shm_vol_key`,
   `shm_vol_hash`, `shm_vol_age`, `shm_vol_cost`, `shm_vol_cfg`,
   `shm_syn_decide` and `shm_syn_age` pass at both corners with no router DRC
   violation and no unrouted net. The least margin is in `shm_age`, setup
@@ -376,8 +377,11 @@ and corner are in `doc/synthesis.rst`.
   its budgets leave 190 ps, and its detailed route was stopped after the
   first iteration at 20 GB with 17,312 violations to keep the machine for
   the test runs. A second attempt needs that path out of the S8 loop in the
-  RTL. `shm_sketch` had one attempt on its present RTL and missed setup by
-  201.1 ps at WC (see below). `shm_evt`, `shm_vol_cms` and `shm_vol_pol`
+  RTL. `shm_sketch` passes on its present RTL with setup +16.2 ps at WC, on
+  the S8 item through the way choice to `o_s8_insert_req`, and its port
+  `i_s7_threshold` has no budget of its own and keeps the default input delay.
+  No ECO or metal-change script exists in the tree for any unit, so none is
+  kept for the earlier sketch layout. `shm_evt`, `shm_vol_cms` and `shm_vol_pol`
   have not been laid out on their current RTL, because each detailed route
   needs the machine on its own. The meter's event FIFO is `shm_evt` with the same
   netlist, so one layout stands for both blocks. The armed flag still
@@ -433,24 +437,24 @@ and corner are in `doc/synthesis.rst`.
   of about 55 distinct destinations at a setting of 64, and no conversion
   takes the rate below about 3e-4. The conversion and the admission rate are
   kept, so the target stays missed at that rate.
-- The replacement rule misses one scanner on stress seed 346, outside `make
-  accuracy` (design review RR-06). A fresh scanner slot of 1 one ties with
-  the other way of 1 one at an activity of 0 and loses way 0 to the next
-  admitted miss before its second header. Breaking the tie against the way
-  of the set's latest allocation fixes it on a sequential model and is worse
-  on no seed of 1 to 400, but it needs one more bit per row and has not been
-  built.
-- `shm_sketch` misses setup in its layout by 201.1 ps at WC on the port path
-  from `i_s8_threshold` to `o_s8_insert_req`, which now passes the third of
-  the threshold, the established compare and the way choice within the S8
-  budget of the port. Taking the third of the threshold out of S8 (computed
-  per bank ahead of it) would shorten it. It has not been done.
+- The replacement rule keeps a young scanner only while it counts faster than
+  admitted misses arrive in its set (design review RR-07 and RR-14). On a
+  sequential model of the Sketch section, which agrees with the model of
+  `dv/model` on every scanner and write of seeds 1 to 20 of every variant,
+  no trace of seeds 1 to 1,000 of any variant misses by replacement, but
+  five traces of seeds 1,001 to 2,000 do: trace and stress seeds 1577 and
+  1656 and late stress seed 1230, each blocking 49 of 50 scanners. In each,
+  benign sources that lost their way keep returning to the set of a young
+  scanner, beside an established way or a second scanner. The rule before
+  the present one missed by replacement on 16 traces of seeds 1 to 2,000 and
+  blocked every scanner of trace seed 1577. These seeds are not in `make
+  accuracy`, and no rule tried missed on fewer traces.
 - An established source that stops sending keeps its way for the rest of the
   window, and the admitted misses of its set then take turns in the other way
   (design review RR-04). This is not tested.
 - The gate-level runs are zero-delay and check no timing.
 - `make ci` is not shown to meet its 2-core limit. The last `.ci/run` on 8
-  cores took 6,907 s of processor time, within the 10,000 s budget, but no
+  cores took 5,651 s of processor time, within the 10,000 s budget, but no
   2-core run of the present tree was made, and a 2-core run of an earlier,
   smaller tree was stopped after 103 minutes against 100. Most of the
   coverage and mutant time is C++ compilation: each unit testbench's initial
