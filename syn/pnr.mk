@@ -6,7 +6,7 @@ VOL_PNR_OUT   := $(abspath $(BUILD))/vol_pnr
 PNR_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
                  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=4
 
-.PHONY: pnr pnr-check pnr-cells pnr-paths vol-pnr vol-pnr-check vol-pnr-cells vol-pnr-paths
+.PHONY: pnr scan-pnr pnr-check pnr-cells pnr-paths vol-pnr vol-pnr-check vol-pnr-cells vol-pnr-paths
 
 # layout of units $(3) of block $(1) into folder $(2)
 # A unit whose flow stops still goes to the check, which then fails it on its missing reports.
@@ -63,7 +63,22 @@ VOL_PNR_NAMED := u_cms.o_s8_cross u_pol.i_s8_cross u_pol.o_s8_listed u_cms.i_s8_
 PNR_LIST     = $(or $(UNIT),$(PNR_UNITS))
 VOL_PNR_LIST = $(or $(UNIT),$(VOL_PNR_UNITS))
 
+# Without UNIT every unit of every block is laid out in turn, and then each block's check runs. The
+# target fails when any unit of any block misses. With UNIT it lays out that unit of the scan
+# detector, as scan-pnr does.
 pnr:
+ifeq ($(UNIT),)
+	$(call pnr_run,shm,$(PNR_OUT),$(PNR_UNITS))
+	$(call pnr_run,vol,$(VOL_PNR_OUT),$(VOL_PNR_UNITS))
+	$(call pnr_run,syn,$(SYN_PNR_OUT),$(SYN_PNR_UNITS))
+	@status=0; for check in pnr-check vol-pnr-check syn-pnr-check; do \
+	  $(MAKE) --no-print-directory $$check || status=1; \
+	done; exit $$status
+else
+	$(MAKE) --no-print-directory scan-pnr
+endif
+
+scan-pnr:
 	$(call pnr_run,shm,$(PNR_OUT),$(PNR_LIST))
 	$(MAKE) --no-print-directory pnr-check
 

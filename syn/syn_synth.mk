@@ -6,15 +6,11 @@ SYN_SYN_ENV     := TMPDIR=/tmp SHM_SYN_LIB=$(SYN_SYN_OUT)/lib SHM_SYN_OUT=$(SYN_
                    SHM_SYN_MACROS="$(SYN_SYN_MACROS)" SHM_SYN_TOP=shm_syn_top \
                    SHM_SYN_FILES=rtl/shm_syn.f SHM_SYN_DEFINES="$(SYN_SYN_DEFINES)"
 
-# Only the units whose detailed route fits in 10 GB are laid out by default. The check still takes
-# every unit, so the others fail it on their missing reports.
-SYN_PNR_FIT       := shm_syn_decide shm_syn_age shm_evt shm_syn_class
-SYN_PNR_UNITS     := $(SYN_PNR_FIT) shm_syn_cfg shm_syn_sip shm_syn_flow
+SYN_PNR_UNITS     := shm_syn_decide shm_syn_age shm_evt shm_syn_class shm_syn_cfg shm_syn_sip shm_syn_flow
 SYN_PNR_OUT       := $(abspath $(BUILD))/syn_pnr
 SYN_PNR_INSTANCES := u_class u_sip u_flow u_evt u_age u_cfg
 SYN_PNR_NAMED     :=
 SYN_PNR_LIST       = $(or $(UNIT),$(SYN_PNR_UNITS))
-SYN_PNR_RUN        = $(or $(UNIT),$(SYN_PNR_FIT))
 
 .PHONY: syn-synth syn-pnr syn-pnr-check syn-pnr-cells syn-pnr-paths
 
@@ -26,7 +22,7 @@ syn-synth:
 	@grep -q '^PASS:' $(SYN_SYN_OUT)/sta.log
 
 syn-pnr:
-	$(call pnr_run,syn,$(SYN_PNR_OUT),$(SYN_PNR_RUN))
+	$(call pnr_run,syn,$(SYN_PNR_OUT),$(SYN_PNR_LIST))
 	$(MAKE) --no-print-directory syn-pnr-check
 
 syn-pnr-check:

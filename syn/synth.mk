@@ -23,9 +23,16 @@ define syn_libs
 	@set -e; for m in $(or $(2),$(SYN_MACROS)); do cp $(SYN_PDK_LIB)/$$m.lib $(1)/; done
 endef
 
-.PHONY: synth vol-synth
+.PHONY: synth scan-synth vol-synth
 
+# every block in turn, so that one synthesis at a time holds the memory, and a failed block does
+# not stop the others
 synth:
+	@status=0; for target in scan-synth vol-synth syn-synth; do \
+	  $(MAKE) --no-print-directory $$target || { echo "$$target failed"; status=1; }; \
+	done; exit $$status
+
+scan-synth:
 	rm -rf $(SYN_OUT)
 	$(call syn_libs,$(SYN_OUT)/lib,$(SYN_MACROS))
 	$(SYN_ENV) yosys -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
