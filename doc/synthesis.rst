@@ -820,14 +820,14 @@ within the 5 ps of rounding.
      - 1,021.6
      - 890
      - 2,060
-   * - ``shm_bl`` ``o_s8_store``
-     - ``shm_cfg`` ``i_bl_store``
-     - 1,525.0
+   * - ``shm_sketch`` ``o_s8_insert_req``
+     - ``shm_cfg`` ``i_s8_insert_req``
+     - not measured
      - 0.0
-     - 391.6
-     - 1,033.4
-     - 600
-     - 2,350
+     - not measured
+     - not measured
+     - 890
+     - 2,060
    * - ``shm_age`` ``o_time_step``
      - ``shm_cfg`` ``i_time_step``
      - 1,339.2
@@ -1213,20 +1213,31 @@ within the 5 ps of rounding.
      - 1,520
      - 1,640
 
-The longest path between units is the S8 decision that ends in the store
-count of ``shm_cfg``. It runs from the S8 pipeline register through
-``shm_bl``, ``shm_sketch`` and ``shm_bl`` again into ``shm_cfg``, so five
-parts share its 1,033.4 ps of slack, and it sets the common margin.
+When the budgets were derived, the longest path between units was the S8
+decision that ended in the store flag of ``shm_cfg``. It ran from the S8
+pipeline register through ``shm_bl``, ``shm_sketch`` and ``shm_bl`` again
+into ``shm_cfg`` (``o_s8_store`` to ``i_bl_store``, 1,525.0 ps before and
+391.6 ps after), so five parts shared its 1,033.4 ps of slack, and it set
+the common margin.
+
+The store flag is now formed in ``shm_cfg`` from the insert request, which
+it takes from ``shm_sketch`` on the same net as ``shm_bl``, and from two
+flags of ``shm_bl`` that do not depend on the request (``o_s8_hdr_store``
+and ``o_s8_sw_store``). The path no longer passes through ``shm_bl`` a
+second time. Its new crossing has not been through ``make pnr-paths``, so
+its before, after and slack figures are not measured. Its budgets were set
+by hand to those of the same net into ``shm_bl``, and the two flags keep
+the defaults.
 
 The table and the budgets were measured before ``o_mode_armed`` replaced
 ``o_mode_flip`` and before the store flag left the write strobe of
 ``shm_cfg``. The two budget entries of the renamed pair (``o_mode_armed`` of
 ``shm_cfg`` and ``i_mode_armed`` of ``shm_age``) keep the figures of the
-pair they replace. A ``make pnr-paths`` run on the present RTL gives the
-figures below for the changed crossings. It also moves most other budgets,
-by up to 250 ps, and leaves twelve further ports to the defaults, because
-the S8 loop between ``shm_bl`` and ``shm_sketch`` now sets a common margin
-of 0.37. Its budgets were not taken, so that every unit keeps the budgets
+pair they replace. A ``make pnr-paths`` run on the RTL before the store
+flag left ``shm_bl`` gives the figures below for the changed crossings. It
+also moves most other budgets, by up to 250 ps, and leaves twelve further
+ports to the defaults, because the S8 loop between ``shm_bl`` and
+``shm_sketch`` now sets a common margin of 0.37. Its budgets were not taken, so that every unit keeps the budgets
 that its layout was measured with.
 
 .. list-table::
@@ -1968,8 +1979,9 @@ missed setup by 42.1 ps (total −80.6 ps) on the feed-through from
 ps before it and 650 ps after it, each with the skew, and the 50 ps of
 uncertainty). Its detailed route had 17,312 violations after the first
 iteration and had grown to 20 GB, so it was stopped to keep the machine's
-24 GB for the test runs. A second attempt would need that path out of the
-S8 loop in the RTL.
+24 GB for the test runs. The feed-through has since been removed from the
+RTL, because ``shm_cfg`` now forms the store flag from the insert request
+itself, and ``shm_bl`` has not been laid out on that RTL.
 
 Known misses
 ~~~~~~~~~~~~

@@ -25,7 +25,8 @@ module shm_bl
     output logic                         o_s9_sw_done,
     output sw_resp_t                     o_s9_sw_resp,
     output logic     [     BL_OCC_W-1:0] o_occupancy,
-    output logic                         o_s8_store
+    output logic                         o_s8_hdr_store,
+    output logic                         o_s8_sw_store
 );
 
   localparam int OCC_W = $bits(o_occupancy);
@@ -601,7 +602,12 @@ module shm_bl
   assign o_s9_sw_done = sw_done_r;
   assign o_s9_sw_resp = sw_resp_r;
   assign o_occupancy = occupancy_r;
-  assign o_s8_store = occupancy_inc;
+
+  // store flags
+  // the insert request arrives late from the sketch, so shm_cfg applies it to the header flag
+  // and the request never passes through this unit on its way to the salt gate.
+  assign o_s8_hdr_store = s8_hdr && can_store && !key_expired && any_free;
+  assign o_s8_sw_store = s8_sw_insert && can_store && !key_expired && any_free;
 
 `ifndef SYNTHESIS
   logic same_set_r;
@@ -638,12 +644,15 @@ module shm_bl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) OCC_W'(occupancy_dec) <= occupancy_r);
   a_store_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_s8_store |-> occupancy_nxt == occupancy_r + OCC_W'(1));
+                   occupancy_inc |-> occupancy_nxt == occupancy_r + OCC_W'(1));
+  a_store_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   occupancy_inc == (o_s8_sw_store || (o_s8_hdr_store && i_s8_insert_req)));
 
   // the salt write refusal relies on this, because it sees only occupancy and the store flag
   a_insert_seen_by_salt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   insert_ok |-> o_s8_store || (occupancy_r != '0));
+                   insert_ok |-> occupancy_inc || (occupancy_r != '0));
   a_records_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (rec_valid_r & (rec_valid_r + 1'b1)) == '0);

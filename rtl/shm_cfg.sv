@@ -54,7 +54,9 @@ module shm_cfg
     input  logic                                      i_time_step,
     input  logic                                      i_overdue,
     input  logic      [     BL_OCC_W-1:0]             i_bl_occupancy,
-    input  logic                                      i_bl_store,
+    input  logic                                      i_bl_hdr_store,
+    input  logic                                      i_bl_sw_store,
+    input  logic                                      i_s8_insert_req,
     input  logic      [      MS_BITS-1:0]             i_ms,
     input  logic      [   EPOCH_BITS-1:0]             i_epoch
 );
@@ -111,6 +113,7 @@ module shm_cfg
   logic          [         DATA_W-1:0]             bsalt_hi_r;
   logic          [    BSALT_GEN_W-1:0]             bsalt_gen_r;
   logic                                            bsalt_write;
+  logic                                            bl_store;
 
   // software ops
   logic          [         DATA_W-1:0]             op_key_lo_r;
@@ -163,7 +166,7 @@ module shm_cfg
       .o_write_word       (write_word),
       .o_wdata            (wdata),
       .i_view             (view),
-      .i_bl_store         (i_bl_store)
+      .i_bl_store         (bl_store)
   );
 
   // shadow registers
@@ -272,8 +275,9 @@ module shm_cfg
   assign o_wsalt_sel = wsalt_sel;
 
   // blacklist salt
+  assign bl_store = i_bl_sw_store || (i_bl_hdr_store && i_s8_insert_req);
   assign bsalt_write = write_ok &&
-      ((write_target == TARGET_BSALT_LO) || (write_target == TARGET_BSALT_HI)) && !i_bl_store;
+      ((write_target == TARGET_BSALT_LO) || (write_target == TARGET_BSALT_HI)) && !bl_store;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -475,7 +479,7 @@ module shm_cfg
   a_bsalt_empty_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bsalt_write |-> i_bl_occupancy == '0);
   a_bsalt_no_store :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bsalt_write |-> !i_bl_store);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bsalt_write |-> !bl_store);
   a_wsalt_at_window_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_window_end |=> $stable(
       o_wsalt_sel

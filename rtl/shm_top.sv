@@ -87,7 +87,8 @@ module shm_top
   logic                                        sk_sw_done;
   sw_resp_t                                    sk_sw_resp;
   logic        [     BL_OCC_W-1:0]             bl_occupancy;
-  logic                                        bl_store;
+  logic                                        bl_hdr_store;
+  logic                                        bl_sw_store;
 
   logic        [  EVT_COUNT_W-1:0]             evt_count;
   logic                                        event_tvalid;
@@ -305,7 +306,8 @@ module shm_top
       .o_s9_sw_done    (bl_sw_done),
       .o_s9_sw_resp    (bl_sw_resp),
       .o_occupancy     (bl_occupancy),
-      .o_s8_store      (bl_store)
+      .o_s8_hdr_store  (bl_hdr_store),
+      .o_s8_sw_store   (bl_sw_store)
   );
 
   shm_sketch u_sketch (
@@ -491,7 +493,9 @@ module shm_top
       .i_time_step        (time_step),
       .i_overdue          (overdue),
       .i_bl_occupancy     (bl_occupancy),
-      .i_bl_store         (bl_store),
+      .i_bl_hdr_store     (bl_hdr_store),
+      .i_bl_sw_store      (bl_sw_store),
+      .i_s8_insert_req    (s8_insert_req),
       .i_ms               (ms_now),
       .i_epoch            (epoch_now)
   );

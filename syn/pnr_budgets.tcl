@@ -8,6 +8,7 @@
 # each block. The mode pair of shm/shm_cfg and shm/shm_age was renamed by hand from o_mode_flip
 # and i_mode_flip with its figures kept, so that the other budgets stay those the layouts were
 # measured with.
+# i_s8_insert_req of shm/shm_cfg replaces the store flag pair and was set by hand to shm/shm_bl's.
 proc shm_port_budgets {block unit} {
   switch -- $block/$unit {
     shm/shm_age {
@@ -41,7 +42,6 @@ proc shm_port_budgets {block unit} {
         out o_s8_can_insert           940
         out o_s8_insert_done          460
         out o_s8_listed              1200
-        out o_s8_store                600
         out o_s9_rec_valid           1940
         out o_s9_sw_done             1700
         out o_s9_sw_resp             1550
@@ -50,12 +50,12 @@ proc shm_port_budgets {block unit} {
     shm/shm_cfg {
       return {
         in  i_bank_inflight          1260
-        in  i_bl_store               2350
         in  i_evt_lost               1550
         in  i_hdr_accept             1450
         in  i_init_done               830
         in  i_ms_tick                1860
         in  i_rec_valid              1010
+        in  i_s8_insert_req          2060
         in  i_scan_wait              1590
         in  i_sw_done                1470
         in  i_sw_resp                1640

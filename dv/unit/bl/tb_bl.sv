@@ -30,7 +30,8 @@ module tb_bl;
   logic s9_sw_done;
   sw_resp_t s9_sw_resp;
   logic [BL_OCC_W-1:0] occupancy;
-  logic s8_store;
+  logic s8_hdr_store;
+  logic s8_sw_store;
 
   shm_bl u_dut (
       .i_clk           (clk),
@@ -55,7 +56,8 @@ module tb_bl;
       .o_s9_sw_done    (s9_sw_done),
       .o_s9_sw_resp    (s9_sw_resp),
       .o_occupancy     (occupancy),
-      .o_s8_store      (s8_store)
+      .o_s8_hdr_store  (s8_hdr_store),
+      .o_s8_sw_store   (s8_sw_store)
   );
 
   initial begin
@@ -106,6 +108,7 @@ module tb_bl;
   int unsigned cover_scan_multi;
   int unsigned cover_sw_result[5];
   int unsigned cover_back_to_back;
+  int unsigned cover_store_unrequested;
   int unsigned cover_other_listed;
   int unsigned cover_other_bypass;
   int unsigned cover_other_s4;
@@ -529,6 +532,9 @@ module tb_bl;
         ) && t.insert_req && t.retry && !e.insert_done && e.records.size() == 0 && !e.listed) begin
       cover_quiet_refusal++;
     end
+    if (t.is_kind(ITEM_HDR) && e.hdr_store && !t.insert_req) begin
+      cover_store_unrequested++;
+    end
     if (e.sw_done) begin
       cover_sw_result[e.sw_resp.result]++;
     end
@@ -590,7 +596,7 @@ module tb_bl;
       e = new();
       e.occupancy = model.occupancy;
       if (s8_listed !== 1'b0 || s8_can_insert !== 1'b0 || s8_insert_done !== 1'b0 ||
-          s8_store !== 1'b0) begin
+          s8_hdr_store !== 1'b0 || s8_sw_store !== 1'b0) begin
         fail_check("s8 outputs raised for a bubble");
       end
     end else begin
@@ -608,8 +614,14 @@ module tb_bl;
       if (s8_insert_done !== expect_done) begin
         why = {why, $sformatf(" insert_done=%0b", s8_insert_done)};
       end
-      if (s8_store !== e.stored) begin
-        why = {why, $sformatf(" store=%0b", s8_store)};
+      if (s8_hdr_store !== e.hdr_store) begin
+        why = {why, $sformatf(" hdr_store=%0b", s8_hdr_store)};
+      end
+      if (s8_sw_store !== e.sw_store) begin
+        why = {why, $sformatf(" sw_store=%0b", s8_sw_store)};
+      end
+      if ((s8_sw_store || (s8_hdr_store && s8_insert_req)) !== e.stored) begin
+        why = {why, $sformatf(" store=%0b", s8_sw_store || (s8_hdr_store && s8_insert_req))};
       end
       if (t.is_kind(ITEM_HDR) && t.s4_seen && t.s4_listed && !e.listed && !t.delete_ahead) begin
         why = {why, " s4 claimed a live entry that s8 does not hold"};
@@ -977,6 +989,7 @@ module tb_bl;
     cover_goal("quiet refusal", cover_quiet_refusal);
     cover_goal("scan multi release", cover_scan_multi);
     cover_goal("back to back insert", cover_back_to_back);
+    cover_goal("store unrequested", cover_store_unrequested);
     cover_goal("listed by other key", cover_other_listed);
     cover_goal("other key bypass at s8", cover_other_bypass);
     cover_goal("other key at s4", cover_other_s4);
@@ -1038,6 +1051,7 @@ module tb_bl;
     cover_quiet_refusal = 0;
     cover_scan_multi = 0;
     cover_back_to_back = 0;
+    cover_store_unrequested = 0;
     cover_other_listed = 0;
     cover_other_bypass = 0;
     cover_other_s4 = 0;

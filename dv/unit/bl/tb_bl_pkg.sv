@@ -108,6 +108,8 @@ package tb_bl_pkg;
     bit can_insert;
     bit insert_done;
     bit stored;
+    bit hdr_store;
+    bit sw_store;
     record_t records[$];
     bit sw_done;
     sw_resp_t sw_resp;
@@ -120,6 +122,8 @@ package tb_bl_pkg;
       can_insert = 1'b0;
       insert_done = 1'b0;
       stored = 1'b0;
+      hdr_store = 1'b0;
+      sw_store = 1'b0;
       sw_done = 1'b0;
       sw_resp = '0;
       occupancy = 0;
@@ -281,6 +285,7 @@ package tb_bl_pkg;
           expiry = now + ((t.cmd.arg != 0) ? t.cmd.arg : t.block_ms);
           outcome = plan(set, t.item.key, now, gen_ok, way);
           row = fetch(set);
+          e.sw_store = outcome == PLAN_FREE;
           apply_insert(set, outcome, way, t.item.key, expiry, CAUSE_INS_SOFTWARE, 1'b0, e);
           case (outcome)
             PLAN_STALE: e.sw_resp.result = RES_STALE;
@@ -355,6 +360,7 @@ package tb_bl_pkg;
             e.listed = e.key_listed || e.other_listed;
             outcome = plan(set, t.item.key, now, gen_ok, way);
             e.can_insert = outcome inside {PLAN_REFRESH, PLAN_FREE, PLAN_REPLACE};
+            e.hdr_store = outcome == PLAN_FREE;
             if (insert_req) begin
               e.insert_done = e.can_insert;
               apply_insert(set, outcome, way, t.item.key, now + t.block_ms,

@@ -376,9 +376,11 @@ and corner are in `doc/synthesis.rst`.
   route on the feed-through from `i_s8_insert_req` to `o_s8_store`, which
   its budgets leave 190 ps, and its detailed route was stopped after the
   first iteration at 20 GB with 17,312 violations to keep the machine for
-  the test runs. A second attempt needs that path out of the S8 loop in the
-  RTL. `shm_sketch` passes on its present RTL with setup +16.2 ps at WC, on
-  the S8 item through the way choice to `o_s8_insert_req`, and its port
+  the test runs. That feed-through has since been removed from the RTL, as
+  `shm_cfg` now takes the insert request itself, and `shm_bl` has not been
+  laid out on that RTL. `shm_sketch` passes on its present RTL with setup
+  +16.2 ps at WC, on the S8 item through the way choice to
+  `o_s8_insert_req`, and its port
   `i_s7_threshold` has no budget of its own and keeps the default input delay.
   No ECO or metal-change script exists in the tree for any unit, so none is
   kept for the earlier sketch layout. `shm_evt`, `shm_vol_cms` and `shm_vol_pol`
