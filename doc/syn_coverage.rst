@@ -64,9 +64,6 @@ the proxy's figures only.
    * - Every ```ifndef SYNTHESIS`` block in ``rtl/*.sv``
      - Concurrent assertions and their bookkeeping, which synthesis never
        sees
-   * - Functions ``word_place`` and ``word_of_round`` in ``shm_syn_sip.sv``
-     - Constant functions that place the message words and rounds during
-       elaboration, so no simulation executes their lines
    * - Function ``hash_set`` in ``shm_syn_flow.sv``
      - Its branch on ``SET_BITS`` is a constant of the size profile, so one
        arm is dead in each build
@@ -292,9 +289,13 @@ failed).
      - 48 of 48
      - 6
    * - ``shm_syn_sip.sv``
-     - 8 of 8
-     - 18 of 18
-     - 11
+     - 0 of 0
+     - 0 of 0
+     - 4
+   * - ``shm_syn_sip_rounds.sv``
+     - 7 of 7
+     - 14 of 14
+     - 0
    * - ``shm_syn_top.sv``
      - 21 of 21
      - 34 of 34
@@ -312,9 +313,14 @@ failed).
      - 4 of 4
      - 0
    * - Total
-     - 351 of 351 (100.0%)
-     - 380 of 380 (100.0%)
-     - 59
+     - 350 of 350 (100.0%)
+     - 376 of 376 (100.0%)
+     - 52
+
+The rows of ``shm_syn_sip.sv`` and ``shm_syn_sip_rounds.sv`` were measured
+again when the rounds of the engine moved into ``shm_syn_sip_rounds``, on the
+coverage build of the engine's unit run alone, which reaches every point of
+both files. The total takes those two rows with the others above.
 
 No line or branch point is missed. A first run of the other scenarios,
 without the flood trace and the unit runs, left four line points: the refusal of an

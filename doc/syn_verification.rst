@@ -993,7 +993,7 @@ known failures. ``make syn-unit`` builds and runs them alone and fails on a
      - Unit
      - Size
    * - ``syn_sip_full``
-     - ``shm_syn_sip``
+     - ``shm_syn_sip`` with its four ``shm_syn_sip_rounds``
      - full (the engine's ports do not depend on the size)
    * - ``syn_flow_full``
      - ``shm_syn_flow`` with ``shm_syn_decide``
@@ -1173,7 +1173,8 @@ The table holds 30 rows, 15 control and 15 data, over nine units: five in
 ``shm_syn_cfg``, ``shm_syn_flow`` and ``shm_syn_top``, four in
 ``shm_syn_decide`` and ``shm_syn_flow_commit``, three in
 ``shm_syn_class``, two in ``shm_syn_cfg_regs`` and ``shm_syn_age`` and one
-in ``shm_syn_sip``.
+in the SipHash engine. That row (S06) was drawn in ``shm_syn_sip`` and
+follows its line into ``shm_syn_sip_rounds``, which now holds the rounds.
 
 Every row names ``top:syn`` as its test. ``make syn-mutants``
 (``dv/mutants/run.py --block syn``) copies the committed tree once per row

@@ -2569,6 +2569,56 @@ scan detector's table.
      - default
      - default
 
+SipHash engine
+^^^^^^^^^^^^^^
+
+``shm_syn_sip`` is laid out as its four runs of rounds (see Layout below),
+and ``make syn-pnr-paths-sip`` derives the budgets between them as ``make
+syn-pnr-paths`` does, from the flow's synthesis of ``shm_syn_sip`` with each
+run kept as a module of its own. The runs are named by their layout aliases.
+Every crossing leaves a lane register of the driving run, so the driving
+side is only the clock-to-output delay and the wire, below the 300 ps
+threshold, and no run is too long to fit between the defaults of its ports.
+No port of ``shm_syn_sip`` has a budget at the block level either. Every
+port of the runs therefore keeps the defaults, and ``syn/pnr_budgets.tcl``
+has no entry for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Before (ps)
+     - Glue (ps)
+     - After (ps)
+     - Slack (ps)
+     - Output budget (ps)
+     - Input budget (ps)
+   * - ``shm_syn_sip_second`` ``o_result``
+     - ``shm_syn_sip_flow`` ``i_lanes``
+     - 148.1
+     - 0.0
+     - 1,437.8
+     - 1,381.5
+     - default
+     - default
+   * - ``shm_syn_sip_second`` ``o_result``
+     - ``shm_syn_sip_mac`` ``i_lanes``
+     - 150.7
+     - 0.0
+     - 1,408.6
+     - 1,401.2
+     - default
+     - default
+   * - ``shm_syn_sip_first`` ``o_result``
+     - ``shm_syn_sip_second`` ``i_lanes``
+     - 139.8
+     - 0.0
+     - 1,309.6
+     - 1,514.7
+     - default
+     - default
+
 Layout
 ~~~~~~
 
@@ -2576,10 +2626,10 @@ Layout
 OpenROAD flow scripts on ASAP7 at 3,000 ps, from ``syn/config.mk`` with
 ``BLOCK=syn`` and from ``syn/pnr.sdc`` with the budgets of
 ``syn/pnr_budgets.tcl``, into ``build/syn_pnr/<unit>``. Without ``UNIT``,
-the four units that fit one layout are laid out in turn. ``make
-syn-pnr-check`` judges the reports of all seven units of the table below
+the eight units that fit one layout are laid out in turn. ``make
+syn-pnr-check`` judges the reports of all ten units of the table below
 with ``syn/pnr_check.py`` on the pass criteria of the other blocks, so the
-three units that are not laid out fail it. ``make syn-pnr-check UNIT=<unit>``
+two units that are not laid out fail it. ``make syn-pnr-check UNIT=<unit>``
 judges one unit, and ``make syn-pnr-cells`` runs only the
 synthesis step of the flow, for the whole block and for each unit, or for
 the one unit that ``UNIT`` names, into ``build/syn_pnr/cells``. The counts
@@ -2594,6 +2644,49 @@ table does not fit one layout at full size. The event FIFO ``shm_evt`` is
 laid out with the parameters that ``shm_syn_top`` gives it, its entries in
 32 ``fakeregfile_64x64``, and on a die of its own for the proxy. The macro
 placer of the flow places those macros.
+
+``shm_syn_sip`` holds only the wiring between four instances of
+``shm_syn_sip_rounds``, each a run of consecutive rounds with the message
+words that it absorbs (fields of ``sip_msg_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Alias
+     - Instance
+     - Rounds
+     - Words carried
+     - Result
+   * - ``shm_syn_sip_first``
+     - ``u_shared_first``
+     - 1 to 4
+     - ``m0``, ``m1``
+     - lanes after round 4
+   * - ``shm_syn_sip_second``
+     - ``u_shared_second``
+     - 5 to 8
+     - ``m2``, ``m3``
+     - lanes after round 8
+   * - ``shm_syn_sip_flow``
+     - ``u_flow_branch``
+     - 9 to 14
+     - ``m4_flow``
+     - flow hash
+   * - ``shm_syn_sip_mac``
+     - ``u_mac_branch``
+     - 9 to 16
+     - ``m4_mac``, ``m5_mac``
+     - MAC
+
+Each run carries its words from the first round stage (S3) and keeps its
+own valid bits from there, so every boundary between runs is a lane register.
+The shared rounds take two runs because one run of all eight came to 30,940
+cells. Each alias is laid out as its own unit. The config maps it to
+``shm_syn_sip_rounds`` through the flow's ``DESIGN_NAME`` and to the
+parameters of its instance through ``VERILOG_TOP_PARAMS``, and makes the
+alias the flow's ``DESIGN_NICKNAME``, so the report folders,
+``syn/pnr_check.py`` and the budget lookup of ``syn/pnr.sdc`` go by the
+alias.
 
 A unit is laid out only where its detailed route stays within 10 GB, which
 rules out units above about 30,000 cells. The detailed routes of the scan
@@ -2636,12 +2729,30 @@ macros, except where the synthesis of ``make syn-pnr-paths`` is named.
      - 2,805
      - 130 × 130
      - yes
-   * - ``shm_syn_sip``
-     - 76,640 in the synthesis of ``make syn-pnr-paths``
+   * - ``shm_syn_sip_first``
+     - 14,786
      - none
-     - 10,636
+     - 1,976
+     - 80 × 80
+     - yes
+   * - ``shm_syn_sip_second``
+     - 16,945
      - none
-     - no, too large at any size
+     - 2,326
+     - 90 × 90
+     - yes
+   * - ``shm_syn_sip_flow``
+     - 20,992
+     - none
+     - 2,847
+     - 100 × 100
+     - yes
+   * - ``shm_syn_sip_mac``
+     - 27,867
+     - none
+     - 3,902
+     - 110 × 110
+     - yes
    * - ``shm_syn_cfg``
      - 94,461 (83,515 in the synthesis of ``make syn-pnr-paths``, of which
        44,175 in ``shm_bank_commit`` and 21,753 in ``shm_syn_cfg_regs``)
@@ -2659,9 +2770,16 @@ macros, except where the synthesis of ``make syn-pnr-paths`` is named.
 
 The layout size changes only the number of sets, and ``shm_syn_flow`` still
 comes to 97,318 cells at that size. The formal size is not a layout size.
-``shm_syn_sip`` does not depend on the size profile, and ``shm_syn_cfg``
+The SipHash runs do not depend on the size profile, and ``shm_syn_cfg``
 keeps 83,515 cells at the layout size. The synthesis of ``make
 syn-pnr-paths`` counts the whole block at the layout size as 340,843 cells.
+
+The dies of the SipHash runs leave about a third of the core to the cells
+of their synthesis. The four runs come to 80,590 cells alone and to 81,532
+in the synthesis of ``make syn-pnr-paths-sip``, where ``shm_syn_sip`` itself
+has no cell. The whole engine came to 76,640 cells in the synthesis of
+``make syn-pnr-paths`` before the partition. The cause of the difference
+was not examined.
 
 ``shm_syn_class`` has 5,167 ports, and its first floorplan of 100 µm ×
 100 µm stopped in pin placement, which needs at least 496 µm of perimeter.
@@ -2741,10 +2859,15 @@ The units below have not passed a layout.
    * - ``shm_evt``, ``shm_syn_class``
      - not laid out, because the layout slots went to the units whose
        earlier figures had to be measured again with the clock uncertainty
-   * - ``shm_syn_sip``, ``shm_syn_cfg``, ``shm_syn_flow``
+   * - ``shm_syn_sip_first``, ``shm_syn_sip_second``,
+       ``shm_syn_sip_flow``, ``shm_syn_sip_mac``
+     - not laid out yet, because the engine was split into these units
+       after the last layouts
+   * - ``shm_syn_cfg``, ``shm_syn_flow``
      - not laid out, because each is more than twice the size whose
        detailed route fits in 10 GB, at full size and at the layout size
 
-The timing of the proxy's glue, of its three large units and of the paths
-between units is known only before placement, from ``make syn-synth`` and
-``make syn-pnr-paths``.
+The timing of the proxy's glue, of its two large units, of the SipHash
+runs and of the paths between units is known only before placement, from
+``make syn-synth``, ``make syn-pnr-paths`` and ``make
+syn-pnr-paths-sip``.

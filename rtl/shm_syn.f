@@ -12,6 +12,7 @@ rtl/shm_evt.sv
 rtl/shm_bank_commit.sv
 rtl/shm_syn_pkg.sv
 rtl/shm_syn_class.sv
+rtl/shm_syn_sip_rounds.sv
 rtl/shm_syn_sip.sv
 rtl/shm_syn_decide.sv
 rtl/shm_syn_flow_commit.sv

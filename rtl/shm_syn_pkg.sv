@@ -72,6 +72,8 @@ package shm_syn_pkg;
   localparam int SHARED_ROUNDS = 8;
   localparam int FLOW_ROUNDS = 14;
   localparam int MAC_ROUNDS = 16;
+  localparam int FLOW_WORDS = 5;
+  localparam int MAC_WORDS = 6;
   localparam int STAGE_FLOW_HASH = STAGE_ROUND0 + FLOW_ROUNDS;
   localparam int STAGE_MAC = STAGE_ROUND0 + MAC_ROUNDS;
   localparam int STAGE_READ = STAGE_FLOW_HASH;
@@ -416,6 +418,9 @@ package shm_syn_pkg;
     logic [63:0] m1;
     logic [63:0] m0;
   } sip_msg_t;
+
+  // siphash state, v3 down to v0
+  typedef logic [3:0][HASH_W-1:0] sip_lanes_t;
 
   // what classification tells the later stages about an item
   typedef struct packed {

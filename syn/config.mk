@@ -5,8 +5,23 @@ SHM_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64 fakeregfile_6
 UNIT ?= shm_sketch
 BLOCK ?= shm
 
+# A unit named by an alias is one instance of a module that its parent instantiates more than
+# once with different parameters. Reports and budgets go by the alias.
+UNIT_MODULE_shm_syn_sip_first  = shm_syn_sip_rounds
+UNIT_MODULE_shm_syn_sip_second = shm_syn_sip_rounds
+UNIT_MODULE_shm_syn_sip_flow   = shm_syn_sip_rounds
+UNIT_MODULE_shm_syn_sip_mac    = shm_syn_sip_rounds
+UNIT_PARAMS_shm_syn_sip_first  = FIRST_ROUND 1 LAST_ROUND shm_syn_pkg::SHARED_ROUNDS/2 \
+  MSG_WORDS shm_syn_pkg::FLOW_WORDS
+UNIT_PARAMS_shm_syn_sip_second = FIRST_ROUND shm_syn_pkg::SHARED_ROUNDS/2+1 \
+  LAST_ROUND shm_syn_pkg::SHARED_ROUNDS MSG_WORDS shm_syn_pkg::FLOW_WORDS
+UNIT_PARAMS_shm_syn_sip_flow   = FIRST_ROUND shm_syn_pkg::SHARED_ROUNDS+1 \
+  LAST_ROUND shm_syn_pkg::FLOW_ROUNDS MSG_WORDS shm_syn_pkg::FLOW_WORDS
+UNIT_PARAMS_shm_syn_sip_mac    = FIRST_ROUND shm_syn_pkg::SHARED_ROUNDS+1 \
+  LAST_ROUND shm_syn_pkg::MAC_ROUNDS MSG_WORDS shm_syn_pkg::MAC_WORDS
+
 export PLATFORM = asap7
-export DESIGN_NAME = $(UNIT)
+export DESIGN_NAME = $(or $(UNIT_MODULE_$(UNIT)),$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)
 
 # sources of the block
@@ -40,6 +55,9 @@ export ADDER_MAP_FILE =
 ifeq ($(UNIT),shm_evt)
 export VERILOG_TOP_PARAMS = WIDTH $(SHM_PKG)::EVENT_W DEPTH $(SHM_PKG)::EFIFO_DEPTH \
   LANES $(SHM_PKG)::RECS_PER_ITEM $(if $(filter syn,$(BLOCK)),USE_RAM 1)
+endif
+ifneq ($(UNIT_PARAMS_$(UNIT)),)
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(UNIT))
 endif
 
 # memory macros
@@ -82,6 +100,12 @@ DIE_shm_vol_key  = 50 50
 DIE_shm_syn_class  = 130 130
 DIE_shm_syn_age    = 60 60
 DIE_shm_syn_decide = 40 40
+
+# the SipHash runs fill about a third of their core with the cells of their synthesis
+DIE_shm_syn_sip_first  = 80 80
+DIE_shm_syn_sip_second = 90 90
+DIE_shm_syn_sip_flow   = 100 100
+DIE_shm_syn_sip_mac    = 110 110
 
 # the proxy's event FIFO holds its entries in macros and takes its own die
 DIE_syn_shm_evt = 160 160

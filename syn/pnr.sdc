@@ -48,9 +48,10 @@ set_output_delay -max [expr {$io_max + $skew}] -clock core_clk {*}$reference [al
 set_output_delay -min [expr {$output_min - $skew}] -clock core_clk {*}$reference [all_outputs]
 
 # budgets of the paths that cross units within one cycle
-foreach {direction port budget} [shm_port_budgets $::env(SHM_BLOCK) $::env(DESIGN_NAME)] {
+# A unit laid out under an alias takes the budgets of its alias.
+foreach {direction port budget} [shm_port_budgets $::env(SHM_BLOCK) $::env(DESIGN_NICKNAME)] {
   if {[llength [get_ports -quiet $port]] == 0} {
-    error "budget port $port not found in $::env(DESIGN_NAME)"
+    error "budget port $port not found in $::env(DESIGN_NICKNAME)"
   }
   if {$direction eq "in"} {
     set_input_delay -max [expr {$budget + $skew}] -clock core_clk {*}$reference [get_ports $port]

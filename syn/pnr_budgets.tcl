@@ -7,7 +7,8 @@
 # make vol-pnr-paths and make syn-pnr-paths (syn/pnr_paths.tcl) from the flow's synthesis of
 # each block. The mode pair of shm/shm_cfg and shm/shm_age was renamed by hand from o_mode_flip
 # and i_mode_flip with its figures kept, so that the other budgets stay those the layouts were
-# measured with.
+# measured with. make syn-pnr-paths-sip gives no budget to the runs of the proxy's SipHash
+# engine, so they have no entry.
 # i_s8_insert_req of shm/shm_cfg replaces the store flag pair and was set by hand to shm/shm_bl's.
 proc shm_port_budgets {block unit} {
   switch -- $block/$unit {

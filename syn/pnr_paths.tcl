@@ -426,11 +426,24 @@ if {[llength $merged] > 0} {
 }
 close $report
 
-# budgets per unit, as entries of the switch in syn/pnr_budgets.tcl
+# budgets per unit, as entries of the switch in syn/pnr_budgets.tcl, under the unit's alias
+# where it has one and otherwise under its module
+array set alias {}
+if {[info exists ::env(SHM_PATHS_ALIASES)]} {
+  foreach unit $::env(SHM_PATHS_UNITS) name $::env(SHM_PATHS_ALIASES) {
+    if {$name ne ""} {
+      set alias($unit) $name
+    }
+  }
+}
 array set entries {}
 foreach key [lsort [array names budget]] {
   lassign $key unit direction port
-  set module [regsub {\$.*} [get_property [get_cells $unit] ref_name] {}]
+  if {[info exists alias($unit)]} {
+    set module $alias($unit)
+  } else {
+    set module [regsub {\$.*} [get_property [get_cells $unit] ref_name] {}]
+  }
   lappend entries($module) [format "        %-3s %-24s %4.0f" $direction $port $budget($key)]
 }
 set table [open $::env(SHM_PATHS_BUDGETS) w]

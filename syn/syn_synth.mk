@@ -6,13 +6,19 @@ SYN_SYN_ENV     := TMPDIR=/tmp SHM_SYN_LIB=$(SYN_SYN_OUT)/lib SHM_SYN_OUT=$(SYN_
                    SHM_SYN_MACROS="$(SYN_SYN_MACROS)" SHM_SYN_TOP=shm_syn_top \
                    SHM_SYN_FILES=rtl/shm_syn.f SHM_SYN_DEFINES="$(SYN_SYN_DEFINES)"
 
-SYN_PNR_UNITS     := shm_syn_decide shm_syn_age shm_evt shm_syn_class shm_syn_cfg shm_syn_sip shm_syn_flow
+# the SipHash engine is laid out as its four runs of rounds, one alias for each instance
+SYN_SIP_PNR_INSTANCES := u_shared_first u_shared_second u_flow_branch u_mac_branch
+SYN_SIP_PNR_UNITS     := shm_syn_sip_first shm_syn_sip_second shm_syn_sip_flow shm_syn_sip_mac
+SYN_SIP_PNR_NAMED     :=
+
+SYN_PNR_UNITS     := shm_syn_decide shm_syn_age shm_evt shm_syn_class $(SYN_SIP_PNR_UNITS) shm_syn_cfg \
+                     shm_syn_flow
 SYN_PNR_OUT       := $(abspath $(BUILD))/syn_pnr
 SYN_PNR_INSTANCES := u_class u_sip u_flow u_evt u_age u_cfg
 SYN_PNR_NAMED     :=
 SYN_PNR_LIST       = $(or $(UNIT),$(SYN_PNR_UNITS))
 
-.PHONY: syn-synth syn-pnr syn-pnr-check syn-pnr-cells syn-pnr-paths
+.PHONY: syn-synth syn-pnr syn-pnr-check syn-pnr-cells syn-pnr-paths syn-pnr-paths-sip
 
 syn-synth:
 	rm -rf $(SYN_SYN_OUT)
@@ -36,3 +42,6 @@ syn-pnr-cells:
 
 syn-pnr-paths:
 	$(call pnr_paths,syn,$(SYN_PNR_OUT)/paths,shm_syn_top,$(SYN_PNR_NAMED),$(SYN_PNR_INSTANCES))
+
+syn-pnr-paths-sip:
+	$(call pnr_paths,syn,$(SYN_PNR_OUT)/paths_sip,shm_syn_sip,$(SYN_SIP_PNR_NAMED),$(SYN_SIP_PNR_INSTANCES),$(SYN_SIP_PNR_UNITS))

@@ -51,6 +51,7 @@ SYN_UNITS = {
     "rtl/shm_syn_cfg.sv": "top:syn",
     "rtl/shm_syn_cfg_regs.sv": "top:syn",
     "rtl/shm_syn_class.sv": "top:syn",
+    "rtl/shm_syn_sip_rounds.sv": "top:syn",
     "rtl/shm_syn_sip.sv": "top:syn",
     "rtl/shm_syn_decide.sv": "top:syn",
     "rtl/shm_syn_flow_commit.sv": "top:syn",

@@ -8,9 +8,10 @@ SYN_FLOW_RUNS := syn_flow_full syn_flow_formal
 SYN_UNIT_RUNS := $(SYN_SIP_RUNS) $(SYN_FLOW_RUNS)
 SYN_SIP_VECTORS := 256
 
-# the flow unit may be split into more files, so its list follows the proxy's file list
+# the units may be split into more files, so their lists follow the proxy's file list
+SYN_SIP_RTL := $(filter rtl/shm_syn_sip%.sv,$(shell cat rtl/shm_syn.f))
 SYN_FLOW_RTL := $(filter rtl/shm_syn_flow%.sv rtl/shm_syn_decide%.sv,$(shell cat rtl/shm_syn.f))
-SYN_SIP_SRC := rtl/shm_syn_pkg.sv rtl/shm_syn_sip.sv dv/unit/tb_random_pkg.sv dv/unit/syn_sip/tb_syn_sip_pkg.sv \
+SYN_SIP_SRC := rtl/shm_syn_pkg.sv $(SYN_SIP_RTL) dv/unit/tb_random_pkg.sv dv/unit/syn_sip/tb_syn_sip_pkg.sv \
                dv/unit/syn_sip/tb_syn_sip.sv
 SYN_FLOW_SRC := $(shell cat rtl/shm_models.f) rtl/shm_rf_1r1w.sv rtl/shm_ram_1rw.sv rtl/shm_ram_1r1w.sv \
                 rtl/shm_syn_pkg.sv $(SYN_FLOW_RTL) dv/unit/tb_random_pkg.sv dv/unit/syn_flow/tb_syn_flow_pkg.sv \

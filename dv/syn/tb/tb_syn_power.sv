@@ -2,7 +2,9 @@ module tb_syn_power
   import shm_syn_pkg::*;
 #(
     localparam int LAST = VERDICT_LATENCY,
-    localparam int STAGE_INFO = STAGE_CLASS + 2
+    localparam int STAGE_INFO = STAGE_CLASS + 2,
+    localparam int STAGE_HALF = STAGE_ROUND0 + SHARED_ROUNDS / 2,
+    localparam int STAGE_SHARED = STAGE_ROUND0 + SHARED_ROUNDS
 ) (
     input logic                                                i_clk,
     input logic                                                i_rst_n,
@@ -10,6 +12,8 @@ module tb_syn_power
     // classification at s3
     input logic                                                i_s3_unprotected,
     // hash engine stage enables
+    input logic       [     STAGE_HALF:STAGE_ROUND0]           i_first_stage_en,
+    input logic       [   STAGE_SHARED:STAGE_ROUND0]           i_shared_stage_en,
     input logic       [STAGE_FLOW_HASH:STAGE_ROUND0]           i_flow_stage_en,
     input logic       [      STAGE_MAC:STAGE_ROUND0]           i_mac_stage_en,
     // side buffer and flow table ports
@@ -115,7 +119,9 @@ module tb_syn_power
 
   // unprotected headers
   unprotected_no_hash_stage :
-  assert property (((unprotected[STAGE_FLOW_HASH:STAGE_ROUND0] & i_flow_stage_en) == '0) &&
+  assert property (((unprotected[STAGE_HALF:STAGE_ROUND0] & i_first_stage_en) == '0) &&
+                   ((unprotected[STAGE_SHARED:STAGE_ROUND0] & i_shared_stage_en) == '0) &&
+                   ((unprotected[STAGE_FLOW_HASH:STAGE_ROUND0] & i_flow_stage_en) == '0) &&
                    ((unprotected[STAGE_MAC:STAGE_ROUND0] & i_mac_stage_en) == '0));
   unprotected_no_side_buffer :
   assert property (!(unprotected[STAGE_INFO] && i_side_wr) &&
@@ -141,8 +147,10 @@ bind shm_syn_top tb_syn_power u_power (
     .i_rst_n(i_rst_n),
     .i_init_done(init_done),
     .i_s3_unprotected (class_valid && (tag[STAGE_INFO].kind == ITEM_HDR) && (class_info.row == ROW_NONE)),
-    .i_flow_stage_en(u_sip.flow_valid),
-    .i_mac_stage_en(u_sip.mac_valid),
+    .i_first_stage_en(u_sip.u_shared_first.valid),
+    .i_shared_stage_en(u_sip.u_shared_second.valid),
+    .i_flow_stage_en(u_sip.u_flow_branch.valid),
+    .i_mac_stage_en(u_sip.u_mac_branch.valid),
     .i_side_wr(side_wr_en),
     .i_side_rd(side_rd_en),
     .i_ram_rd(u_flow.ram_rd_en),

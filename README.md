@@ -221,8 +221,8 @@ Features of the proxy:
 | Mutants | all killed, at most two waived | of 30 rows (15 control, 15 data), 30 killed and none waived. S14 left the table because it does not build, and S31 was drawn in its place | `make syn-coverage` | The proxy's line, branch and cover-point coverage over every proxy scenario and unit run, passing only at 100% with every cover point hit |
 | `make syn-formal` | The proxy's proofs at its formal size, every group |
 | `make syn-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the proxy at full size (not in CI) |
-| `make syn-pnr-paths` | The budgets of the proxy's paths between units, from a synthesis with its units kept apart, at the layout size (not in CI) |
-| `make syn-pnr UNIT=<unit>`, `make syn-pnr-check`, `make syn-pnr-cells` | The proxy's units through the same flow, config and SDC at full size (flow table at the layout size), the report check of all seven units, and cell counts (not in CI) |
+| `make syn-pnr-paths`, `make syn-pnr-paths-sip` | The budgets of the proxy's paths between units, from a synthesis with its units kept apart, at the layout size, and of the paths between the runs of its SipHash engine (not in CI) |
+| `make syn-pnr UNIT=<unit>`, `make syn-pnr-check`, `make syn-pnr-cells` | The proxy's units through the same flow, config and SDC at full size (flow table at the layout size), the report check of all ten units, and cell counts (not in CI) |
 | `make syn-mutants` |
 
 The scenarios (`dv/tests/cases/syn`), the unit testbenches of the SipHash
@@ -356,6 +356,8 @@ to its neighbours. Paths that cross units within one cycle have budgets at
 the unit ports (`syn/pnr_budgets.tcl`, from `make pnr-paths` and `make
 vol-pnr-paths`) that add up to the period less the skew, so the two unit
 layouts time such a path together. The top-level glue is not laid out. The
+proxy's SipHash engine is laid out as its four runs of rounds, each an
+instance of one module that is laid out under an alias of its own. The
 constraint, the budget of every path between units and the figures per unit
 and corner are in `doc/synthesis.rst`.
 
@@ -514,14 +516,15 @@ and corner are in `doc/synthesis.rst`.
   bound is passed, and one in the last such cycles before a reset in
   mid-scenario is not reported. At the formal size every set is visited in
   every cycle and the report is on time.
-- The proxy's `shm_syn_sip` (76,640 cells), `shm_syn_cfg` (94,461, of which
-  44,175 in `shm_bank_commit` and 21,753 in `shm_syn_cfg_regs`) and
-  `shm_syn_flow` (97,318 at the layout size) are too large for a detailed
-  route within 10 GB and are not laid out, so `make syn-pnr-check` fails on
-  them. `shm_evt` and `shm_syn_class` fit but have not been laid out for the
-  proxy, for lack of a free layout slot. `shm_syn_decide` is timed port to
-  port against 1,800 ps with no budgets, so its layout does not show that it
-  fits its share of the commit stage.
+- The proxy's `shm_syn_cfg` (94,461 cells, of which 44,175 in
+  `shm_bank_commit` and 21,753 in `shm_syn_cfg_regs`) and `shm_syn_flow`
+  (97,318 at the layout size) are too large for a detailed route within
+  10 GB and are not laid out, so `make syn-pnr-check` fails on them.
+  `shm_evt` and `shm_syn_class` fit but have not been laid out for the
+  proxy, for lack of a free layout slot. The four runs of the SipHash engine
+  (14,786 to 27,867 cells) fit but have not been laid out yet.
+  `shm_syn_decide` is timed port to port against 1,800 ps with no budgets, so
+  its layout does not show that it fits its share of the commit stage.
 - The layout flow writes the constraints, budgets included, at its synthesis
   step, so a layout that reuses an earlier synthesis of a unit runs with the
   budgets of that synthesis. `make pnr-cells` and `make vol-pnr-cells` write
