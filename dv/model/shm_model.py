@@ -13,6 +13,9 @@ M32 = 0xFFFFFFFF
 # activity of a slot saturates here
 ACTIVITY_MAX = 3
 
+# claim tag, the low fingerprint bits
+CLAIM_TAG_BITS = 4
+
 # slot fields
 SLOT_FIELDS = 7
 VALID, REPORTED, ACTIVITY, NEWEST, STAMP, FP, BITMAP = range(SLOT_FIELDS)
@@ -70,6 +73,8 @@ class Tables:
     def clear(self):
         prof = self.prof
         self.sk = [[[0] * SLOT_FIELDS for _ in range(prof.sk_ways)] for _ in range(prof.sk_sets)]
+        # claim of each set as valid, tag
+        self.claim = [[0, 0] for _ in range(prof.sk_sets)]
         self.bl = [[[0, 0, 0] for _ in range(prof.bl_ways)] for _ in range(prof.bl_sets)]
         self.occupancy = 0
         self.sketch_writes = 0
@@ -106,15 +111,22 @@ class Tables:
         return 0 if counts[0] <= counts[1] else 1
 
     @staticmethod
+    def claim_tag(fp):
+        return fp & ((1 << CLAIM_TAG_BITS) - 1)
+
+    def claims(self, item):
+        valid, tag = self.claim[item.sk_set]
+        return bool(valid) and tag == self.claim_tag(item.fp)
+
+    @staticmethod
     def candidate(row, held, threshold):
-        """Way that an admitted header miss takes, whether it is refused and whether that way is
-        established, or None when both are reported."""
+        """Way that an admitted header miss takes and whether it is refused, or None when both are reported."""
         for way in range(len(row)):
             if not held[way]:
-                return way, False, False
+                return way, False
         reported = [bool(slot[REPORTED]) for slot in row]
         if all(reported):
-            return None, False, False
+            return None, False
         counts = [slot[BITMAP].bit_count() for slot in row]
         established = [reported[w] or counts[w] >= threshold // 3 for w in range(2)]
         if reported[0] != reported[1]:
@@ -127,8 +139,7 @@ class Tables:
             way = 1 if row[0][NEWEST] else 0
         else:
             way = 0 if counts[0] <= counts[1] else 1
-        refused = row[way][ACTIVITY] > 0 and established[1 - way]
-        return way, refused, established[way]
+        return way, row[way][ACTIVITY] > 0
 
     # blacklist insert with the precedence of the specification
 
@@ -219,23 +230,24 @@ class Tables:
             item.reason = RSN_COUNTED
             return
 
-        way, refused, established = None, False, False
-        if item.admit:
-            way, refused, established = self.candidate(row, held, cfg.threshold)
+        way, refused = None, False
+        if item.admit or self.claims(item):
+            way, refused = self.candidate(row, held, cfg.threshold)
         if way is None:
             item.reason = RSN_UNTRACKED
             return
         if refused:
-            slot = row[way]
-            slot[ACTIVITY] = slot[ACTIVITY] - 1 if established else 0
+            row[way][ACTIVITY] -= 1
+            self.claim[item.sk_set] = [1, self.claim_tag(item.fp)]
             self.sk_written(item)
             item.reason = RSN_UNTRACKED
             return
 
-        # a replacement spends one step of the kept way's activity, a take of a free way clears it
         other = row[1 - way]
-        other[ACTIVITY] = max(0, other[ACTIVITY] - 1) if held[way] else 0
+        if other[ACTIVITY]:
+            other[ACTIVITY] -= 1
         other[NEWEST] = 0
+        self.claim[item.sk_set] = [0, 0]
         slot = row[way]
         slot[VALID], slot[REPORTED], slot[ACTIVITY], slot[NEWEST] = 1, 0, 0, 1
         slot[STAMP], slot[FP], slot[BITMAP] = stamp, item.fp, 0
@@ -355,6 +367,7 @@ class Tables:
             self.scan(item)
         elif item.kind == "init":
             self.sk[item.init_row] = [[0] * SLOT_FIELDS for _ in range(self.prof.sk_ways)]
+            self.claim[item.init_row] = [0, 0]
             if item.init_row < self.prof.bl_sets:
                 self.bl[item.init_row] = [[0, 0, 0] for _ in range(self.prof.bl_ways)]
 
