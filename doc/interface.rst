@@ -171,9 +171,9 @@ in cycle t is valid in cycle t + 11, for every descriptor.
    * - 1
      - untracked
      - pass
-     - The header missed the sketch, and the admission rule did not admit
-       it, both ways of its set held reported slots, or it was refused
-       because the way it would replace was active beside an established way
+     - The header missed the sketch, and neither the admission rule nor
+       the claim of its set admitted it, both ways of its set held reported
+       slots, or it was refused because the way it would replace was active
    * - 2
      - not counted
      - pass

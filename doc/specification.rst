@@ -77,7 +77,8 @@ Tables
 
 The sketch has 8,192 sets of two ways. A way (slot) holds a valid bit, a
 reported flag, a 2-bit activity, a newest flag, an 8-bit epoch stamp, a 32-bit
-fingerprint and a 128-bit bitmap. The blacklist has 1,024 sets of four ways,
+fingerprint and a 128-bit bitmap. Each sketch set also holds a claim, a valid
+bit and a 4-bit tag (see Sketch). The blacklist has 1,024 sets of four ways,
 each holding a valid bit, a 64-bit key and a 32-bit expiry in milliseconds. Row layouts are the packed
 structs ``sk_row_t`` and ``bl_row_t`` of ``shm_pkg``. Rows are read and
 written whole.
@@ -131,7 +132,9 @@ header's bitmap bit with the fingerprint of its salted key, so each source is
 admitted on its own one destination in eight. Every aligned block of 16
 consecutive addresses or ports holds exactly two admitted destinations of a
 source, so a sweep of consecutive destinations is admitted within its first
-31, whatever its alignment. The rate is fixed.
+31, whatever its alignment. The rate is fixed. A counted header that misses is
+also admitted when it matches the claim of its set, which it does when the
+claim is valid and its tag equals the low 4 bits of the header's fingerprint.
 
 A header that is not blacklisted at S8 is handled as follows. Only the first
 case applies to a header that is not counted, which otherwise passes and
@@ -147,10 +150,9 @@ writes nothing, so a refused source is blocked on every protocol.
   new count is at least the threshold of its bank. A header whose bit was
   already set and that does not cross writes nothing. A header that sets a
   new bit also raises the activity of the slot by one, to at most 3.
-* Miss, admitted. When a way is not held, the header takes the lowest such way
-  and clears the activity and the newest flag of the other way, whether or not
-  that way is held. When both ways are held and reported it writes nothing and
-  is untracked, so two refused sources in one set do not evict each other.
+* Miss, admitted. When a way is not held, the header takes the lowest such
+  way. When both ways are held and reported it writes nothing and is
+  untracked, so two refused sources in one set do not evict each other.
   Otherwise it chooses a candidate way, as follows. A held way is established
   when its reported flag is set or its ones-count is at least a third of the
   threshold of the header's bank, rounded down, and active when its activity
@@ -159,15 +161,16 @@ writes nothing, so a refused source is blocked on every protocol.
   When neither way is established and both activities are 0, the candidate is
   way 1 if the newest flag of way 0 is set and way 0 if not. At any other
   equal activity it is the way with the lower ones-count (way 0 on a tie). The
-  header is refused when the candidate is active and the other way is
-  established. A refused header lowers the activity of the candidate, by one
-  when the candidate is established and to 0 when it is not, leaves the other
-  way alone, writes the row and is untracked. Otherwise the header replaces
-  the candidate, lowers the activity of the other way by one when it is above
-  0 and clears the other way's newest flag. A header that takes or replaces a
-  way writes a slot with its stamp, fingerprint, a bitmap holding only its
-  bit, the reported flag clear, an activity of 0 and the newest flag set. The
-  new count is 1 and the header crosses if the threshold is 1.
+  header is refused when the candidate is active. A refused header lowers the
+  activity of the candidate by one, leaves the other way alone, writes the
+  claim as valid with the low 4 bits of its fingerprint as the tag, writes the
+  row and is untracked. Otherwise the header replaces the candidate. A header
+  that takes or replaces a way lowers the activity of the other way by one
+  when it is above 0, whether or not that way is held, clears the other way's
+  newest flag and the claim, and writes a slot with its stamp, fingerprint, a
+  bitmap holding only its bit, the reported flag clear, an activity of 0 and
+  the newest flag set. The new count is 1 and the header crosses if the
+  threshold is 1.
 * Miss, not admitted. The header writes nothing and is untracked.
 
 The restamp of a reported slot, the freeing of a slot by a successful retry
@@ -176,28 +179,39 @@ already set. Such a header can cross after a commit lowers the threshold or a
 software sketch insert writes the bitmap. There is at most one restamp per
 reported source and window.
 
-Activity tells a source that is still counting from one that has stopped. A
-header that takes a free way clears the activity of the other way, whose
-holder had the set to itself, and a replacement lowers the activity of the way
-it keeps by one, so a holder keeps its way while it sets new bits faster than
-admitted misses arrive in its set. The newest flag marks the way of the set's
-last allocation by a header. Between two ways that are not established and
-both at an activity of 0, the older one is the candidate, so a new slot is not
+Activity tells a source that is still counting from one that has stopped.
+Every allocation lowers the activity of the way it keeps by one, so a holder
+keeps its way while it sets new bits faster than admitted misses arrive in its
+set, and a holder whose activity is old beside a free way loses one step to
+the source that takes it. The newest flag marks the way of the set's last
+allocation by a header. Between two ways that are not established and both at
+an activity of 0, the older one is the candidate, so a new slot is not
 replaced by the next admitted miss before its holder has had a chance to
 count, unless the older way is more active or established. Between two equally
 active ways otherwise, the one further from the threshold is the candidate.
 
-An admitted miss that would replace an active source beside an established
-one is refused, so two sources counting towards the threshold in one set keep
-both ways. A candidate that is not established spends all of its activity on
-one refusal, so a holder whose activity is old refuses at most one admitted
-miss before it is replaced, unless it sets a new bit in between. An
-established candidate spends one step per refusal, so two established sources
-survive a burst of admitted misses. An established way is never the candidate
-beside a way that is not, so an established source that has stopped keeps its
-way for the rest of the window, and the admitted misses of the set take turns
-in the other way. Activity and the newest flag change nothing else in the
-slot, and a hit never reads them.
+An admitted miss whose candidate is active is refused, so two sources
+counting towards the threshold in one set keep both ways. Each refusal spends
+one step of the candidate's activity, so a holder that has stopped refuses as
+many admitted misses as its activity and is then replaced, while a holder that
+sets a new bit between two admitted misses of its set keeps its way. An
+established way is never the candidate beside a way that is not, so an
+established source that has stopped keeps its way for the rest of the window,
+and the admitted misses of the set take turns in the other way.
+
+The claim lets a refused source try again at its next header instead of at its
+next admitted destination, which can be dozens of headers later because
+admission is a fixed function of the destination. While the claim holds the
+refused source's tag, every miss of the refused source is admitted and is
+refused again, spending one more step, until the candidate's activity is 0 and
+the source replaces it. A candidate that sets new bits faster than that keeps
+its way. Every allocation by a header clears the claim, and initialization
+clears it with the row. Hits, software sketch ops and the scanner leave it
+alone. The claim has no stamp, so it can outlast the window in which it was
+written. Sources of one set whose fingerprints share the low 4 bits share its
+claim, so a refusal can admit the next miss of another such source. Activity,
+the newest flag and the claim take part in no other decision, and a hit never
+reads them.
 
 Admission delays the start of counting, so software converts a threshold of
 D distinct destinations into a ones-count threshold for 128-bit bitmaps as
@@ -206,9 +220,10 @@ number of destinations a source sends before its first admitted one. A
 source with D distinct destinations, each sent once, reaches a ones-count of
 about T. Admission is a fixed function of the salted key and the counted
 field, so a destination refused once is refused on every revisit while the
-source is untracked. Once admitted, a source is counted in full, revisits of
-earlier refused destinations included, so a source that revisits
-destinations can cross earlier than the formula suggests.
+source is untracked and does not match the claim of its set. Once admitted, a
+source is counted in full, revisits of earlier refused destinations included,
+so a source that revisits destinations can cross earlier than the formula
+suggests.
 
 A reported slot keeps blocking its source across windows while the source
 keeps sending, because each window's first hit restamps it. A source that
@@ -591,7 +606,7 @@ detector's values are given below and the meter's differ only where noted.
      - ``DEPTH`` (16), ``WIDTH`` (16)
      - Synchronous FIFO, used for verdicts
    * - ``shm_ram_1r1w``
-     - ``DEPTH``, ``WIDTH``, ``LIVE_IN_FLOPS`` (sketch 8,192 x 346 with a
+     - ``DEPTH``, ``WIDTH``, ``LIVE_IN_FLOPS`` (sketch 8,192 x 351 with a
        register-file live table, blacklist 1,024 x 388 with live bits in flops)
      - One-read one-write table built from two single-port copies and a
        live-copy table, with the read ordering given under Tables
