@@ -891,22 +891,23 @@ variants (below) run on the seeds listed here.
    * - Variant
      - Seeds
    * - Trace
-     - 1 to 5, 26, 73, 426
+     - 1 to 5, 26, 73, 426, 1577, 1656
    * - Stress
-     - 1 to 5, 11, 12, 26, 58, 73, 346, 416, 426, 949
+     - 1 to 5, 11, 12, 26, 58, 73, 346, 416, 426, 949, 1577, 1656
    * - Late
      - 1 to 5, 13, 25, 26, 48, 73, 103, 110, 157, 198
    * - Late stress
      - 1 to 5, 7, 25, 26, 39, 48, 59, 73, 76, 97, 147, 148, 161, 175, 179,
-       190, 728, 942
+       190, 728, 942, 1230
 
 Seeds 26 and 73 are traces on which a scanner misses by admission alone
 (below). Each other seed beyond 1 to 5 is a trace on which a scanner's slot is
 contested in one of the ways that the replacement rule must handle: a new slot
 beside an older one when a source that lost its way returns, a holder whose
 activity is old beside an established way, two sources counting in one set,
-or a set whose holders stopped before a late scanner arrives (design review,
-Replacement rule).
+a set whose holders stopped before a late scanner arrives, or a scanner
+refused beside an established way long before its next admitted destination
+(design review, Replacement rule).
 
 * 14,000 distinct IPv4 sources drawn at random. The first 50 in a shuffled
   order are scanners.
@@ -969,7 +970,7 @@ Accuracy results
 ----------------
 
 ``make accuracy`` runs ``python3 dv/model/accuracy.py --stress --late`` on the
-model, every variant on each of its seeds, 58 runs in all. It fails when a
+model, every variant on each of its seeds, 63 runs in all. It fails when a
 target is missed on any seed. Occupancy is the share of the 16,384 sketch
 slots that are valid at the end.
 
@@ -986,350 +987,380 @@ slots that are valid at the end.
      - 1
      - 100%
      - 0
-     - 0.1111
+     - 0.1119
      - 27.1%
    * - Accuracy
      - 2
      - 100%
      - 0
-     - 0.1136
+     - 0.1145
      - 27.6%
    * - Accuracy
      - 3
      - 100%
      - 0
-     - 0.1151
+     - 0.1159
      - 27.8%
    * - Accuracy
      - 4
      - 100%
      - 0
-     - 0.1139
+     - 0.1149
      - 27.1%
    * - Accuracy
      - 5
      - 100%
      - 0
-     - 0.1151
+     - 0.1162
      - 27.7%
    * - Accuracy
      - 26
      - 98%
      - 0
-     - 0.1157
+     - 0.1164
      - 27.2%
    * - Accuracy
      - 73
      - 98%
      - 0
-     - 0.1122
+     - 0.1133
      - 27.0%
    * - Accuracy
      - 426
      - 100%
      - 0
-     - 0.1155
-     - 27.4%
+     - 0.1166
+     - 27.5%
+   * - Accuracy
+     - 1577
+     - 100%
+     - 0
+     - 0.1123
+     - 27.0%
+   * - Accuracy
+     - 1656
+     - 100%
+     - 0
+     - 0.1131
+     - 27.1%
    * - Stress
      - 1
      - 100%
      - 0
-     - 0.1240
+     - 0.1248
      - 86.0%
    * - Stress
      - 2
      - 100%
      - 0
-     - 0.1275
-     - 85.6%
+     - 0.1283
+     - 85.7%
    * - Stress
      - 3
      - 100%
      - 0
-     - 0.1280
+     - 0.1293
      - 85.5%
    * - Stress
      - 4
      - 100%
      - 0
-     - 0.1265
+     - 0.1276
      - 86.0%
    * - Stress
      - 5
      - 100%
      - 0
-     - 0.1296
+     - 0.1307
      - 86.1%
    * - Stress
      - 11
      - 100%
      - 0
-     - 0.1262
+     - 0.1267
      - 85.1%
    * - Stress
      - 12
      - 100%
      - 0
-     - 0.1278
-     - 85.3%
+     - 0.1291
+     - 85.4%
    * - Stress
      - 26
      - 98%
      - 0
-     - 0.1277
+     - 0.1281
      - 85.1%
    * - Stress
      - 58
      - 100%
      - 0
-     - 0.1261
+     - 0.1274
      - 86.1%
    * - Stress
      - 73
      - 98%
      - 0
-     - 0.1244
+     - 0.1253
      - 85.5%
    * - Stress
      - 346
      - 100%
      - 0
-     - 0.1271
-     - 85.7%
+     - 0.1281
+     - 85.8%
    * - Stress
      - 416
      - 100%
      - 0
-     - 0.1259
+     - 0.1272
      - 85.6%
    * - Stress
      - 426
      - 100%
      - 0
-     - 0.1273
+     - 0.1284
      - 85.3%
    * - Stress
      - 949
      - 100%
      - 0
-     - 0.1272
+     - 0.1278
      - 85.3%
+   * - Stress
+     - 1577
+     - 100%
+     - 0
+     - 0.1254
+     - 85.8%
+   * - Stress
+     - 1656
+     - 100%
+     - 0
+     - 0.1261
+     - 85.5%
    * - Late
      - 1
      - 100%
      - 0
-     - 0.1110
+     - 0.1118
      - 27.1%
    * - Late
      - 2
      - 100%
      - 0
-     - 0.1137
+     - 0.1145
      - 27.6%
    * - Late
      - 3
      - 100%
      - 0
-     - 0.1151
+     - 0.1158
      - 27.7%
    * - Late
      - 4
      - 100%
      - 0
-     - 0.1139
+     - 0.1149
      - 27.1%
    * - Late
      - 5
      - 100%
      - 0
-     - 0.1151
+     - 0.1162
      - 27.7%
    * - Late
      - 13
      - 100%
      - 0
-     - 0.1130
+     - 0.1144
      - 27.4%
    * - Late
      - 25
      - 100%
      - 0
-     - 0.1152
+     - 0.1165
      - 27.5%
    * - Late
      - 26
      - 98%
      - 0
-     - 0.1158
+     - 0.1164
      - 27.2%
    * - Late
      - 48
      - 100%
      - 0
-     - 0.1135
+     - 0.1144
      - 27.4%
    * - Late
      - 73
      - 98%
      - 0
-     - 0.1122
+     - 0.1131
      - 27.0%
    * - Late
      - 103
      - 100%
      - 0
-     - 0.1148
+     - 0.1156
      - 27.3%
    * - Late
      - 110
      - 100%
      - 0
-     - 0.1127
+     - 0.1135
      - 27.1%
    * - Late
      - 157
      - 100%
      - 0
-     - 0.1162
+     - 0.1172
      - 27.8%
    * - Late
      - 198
      - 100%
      - 0
-     - 0.1147
+     - 0.1158
      - 27.1%
    * - Late stress
      - 1
      - 100%
      - 0
-     - 0.1239
+     - 0.1248
      - 85.8%
    * - Late stress
      - 2
      - 100%
      - 0
-     - 0.1276
+     - 0.1282
      - 85.5%
    * - Late stress
      - 3
      - 100%
      - 0
-     - 0.1280
+     - 0.1291
      - 85.4%
    * - Late stress
      - 4
      - 100%
      - 0
-     - 0.1266
+     - 0.1276
      - 85.9%
    * - Late stress
      - 5
      - 100%
      - 0
-     - 0.1297
+     - 0.1307
      - 86.0%
    * - Late stress
      - 7
      - 100%
      - 0
-     - 0.1253
+     - 0.1257
      - 85.8%
    * - Late stress
      - 25
      - 100%
      - 0
-     - 0.1276
+     - 0.1290
      - 85.9%
    * - Late stress
      - 26
      - 98%
      - 0
-     - 0.1277
+     - 0.1281
      - 85.0%
    * - Late stress
      - 39
      - 100%
      - 0
-     - 0.1222
+     - 0.1231
      - 85.2%
    * - Late stress
      - 48
      - 100%
      - 0
-     - 0.1271
+     - 0.1276
      - 85.4%
    * - Late stress
      - 59
      - 100%
      - 0
-     - 0.1258
-     - 85.1%
+     - 0.1268
+     - 85.0%
    * - Late stress
      - 73
      - 98%
      - 0
-     - 0.1244
+     - 0.1251
      - 85.4%
    * - Late stress
      - 76
      - 100%
      - 0
-     - 0.1285
+     - 0.1290
      - 85.7%
    * - Late stress
      - 97
      - 100%
      - 0
-     - 0.1245
+     - 0.1254
      - 85.1%
    * - Late stress
      - 147
      - 100%
      - 0
-     - 0.1243
+     - 0.1259
      - 85.5%
    * - Late stress
      - 148
      - 100%
      - 0
-     - 0.1247
+     - 0.1260
      - 85.7%
    * - Late stress
      - 161
      - 100%
      - 0
-     - 0.1269
+     - 0.1272
      - 85.1%
    * - Late stress
      - 175
      - 100%
      - 0
-     - 0.1213
+     - 0.1223
      - 85.5%
    * - Late stress
      - 179
      - 100%
      - 0
-     - 0.1286
+     - 0.1297
      - 85.6%
    * - Late stress
      - 190
      - 100%
      - 0
-     - 0.1324
+     - 0.1330
      - 85.8%
    * - Late stress
      - 728
      - 100%
      - 0
-     - 0.1278
+     - 0.1291
      - 85.7%
    * - Late stress
      - 942
      - 100%
      - 0
-     - 0.1255
+     - 0.1265
      - 85.3%
+   * - Late stress
+     - 1230
+     - 100%
+     - 0
+     - 0.1269
+     - 85.6%
 
 Every variant meets the benign and sketch-write targets on every seed, and
 the scanner target on every seed but 26 and 73. On these two seeds 49 of the
@@ -1343,11 +1374,11 @@ late variants keep the destinations of every scanner in their order, so the
 same scanner misses in every variant of the seed.
 
 The worst figures are 98% of the scanners blocked (seeds 26 and 73), no
-benign source blocked, and 0.1162 sketch writes per benign header on the
-trace and its late variant (late variant, seed 157) and 0.1324 on the stress
+benign source blocked, and 0.1172 sketch writes per benign header on the
+trace and its late variant (late variant, seed 157) and 0.1330 on the stress
 variants (late stress variant, seed 190). No extra source of a stress variant
 is blocked either. Counted over every benign header of the stress variants,
-the extra ones included, the writes are 0.1974 to 0.2031 per header, because
+the extra ones included, the writes are 0.2023 to 0.2084 per header, because
 an extra source sends to each destination once and repeats none.
 
 The RTL ran the trace of seed 1 (``accuracy_1``), the stress variant of seeds
