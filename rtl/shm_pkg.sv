@@ -43,6 +43,7 @@ package shm_pkg;
   localparam int ADMIT_BITS = 3;
   localparam int SK_ACTIVITY_W = 2;
   localparam int SK_ACTIVITY_MAX = 2 ** SK_ACTIVITY_W - 1;
+  localparam int SK_CLAIM_BITS = 4;
 
   // pipeline
   localparam int PIPE_LAST = 11;
@@ -168,7 +169,18 @@ package shm_pkg;
 
   typedef sk_slot_t [SK_WAYS-1:0] sk_row_t;
   typedef logic [SK_WAYS-1:0][CNT_W-1:0] sk_counts_t;
-  localparam int SK_ROW_W = $bits(sk_row_t);
+
+  typedef struct packed {
+    logic                     valid;
+    logic [SK_CLAIM_BITS-1:0] tag;
+  } sk_claim_t;
+
+  // the claim sits above the ways, so the low bits of a set are its sk_row_t
+  typedef struct packed {
+    sk_claim_t claim;
+    sk_row_t   ways;
+  } sk_set_t;
+  localparam int SK_ROW_W = $bits(sk_set_t);
 
   typedef struct packed {
     logic                valid;

@@ -33,6 +33,7 @@ module shm_sketch
 
   typedef struct packed {
     logic [SK_SET_W-1:0] set;
+    sk_claim_t           claim;
     sk_row_t             row;
     sk_counts_t          counts;
   } sk_write_t;
@@ -43,6 +44,7 @@ module shm_sketch
     logic [SK_WAYS-1:0] held_reported;
     logic [SK_WAYS-1:0] hit;
     logic [SK_WAYS-1:0] expired;
+    logic               claimed;
   } sk_match_t;
 
   typedef struct packed {
@@ -50,7 +52,6 @@ module shm_sketch
     logic [SK_WAYS-1:0]         active;
     logic [SK_WAYS-1:0]         cleared;
     sk_activity_t [SK_WAYS-1:0] lowered_activity;
-    sk_activity_t [SK_WAYS-1:0] spent_activity;
     logic                       even_activity;
     logic                       lower_activity_way;
     logic                       fewer_ones_way;
@@ -74,7 +75,7 @@ module shm_sketch
     return sum[0];
   endfunction
 
-  function automatic sk_match_t match(sk_row_t r, logic [STAMP_BITS-1:0] epoch,
+  function automatic sk_match_t match(sk_row_t r, sk_claim_t claim, logic [STAMP_BITS-1:0] epoch,
                                       logic [FP_BITS-1:0] fp, logic overdue);
     sk_match_t result;
     logic [STAMP_BITS-1:0] age;
@@ -87,6 +88,7 @@ module shm_sketch
       result.hit[w] = result.held[w] && (r[w].fp == fp);
       result.expired[w] = r[w].valid && (overdue || (age >= AGE_LIMIT));
     end
+    result.claimed = claim.valid && (claim.tag == fp[SK_CLAIM_BITS-1:0]);
     return result;
   endfunction
 
@@ -126,7 +128,6 @@ module shm_sketch
       result.active[w] = r[w].activity != '0;
       result.cleared[w] = !result.active[w] && !r[w].newest;
       result.lowered_activity[w] = result.active[w] ? r[w].activity - 1'b1 : '0;
-      result.spent_activity[w] = result.established[w] ? result.lowered_activity[w] : '0;
     end
     result.even_activity = r[1].activity == r[0].activity;
     result.lower_activity_way = r[1].activity < r[0].activity;
@@ -139,7 +140,7 @@ module shm_sketch
   logic                       lookup;
   logic                       access;
   logic        [SK_ROW_W-1:0] rd_data;
-  sk_row_t                    rd_row;
+  sk_set_t                    rd_set;
 
   logic        [    HOPS-1:0] wr_en_r;
   sk_write_t   [    HOPS-1:0] wr_r;
@@ -149,6 +150,7 @@ module shm_sketch
   sk_counts_t                 s7_ram_counts;
   logic        [    HOPS-1:0] s7_match;
   logic                       s7_load;
+  sk_claim_t                  s8_claim_nxt;
   sk_row_t                    s8_row_nxt;
   sk_counts_t                 s8_counts_nxt;
   logic                       s8_overdue_nxt;
@@ -156,6 +158,7 @@ module shm_sketch
   logic        [   CNT_W-1:0] s8_sw_count_nxt;
   sk_match_t                  s8_match_nxt;
   logic        [   CNT_W-1:0] s8_established_nxt;
+  sk_claim_t                  s8_claim_r;
   sk_row_t                    s8_row_r;
   sk_counts_t                 s8_counts_r;
   logic                       s8_overdue_r;
@@ -165,6 +168,7 @@ module shm_sketch
   logic        [   CNT_W-1:0] s8_established_r;
 
   logic                       hop;
+  sk_claim_t                  claim;
   sk_row_t                    row;
   sk_counts_t                 counts;
   sk_match_t                  hop_match;
@@ -180,6 +184,7 @@ module shm_sketch
   logic        [ SK_WAYS-1:0] expired;
   logic        [ SK_WAYS-1:0] way_bit_seen;
   logic                       hit_any;
+  logic                       admitted;
   logic                       contested;
   logic                       candidate;
   logic                       way;
@@ -194,7 +199,6 @@ module shm_sketch
   logic        [   CNT_W-1:0] hdr_count;
   logic        [ BM_BITS-1:0] hdr_bitmap;
   logic                       refused;
-  logic                       replacing;
   logic                       tracked;
   logic                       reported_hit;
   logic                       crossing;
@@ -237,15 +241,15 @@ module shm_sketch
       .o_rd_data  (rd_data),
       .i_wr_en    (wr_en_r[0]),
       .i_wr_addr  (wr_r[0].set),
-      .i_wr_data  (SK_ROW_W'(wr_r[0].row))
+      .i_wr_data  (SK_ROW_W'({wr_r[0].claim, wr_r[0].row}))
   );
 
-  assign rd_row = sk_row_t'(rd_data);
+  assign rd_set = sk_set_t'(rd_data);
 
   // s7 forwarding and counts
   always_comb begin
     for (int w = 0; w < SK_WAYS; w++) begin
-      s7_ram_counts[w] = ones(rd_row[w].bitmap);
+      s7_ram_counts[w] = ones(rd_set.ways[w].bitmap);
     end
   end
 
@@ -257,10 +261,12 @@ module shm_sketch
 
   // the oldest hop is applied first, so the youngest match wins
   always_comb begin
-    s8_row_nxt = rd_row;
+    s8_claim_nxt = rd_set.claim;
+    s8_row_nxt = rd_set.ways;
     s8_counts_nxt = s7_ram_counts;
     for (int h = HOPS - 1; h >= 0; h--) begin
       if (s7_match[h]) begin
+        s8_claim_nxt = wr_r[h].claim;
         s8_row_nxt = wr_r[h].row;
         s8_counts_nxt = wr_r[h].counts;
       end
@@ -272,12 +278,15 @@ module shm_sketch
       i_s7.ctx.prev_pass_old;
   assign s8_bit_mask_nxt = BM_BITS'(1'b1) << i_s7.hash.bit_index;
   assign s8_sw_count_nxt = ones(i_sw_cmd.bitmap);
-  assign s8_match_nxt = match(s8_row_nxt, i_s7.ctx.epoch, i_s7.hash.fp, s8_overdue_nxt);
+  assign s8_match_nxt = match(
+      s8_row_nxt, s8_claim_nxt, i_s7.ctx.epoch, i_s7.hash.fp, s8_overdue_nxt
+  );
   assign s8_established_nxt = third(i_s7_threshold);
   assign s7_load = i_s7.valid && i_s7.sk_read;
 
   always_ff @(posedge i_clk) begin
     if (s7_load) begin
+      s8_claim_r <= s8_claim_nxt;
       s8_row_r <= s8_row_nxt;
       s8_counts_r <= s8_counts_nxt;
       s8_overdue_r <= s8_overdue_nxt;
@@ -291,9 +300,10 @@ module shm_sketch
   // last hop
   // the forwarded row is matched beside the set compare to keep the compares out of the s8 loop
   assign hop = wr_en_r[0] && (wr_r[0].set == i_s8.hash.sk_set);
+  assign claim = hop ? wr_r[0].claim : s8_claim_r;
   assign row = hop ? wr_r[0].row : s8_row_r;
   assign counts = hop ? wr_r[0].counts : s8_counts_r;
-  assign hop_match = match(wr_r[0].row, i_s8.ctx.epoch, i_s8.hash.fp, s8_overdue_r);
+  assign hop_match = match(wr_r[0].row, wr_r[0].claim, i_s8.ctx.epoch, i_s8.hash.fp, s8_overdue_r);
   assign matched = hop ? hop_match : s8_match_r;
 
   // replacement ranks of both rows, so that only the select by hop is on the s8 loop
@@ -362,7 +372,7 @@ module shm_sketch
   // the way beside an allocation
   always_comb begin
     other_slot = row[!way];
-    other_slot.activity = replacing ? ranked.lowered_activity[!way] : '0;
+    other_slot.activity = ranked.lowered_activity[!way];
     other_slot.newest = 1'b0;
   end
 
@@ -373,10 +383,9 @@ module shm_sketch
   assign hdr_bitmap = hit_any ? (slot.bitmap | s8_bit_mask_r) : s8_bit_mask_r;
 
   // replacement rule
-  assign refused = !hit_any && i_s8.hash.admit && contested && ranked.active[way] &&
-      ranked.established[!way];
-  assign replacing = !hit_any && contested;
-  assign tracked = hit_any || (i_s8.hash.admit && !(&held_reported) && !refused);
+  assign admitted = i_s8.hash.admit || matched.claimed;
+  assign refused = !hit_any && admitted && contested && ranked.active[way];
+  assign tracked = hit_any || (admitted && !(&held_reported) && !refused);
   assign reported_hit = hit_any && slot.reported;
   assign crossing = tracked && !reported_hit && (hdr_count >= i_s8_threshold);
 
@@ -414,6 +423,7 @@ module shm_sketch
     retry = 1'b0;
     wr_en_nxt = 1'b0;
     wr_nxt.set = i_s8.hash.sk_set;
+    wr_nxt.claim = claim;
     wr_nxt.row = row;
     wr_nxt.counts = counts;
     sw_done_nxt = 1'b0;
@@ -439,14 +449,16 @@ module shm_sketch
         outcome = SK_UNTRACKED;
         if (refused) begin
           wr_en_nxt = 1'b1;
-          wr_nxt.row[way].activity = ranked.spent_activity[way];
+          wr_nxt.claim.valid = 1'b1;
+          wr_nxt.claim.tag = i_s8.hash.fp[SK_CLAIM_BITS-1:0];
+          wr_nxt.row[way].activity = ranked.lowered_activity[way];
         end
       end else if (crossing) begin
         outcome = SK_CROSSING;
         insert_req = 1'b1;
         if (i_s8_can_insert) begin
-          // a take of an empty way still writes when it clears the other way
-          wr_en_nxt = slot.valid || !ranked.cleared[!way];
+          // a take of an empty way still writes when it changes the other way or the claim
+          wr_en_nxt = slot.valid || !ranked.cleared[!way] || claim.valid;
           wr_nxt.row[way] = freed_slot;
         end else begin
           wr_en_nxt = 1'b1;
@@ -454,6 +466,7 @@ module shm_sketch
           wr_nxt.counts[way] = hdr_count;
         end
         if (!hit_any) begin
+          wr_nxt.claim = '0;
           wr_nxt.row[!way] = other_slot;
         end
       end else begin
@@ -462,6 +475,7 @@ module shm_sketch
         wr_nxt.row[way] = hdr_slot;
         wr_nxt.counts[way] = hdr_count;
         if (!hit_any) begin
+          wr_nxt.claim = '0;
           wr_nxt.row[!way] = other_slot;
         end
       end
@@ -501,6 +515,7 @@ module shm_sketch
 
     if (i_s8.valid && (i_s8.ctx.kind == ITEM_INIT)) begin
       wr_en_nxt = 1'b1;
+      wr_nxt.claim = '0;
       wr_nxt.row = '0;
       wr_nxt.counts = '0;
     end
@@ -585,7 +600,7 @@ module shm_sketch
   assign sw_insert = sw_active && (i_sw_cmd.op == OP_SK_INSERT);
   assign hdr_refusal = hdr_active && i_s8.counted && refused;
   assign hdr_allocation = hdr_active && i_s8.counted && !hit_any && tracked;
-  assign hdr_contest = hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && contested;
+  assign hdr_contest = hdr_active && i_s8.counted && !hit_any && admitted && contested;
   assign hdr_hit_write = hdr_active && i_s8.counted && hit_any && !reported_hit && wr_en_nxt &&
       wr_nxt.row[way].valid;
   assign hit_activity = (bit_seen || (&slot.activity)) ? slot.activity : slot.activity + 1'b1;
@@ -645,7 +660,7 @@ module shm_sketch
   // activity and newest flag
   a_header_change_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_active |-> wr_en_nxt || (wr_nxt.row == row));
+    hdr_active |-> wr_en_nxt || ((wr_nxt.row == row) && (wr_nxt.claim == claim)));
 
   a_tie_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -667,23 +682,24 @@ module shm_sketch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hdr_refusal |-> wr_nxt.row[!way] == row[!way]);
 
-  a_refusal_established_step :
+  a_refusal_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_refusal && way_established[way] |-> activity_lowered[way]);
+    hdr_refusal |-> activity_lowered[way]);
 
-  a_refusal_clears_candidate :
+  a_refusal_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_refusal && !way_established[way] |-> wr_nxt.row[way].activity == '0);
+    hdr_refusal |-> wr_nxt.claim.valid && (wr_nxt.claim.tag == i_s8.hash.fp[SK_CLAIM_BITS-1:0]));
 
-  a_replace_lowers_other :
+  a_allocation_lowers_other :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_allocation && replacing |-> wr_en_nxt && activity_lowered[!way] &&
-        !wr_nxt.row[!way].newest && rest_kept[!way]);
+    hdr_allocation |-> activity_lowered[!way] && !wr_nxt.row[!way].newest && rest_kept[!way] &&
+        !wr_nxt.claim.valid);
 
-  a_take_clears_other :
+  // only a refusal or an allocation by a header writes the claim
+  a_claim_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_allocation && !replacing |-> (wr_nxt.row[!way].activity == '0) &&
-        !wr_nxt.row[!way].newest && rest_kept[!way]);
+    i_s8.valid && (i_s8.ctx.kind != ITEM_INIT) && !hdr_refusal && !hdr_allocation |->
+        wr_nxt.claim == claim);
 
   a_new_slot_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
