@@ -9,11 +9,11 @@ module tb_sketch;
   localparam int REPORT_LIMIT = 20;
   localparam int RAM_DISTANCE = HOPS + 1;
   localparam int ACTIVITY_DISTANCE = HOPS + 2;
-  localparam sk_case_e HELD_CASES[27] = '{
+  localparam sk_case_e HELD_CASES[30] = '{
       CASE_HIT_REPORTED,
       CASE_HIT_REPORTED_OLD,
       CASE_ALLOC_FREE,
-      CASE_TAKE_CLEARED,
+      CASE_TAKE_LOWERED,
       CASE_ALLOC_REPLACE,
       CASE_REFUSED_FREE,
       CASE_SPARED_REPORTED,
@@ -24,8 +24,11 @@ module tb_sketch;
       CASE_CANDIDATE_OLDER,
       CASE_MISS_REFUSED,
       CASE_REFUSAL_STEP,
-      CASE_REFUSAL_CLEARED,
-      CASE_REPLACE_ACTIVE,
+      CASE_REFUSAL_UNESTABLISHED,
+      CASE_REFUSED_BESIDE_OPEN,
+      CASE_CLAIM_ADMITTED,
+      CASE_CLAIM_REFUSED,
+      CASE_CLAIM_CLEARED,
       CASE_REPLACE_ESTABLISHED,
       CASE_REPLACE_LOWERED,
       CASE_ACTIVITY_RAISED,
@@ -97,6 +100,7 @@ module tb_sketch;
     logic        wrote;
     logic        sw_done;
     sw_resp_t    sw_resp;
+    sk_claim_t   claim;
     sk_row_t     row;
   } seen_t;
 
@@ -236,7 +240,7 @@ module tb_sketch;
     sk_expect_t e;
     logic wr_en;
     logic [SK_SET_W-1:0] wr_set;
-    sk_row_t wr_row;
+    sk_set_t wr_row;
     bit ok;
     bit lookup;
     int tag;
@@ -251,10 +255,14 @@ module tb_sketch;
 
     // table write
     if (pipe[9].item.valid) begin
-      if (wr_en) ok = e.write_may && (wr_set == e.set) && same_state(wr_row, e.row);
-      else ok = !e.write_must;
-      got  = row_text(wr_row);
-      want = row_text(e.row);
+      if (wr_en) begin
+        ok = e.write_may && (wr_set == e.set) && same_state(wr_row.ways, e.row) &&
+            same_claim(wr_row.claim, e.claim);
+      end else begin
+        ok = !e.write_must;
+      end
+      got  = row_text(wr_row.claim, wr_row.ways);
+      want = row_text(e.claim, e.row);
       report(ok, $sformatf(
              "tag %0d kind %0d write %0d set %0d%s, expected must %0d may %0d set %0d%s",
              tag,
@@ -269,7 +277,8 @@ module tb_sketch;
              ));
       if (seen.exists(tag)) begin
         seen[tag].wrote = wr_en;
-        seen[tag].row   = wr_row;
+        seen[tag].claim = wr_row.claim;
+        seen[tag].row   = wr_row.ways;
       end
     end else if (wr_en) begin
       report(0, "write without an item at s9");
@@ -391,6 +400,7 @@ module tb_sketch;
       s.wrote = 0;
       s.sw_done = 0;
       s.sw_resp = '0;
+      s.claim = '0;
       s.row = '0;
       seen[pipe[8].tag] = s;
     end else if (!ok) begin
@@ -824,7 +834,7 @@ module tb_sketch;
     expect_read(tags[12], RES_OK, 0, 1, 0, bits_from(5, 5), "bit set");
   endtask
 
-  // about one miss in eight into a full set is admitted
+  // about one miss in eight into a full set is admitted, and a refused one retries through the claim
   task automatic directed_admission();
     spec_t list[$];
     int tags[$];
@@ -844,14 +854,14 @@ module tb_sketch;
     list.push_back(software(OP_SK_READ, 2, KEY_B, '0));
     list.push_back(software(OP_SK_READ, 2, KEY_C, '0));
     run_list(list, tags);
-    for (int i = 0; i < 7; i++) expect_outcome(tags[5+i], SK_UNTRACKED, 0, 0, "admission");
-    for (int i = 7; i < 16; i++) expect_outcome(tags[5+i], SK_COUNTED, 0, 0, "admission");
-    expect_writes(tags[5], tags[20], 1, "admission");
-    expect_read(tags[21], RES_NOT_FOUND, 0, 0, 0, '0, "admission");
-    expect_read(tags[22], RES_OK, 1, 2, 0, bits_from(0, 1), "admission");
-    expect_read(tags[23], RES_OK, 0, 1, 0, bits_from(9, 9), "admission");
+    for (int i = 0; i < 8; i++) expect_outcome(tags[5+i], SK_UNTRACKED, 0, 0, "admission");
+    for (int i = 8; i < 16; i++) expect_outcome(tags[5+i], SK_COUNTED, 0, 0, "admission");
+    expect_writes(tags[5], tags[20], 2, "admission");
+    expect_read(tags[21], RES_OK, 0, 3, 0, bits_from(0, 2), "admission");
+    expect_read(tags[22], RES_NOT_FOUND, 0, 0, 0, '0, "admission");
+    expect_read(tags[23], RES_OK, 1, 1, 0, bits_from(9, 9), "admission");
 
-    // way 1 has the lower activity and is replaced
+    // way 0 has the lower activity and is replaced
     list.delete();
     list.push_back(header(2, KEY_C, 10, BM_BITS));
     list.push_back(header(2, KEY_C, 11, BM_BITS));
@@ -862,7 +872,7 @@ module tb_sketch;
     run_list(list, tags);
     expect_outcome(tags[2], SK_COUNTED, 0, 0, "admission activity");
     expect_read(tags[3], RES_NOT_FOUND, 0, 0, 0, '0, "admission activity");
-    expect_read(tags[4], RES_OK, 1, 1, 0, bits_from(0, 0), "admission activity");
+    expect_read(tags[4], RES_OK, 0, 1, 0, bits_from(0, 0), "admission activity");
   endtask
 
   // scan ops on overdue sets and on old slots
@@ -1056,8 +1066,8 @@ module tb_sketch;
     after_bit = list.size();
     list.push_back(header(1, KEY_C, 13, LIMIT));
 
-    // a take clears the other way, and between two equally active ways that are not established
-    // the one that is not the newest is replaced
+    // a take lowers the other way by one, the less active way is replaced, and between two ways
+    // at an activity of 0 that are not established the one that is not the newest is replaced
     count_source(list, 2, KEY_A, 0, 3, distance);
     cleared_at = list.size();
     count_source(list, 2, KEY_B, 8, 1, distance);
@@ -1071,19 +1081,22 @@ module tb_sketch;
     count_source(list, 3, KEY_A, 4, 2, distance);
     miss_run(list, lowered, 3, KEY_C, 8, 2, distance, LIMIT_LOW);
 
-    // established at exactly a third of the threshold and one below
+    // established at exactly a third of the threshold and one below, with way 0 written by software
+    // at an activity of 0, so that only its level decides between it and the newest way 1
     pad(list, STAGES, 1);
-    count_source(list, 0, KEY_A, 0, 4, 1);
-    count_source(list, 0, KEY_B, 8, 3, distance);
+    list.push_back(software(OP_SK_INSERT, 0, KEY_A, bits_from(0, 3)));
+    pad(list, distance - 1);
+    count_source(list, 0, KEY_B, 8, 1, distance);
     edge_at = list.size();
     list.push_back(header(0, KEY_C, 12, LIMIT_EDGE));
-    count_source(list, 1, KEY_A, 0, 3, 1);
-    count_source(list, 1, KEY_B, 8, 2, distance);
+    list.push_back(software(OP_SK_INSERT, 1, KEY_A, bits_from(0, 2)));
+    pad(list, distance - 1);
+    count_source(list, 1, KEY_B, 8, 1, distance);
     below_at = list.size();
     list.push_back(header(1, KEY_C, 12, LIMIT_EDGE));
 
     // a replacement lowers the kept way by one, which the next miss needs
-    count_source(list, 2, KEY_A, 0, 4, 1);
+    count_source(list, 2, KEY_A, 0, 2, 1);
     count_source(list, 2, KEY_X, 8, 3, distance);
     miss_run(list, replaced, 2, KEY_B, 12, 1, distance, LIMIT_WIDE);
     miss_run(list, replaced, 2, KEY_C, 13, 1, distance, LIMIT);
@@ -1140,7 +1153,7 @@ module tb_sketch;
     list.push_back(header(2, KEY_B, 9, 1));
     list[$].can_insert = 0;
 
-    // an active candidate is replaced beside a way that is not established
+    // an active candidate is refused beside a way that is not established
     count_source(list, 0, KEY_A, 0, 1, distance);
     count_source(list, 0, KEY_B, 8, 3, 1);
     count_source(list, 0, KEY_A, 1, 1, distance);
@@ -1173,44 +1186,44 @@ module tb_sketch;
 
     what = {name, " new bit"};
     expect_outcome(tags[take], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[take], 0, KEY_A, 5, 0, what, 0, 0);
+    expect_slot(tags[take], 0, KEY_A, 5, 1, what, 0, 0);
     expect_slot(tags[take], 1, KEY_B, 1, 0, what, 0, 1);
-    expect_slot(tags[new_bit], 0, KEY_A, 6, 1, what);
+    expect_slot(tags[new_bit], 0, KEY_A, 6, 2, what);
     expect_outcome(tags[after_bit], SK_UNTRACKED, 0, 0, what);
-    expect_slot(tags[after_bit], 0, KEY_A, 6, 0, what);
+    expect_slot(tags[after_bit], 0, KEY_A, 6, 1, what);
     expect_slot(tags[after_bit], 1, KEY_B, 4, 3, what);
 
     what = {name, " take"};
     expect_outcome(tags[cleared_at], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[cleared_at], 0, KEY_A, 3, 0, what, 0, 0);
+    expect_slot(tags[cleared_at], 0, KEY_A, 3, 1, what, 0, 0);
     expect_slot(tags[cleared_at], 1, KEY_B, 1, 0, what, 0, 1);
 
     what = {name, " tie"};
     expect_outcome(tags[tie[0]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[tie[0]], 0, KEY_C, 1, 0, what, 0, 1);
-    expect_slot(tags[tie[0]], 1, KEY_B, 1, 0, what, 0, 0);
+    expect_slot(tags[tie[0]], 0, KEY_A, 3, 0, what, 0, 0);
+    expect_slot(tags[tie[0]], 1, KEY_C, 1, 0, what, 0, 1);
     expect_outcome(tags[tie[1]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[tie[1]], 0, KEY_C, 1, 0, what, 0, 0);
-    expect_slot(tags[tie[1]], 1, KEY_D, 1, 0, what, 0, 1);
+    expect_slot(tags[tie[1]], 0, KEY_D, 1, 0, what, 0, 1);
+    expect_slot(tags[tie[1]], 1, KEY_C, 1, 0, what, 0, 0);
     expect_outcome(tags[tie[2]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[tie[2]], 0, KEY_X, 1, 0, what, 0, 1);
-    expect_slot(tags[tie[2]], 1, KEY_D, 1, 0, what, 0, 0);
+    expect_slot(tags[tie[2]], 0, KEY_D, 1, 0, what, 0, 0);
+    expect_slot(tags[tie[2]], 1, KEY_X, 1, 0, what, 0, 1);
 
     what = {name, " lowered"};
     expect_outcome(tags[lowered[0]], SK_UNTRACKED, 0, 0, what);
-    expect_slot(tags[lowered[0]], 0, KEY_A, 6, 2, what, 0, 0);
+    expect_slot(tags[lowered[0]], 0, KEY_A, 6, 3, what, 0, 0);
     expect_slot(tags[lowered[0]], 1, KEY_B, 2, 0, what, 0, 1);
     expect_outcome(tags[lowered[1]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[lowered[1]], 0, KEY_A, 6, 1, what, 0, 0);
+    expect_slot(tags[lowered[1]], 0, KEY_A, 6, 2, what, 0, 0);
     expect_slot(tags[lowered[1]], 1, KEY_C, 1, 0, what, 0, 1);
 
     what = {name, " established edge"};
-    expect_outcome(tags[edge_at], SK_UNTRACKED, 0, 0, what);
-    expect_slot(tags[edge_at], 0, KEY_A, 4, 0, what);
-    expect_slot(tags[edge_at], 1, KEY_B, 3, 0, what);
+    expect_outcome(tags[edge_at], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[edge_at], 0, KEY_A, 4, 0, what, 0, 0);
+    expect_slot(tags[edge_at], 1, KEY_C, 1, 0, what, 0, 1);
     expect_outcome(tags[below_at], SK_COUNTED, 0, 0, what);
     expect_slot(tags[below_at], 0, KEY_C, 1, 0, what, 0, 1);
-    expect_slot(tags[below_at], 1, KEY_B, 2, 0, what, 0, 0);
+    expect_slot(tags[below_at], 1, KEY_B, 1, 0, what, 0, 0);
 
     what = {name, " replaced"};
     expect_outcome(tags[replaced[0]], SK_COUNTED, 0, 0, what);
@@ -1248,15 +1261,15 @@ module tb_sketch;
 
     what = {name, " software insert miss"};
     expect_sw_way(tags[soft_miss], 1, what);
-    expect_slot(tags[soft_miss], 0, KEY_A, 5, 0, what);
+    expect_slot(tags[soft_miss], 0, KEY_A, 5, 2, what);
     expect_slot(tags[soft_miss], 1, KEY_D, 6, 0, what, 0, 0);
     expect_outcome(tags[after_miss], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[after_miss], 0, KEY_C, 1, 0, what);
-    expect_slot(tags[after_miss], 1, KEY_D, 6, 0, what);
+    expect_slot(tags[after_miss], 0, KEY_A, 5, 1, what, 0, 0);
+    expect_slot(tags[after_miss], 1, KEY_C, 1, 0, what, 0, 1);
 
     what = {name, " crossing replacement"};
     expect_outcome(tags[cross_at], SK_CROSSING, 1, 0, what);
-    expect_slot(tags[cross_at], 0, KEY_A, 4, 0, what);
+    expect_slot(tags[cross_at], 0, KEY_A, 4, 1, what);
     expect_freed(tags[cross_at], 1, what);
     expect_outcome(tags[after_cross], SK_COUNTED, 0, 0, what);
     expect_slot(tags[after_cross], 0, KEY_A, 4, 0, what);
@@ -1268,7 +1281,7 @@ module tb_sketch;
     what = {name, " beside reported"};
     for (int i = 0; i < 3; i++) begin
       expect_outcome(tags[beside[i]], SK_UNTRACKED, 0, 0, what);
-      expect_slot(tags[beside[i]], 0, KEY_A, 3, 0, what, 1);
+      expect_slot(tags[beside[i]], 0, KEY_A, 3, 1, what, 1);
       expect_slot(tags[beside[i]], 1, KEY_B, 4, 2 - i, what);
     end
     expect_outcome(tags[beside[3]], SK_COUNTED, 0, 0, what);
@@ -1277,13 +1290,14 @@ module tb_sketch;
 
     what = {name, " crossing refused"};
     expect_outcome(tags[cross_refused], SK_CROSSING, 1, 0, what);
-    expect_slot(tags[cross_refused], 0, KEY_A, 4, 0, what);
+    expect_slot(tags[cross_refused], 0, KEY_A, 4, 1, what);
     expect_slot(tags[cross_refused], 1, KEY_B, 1, 0, what, 1);
 
     what = {name, " active candidate"};
-    expect_outcome(tags[active_at], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[active_at], 0, KEY_C, 1, 0, what, 0, 1);
-    expect_slot(tags[active_at], 1, KEY_B, 3, 1, what, 0, 0);
+    expect_outcome(tags[active_at], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[active_at], 0, KEY_A, 2, 0, what, 0, 0);
+    expect_slot(tags[active_at], 1, KEY_B, 3, 2, what, 0, 1);
+    expect_claim(tags[active_at], 1, KEY_C, what);
 
     what = {name, " software newest"};
     expect_outcome(tags[newest[0]], SK_COUNTED, 0, 0, what);
@@ -1299,6 +1313,99 @@ module tb_sketch;
     expect_outcome(tags[newest[2]], SK_COUNTED, 0, 0, what);
     expect_slot(tags[newest[2]], 0, KEY_F, 1, 0, what, 0, 1);
     expect_slot(tags[newest[2]], 1, KEY_B, 1, 0, what, 0, 0);
+  endtask
+
+  function automatic void expect_claim(int tag, bit valid, logic [FP_BITS-1:0] fp, string name);
+    bit ok = seen.exists(tag) && seen[tag].wrote && (seen[tag].claim.valid == valid) &&
+        (!valid || (seen[tag].claim.tag == fp[SK_CLAIM_BITS-1:0]));
+    report(ok, $sformatf("%s: tag %0d expected claim valid %0d tag %0x", name, tag, valid,
+                         fp[SK_CLAIM_BITS-1:0]));
+  endfunction
+
+  // a take beside a counting holder keeps its protection, and a refused source retries through
+  // the claim at its next headers, each item distance items behind the one before
+  task automatic directed_claim(int distance);
+    spec_t list[$];
+    int tags[$];
+    int take;
+    int replace;
+    int kept;
+    int second;
+    int refuse[2];
+    int claim_take;
+    int claim_hit;
+    string name;
+    string what;
+    localparam int LIMIT = 12;
+    localparam logic [FP_BITS-1:0] KEY_S = 32'h5151_0001;
+    localparam logic [FP_BITS-1:0] KEY_B = 32'h6262_0002;
+    localparam logic [FP_BITS-1:0] KEY_X = 32'h7373_0003;
+    localparam logic [FP_BITS-1:0] KEY_C = 32'h8484_0004;
+
+    name = $sformatf("claim at distance %0d", distance);
+    restart();
+
+    // a counting holder of 4 ones at an activity of 3, a take of the free way and a miss behind it
+    for (int i = 0; i < 4; i++) list.push_back(header(0, KEY_X, i, BM_BITS));
+    pad(list, distance - 1);
+    take = list.size();
+    list.push_back(header(0, KEY_B, 8, BM_BITS));
+    pad(list, distance - 1);
+    replace = list.size();
+    list.push_back(header(0, KEY_C, 9, BM_BITS));
+    pad(list, distance - 1);
+    kept = list.size();
+    list.push_back(header(0, KEY_X, 4, BM_BITS));
+    list[$].admit = 0;
+
+    // an established holder, an active holder that is not, and a source refused beside them
+    pad(list, STAGES, 1);
+    for (int i = 0; i < 4; i++) list.push_back(header(1, KEY_S, i, LIMIT));
+    pad(list, distance - 1);
+    second = list.size();
+    for (int i = 0; i < 3; i++) list.push_back(header(1, KEY_B, 8 + i, LIMIT));
+    pad(list, distance - 1);
+    for (int i = 0; i < 2; i++) begin
+      refuse[i] = list.size();
+      list.push_back(header(1, KEY_X, 12 + i, LIMIT));
+      list[$].admit = i == 0;
+      pad(list, distance - 1);
+    end
+    claim_take = list.size();
+    list.push_back(header(1, KEY_X, 14, LIMIT));
+    list[$].admit = 0;
+    pad(list, distance - 1);
+    claim_hit = list.size();
+    list.push_back(header(1, KEY_X, 15, LIMIT));
+    list[$].admit = 0;
+    run_list(list, tags);
+
+    what = {name, " take"};
+    expect_outcome(tags[take], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[take], 0, KEY_X, 4, 2, what, 0, 0);
+    expect_slot(tags[take], 1, KEY_B, 1, 0, what, 0, 1);
+    expect_outcome(tags[replace], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[replace], 0, KEY_X, 4, 1, what, 0, 0);
+    expect_slot(tags[replace], 1, KEY_C, 1, 0, what, 0, 1);
+    expect_outcome(tags[kept], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[kept], 0, KEY_X, 5, 2, what, 0, 0);
+
+    what = {name, " refusal"};
+    expect_outcome(tags[second], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[second], 0, KEY_S, 4, 2, what, 0, 0);
+    expect_claim(tags[second], 0, '0, what);
+    for (int i = 0; i < 2; i++) begin
+      expect_outcome(tags[refuse[i]], SK_UNTRACKED, 0, 0, what);
+      expect_slot(tags[refuse[i]], 0, KEY_S, 4, 2, what, 0, 0);
+      expect_slot(tags[refuse[i]], 1, KEY_B, 3, 1 - i, what, 0, 1);
+      expect_claim(tags[refuse[i]], 1, KEY_X, what);
+    end
+    expect_outcome(tags[claim_take], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[claim_take], 0, KEY_S, 4, 1, what, 0, 0);
+    expect_slot(tags[claim_take], 1, KEY_X, 1, 0, what, 0, 1);
+    expect_claim(tags[claim_take], 0, '0, what);
+    expect_outcome(tags[claim_hit], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[claim_hit], 1, KEY_X, 2, 1, what, 0, 1);
   endtask
 
   // a reported slot is hit across windows by counted and uncounted headers, restamped once per
@@ -1595,6 +1702,7 @@ module tb_sketch;
     end
     for (int distance = 1; distance <= ACTIVITY_DISTANCE; distance++) begin
       directed_activity(distance);
+      directed_claim(distance);
     end
     random_run();
 

@@ -10,7 +10,7 @@ package tb_sketch_pkg;
     CASE_HIT_REPORTED,
     CASE_HIT_REPORTED_OLD,
     CASE_ALLOC_FREE,
-    CASE_TAKE_CLEARED,
+    CASE_TAKE_LOWERED,
     CASE_ALLOC_REPLACE,
     CASE_REFUSED_FREE,
     CASE_SPARED_REPORTED,
@@ -23,8 +23,11 @@ package tb_sketch_pkg;
     CASE_CANDIDATE_TIE,
     CASE_MISS_REFUSED,
     CASE_REFUSAL_STEP,
-    CASE_REFUSAL_CLEARED,
-    CASE_REPLACE_ACTIVE,
+    CASE_REFUSAL_UNESTABLISHED,
+    CASE_REFUSED_BESIDE_OPEN,
+    CASE_CLAIM_ADMITTED,
+    CASE_CLAIM_REFUSED,
+    CASE_CLAIM_CLEARED,
     CASE_REPLACE_ESTABLISHED,
     CASE_REPLACE_LOWERED,
     CASE_ACTIVITY_RAISED,
@@ -64,6 +67,7 @@ package tb_sketch_pkg;
     logic                write_must;
     logic                write_may;
     logic [SK_SET_W-1:0] set;
+    sk_claim_t           claim;
     sk_row_t             row;
   } sk_expect_t;
 
@@ -76,8 +80,13 @@ package tb_sketch_pkg;
     return 1;
   endfunction
 
-  function automatic string row_text(sk_row_t r);
-    string text = "";
+  // the tag of an invalid claim is never read
+  function automatic bit same_claim(sk_claim_t a, sk_claim_t b);
+    return (a.valid == b.valid) && (!a.valid || (a.tag == b.tag));
+  endfunction
+
+  function automatic string row_text(sk_claim_t claim, sk_row_t r);
+    string text = $sformatf(" c[v%0d t%0x]", claim.valid, claim.tag);
     for (int w = 0; w < SK_WAYS; w++) begin
       text = {
         text,
@@ -101,6 +110,7 @@ package tb_sketch_pkg;
   class sketch_model;
     /* verilator lint_on DECLFILENAME */
     sk_row_t rows[SK_SETS];
+    sk_claim_t claims[SK_SETS];
     bit defined[SK_SETS];
     int undefined_reads;
 
@@ -112,6 +122,7 @@ package tb_sketch_pkg;
       for (int s = 0; s < SK_SETS; s++) begin
         defined[s] = 0;
         rows[s] = '0;
+        claims[s] = '0;
       end
       undefined_reads = 0;
     endfunction
@@ -126,7 +137,7 @@ package tb_sketch_pkg;
 
     // candidate of an admitted miss when both ways are held and not both reported
     local function int candidate(sk_row_t r, int threshold, output sk_case_e reason,
-                                 output bit refused, output bit established_way[SK_WAYS]);
+                                 output bit established_way[SK_WAYS]);
       int ones[SK_WAYS];
       bit established[SK_WAYS];
       int way;
@@ -156,8 +167,6 @@ package tb_sketch_pkg;
         way = 0;
         reason = CASE_CANDIDATE_TIE;
       end
-
-      refused = (r[way].activity != '0) && established[1-way];
       return way;
     endfunction
 
@@ -167,6 +176,9 @@ package tb_sketch_pkg;
       sk_expect_t e;
       sk_row_t r;
       sk_row_t prior;
+      sk_claim_t claim;
+      sk_claim_t prior_claim;
+      bit claimed;
       sk_slot_t fresh_slot;
       bit held[SK_WAYS];
       bit stamp_old[SK_WAYS];
@@ -191,6 +203,7 @@ package tb_sketch_pkg;
       e.write_must = 0;
       e.write_may = 0;
       e.set = item.hash.sk_set;
+      e.claim = '0;
       e.row = '0;
       if (!item.valid) return e;
 
@@ -198,6 +211,9 @@ package tb_sketch_pkg;
       if (!defined[set] && item.sk_read) undefined_reads++;
       r = rows[set];
       prior = r;
+      claim = claims[set];
+      prior_claim = claim;
+      claimed = claim.valid && (claim.tag == item.hash.fp[SK_CLAIM_BITS-1:0]);
 
       // held slots and hit
       if (item.hash.sk_set < item.ctx.sweep_pos) overdue = item.ctx.cur_pass_old;
@@ -222,6 +238,7 @@ package tb_sketch_pkg;
         ITEM_INIT: begin
           e.cases.push_back(CASE_INIT);
           r = '0;
+          claim = '0;
           e.write_must = 1;
         end
 
@@ -317,47 +334,49 @@ package tb_sketch_pkg;
               e.cases.push_back(CASE_SKIPPED);
             end else begin
               way = hit_way;
-              if ((way < 0) && item.hash.admit) begin
+              if ((way < 0) && (item.hash.admit || claimed)) begin
+                if (!item.hash.admit) e.cases.push_back(CASE_CLAIM_ADMITTED);
                 if (!held[0] || !held[1]) begin
                   e.cases.push_back(CASE_ALLOC_FREE);
                   way = victim(r, held);
                   if (held[1-way] && (r[1-way].activity != '0))
-                    e.cases.push_back(CASE_TAKE_CLEARED);
-                  r[1-way].activity = '0;
-                  r[1-way].newest = 0;
-                  r[way] = fresh_slot;
+                    e.cases.push_back(CASE_TAKE_LOWERED);
                 end else if (r[0].reported && r[1].reported) begin
                   e.cases.push_back(CASE_BOTH_REPORTED);
                 end else begin
-                  way = candidate(r, int'(threshold), reason, refused, established);
+                  way = candidate(r, int'(threshold), reason, established);
                   e.cases.push_back(reason);
+                  refused = r[way].activity != '0;
                   if (refused) begin
-                    // a refused header lowers only the candidate's activity and writes nothing else
+                    // a refused header lowers the candidate's activity and leaves its own claim
                     e.cases.push_back(CASE_MISS_REFUSED);
-                    if (established[way]) begin
-                      e.cases.push_back(CASE_REFUSAL_STEP);
-                      r[way].activity = r[way].activity - 1'b1;
-                    end else begin
-                      e.cases.push_back(CASE_REFUSAL_CLEARED);
-                      r[way].activity = '0;
-                    end
+                    e.cases.push_back(established[way] ? CASE_REFUSAL_STEP :
+                                                         CASE_REFUSAL_UNESTABLISHED);
+                    if (!established[1-way]) e.cases.push_back(CASE_REFUSED_BESIDE_OPEN);
+                    if (!item.hash.admit) e.cases.push_back(CASE_CLAIM_REFUSED);
+                    r[way].activity = r[way].activity - 1'b1;
+                    claim.valid = 1'b1;
+                    claim.tag = item.hash.fp[SK_CLAIM_BITS-1:0];
                     way = -1;
                   end else begin
                     e.cases.push_back(CASE_ALLOC_REPLACE);
-                    if (r[way].activity != '0) e.cases.push_back(CASE_REPLACE_ACTIVE);
-                    else if (established[0] && established[1])
+                    if (established[0] && established[1])
                       e.cases.push_back(CASE_REPLACE_ESTABLISHED);
-                    if (r[1-way].activity != '0) begin
-                      e.cases.push_back(CASE_REPLACE_LOWERED);
-                      r[1-way].activity = r[1-way].activity - 1'b1;
-                    end
-                    r[1-way].newest = 0;
-                    r[way] = fresh_slot;
+                    if (r[1-way].activity != '0) e.cases.push_back(CASE_REPLACE_LOWERED);
                   end
+                end
+
+                // a take and a replacement lower the kept way alike and clear the claim
+                if (way >= 0) begin
+                  if (claim.valid && !claimed) e.cases.push_back(CASE_CLAIM_CLEARED);
+                  if (r[1-way].activity != '0) r[1-way].activity = r[1-way].activity - 1'b1;
+                  r[1-way].newest = 0;
+                  r[way] = fresh_slot;
+                  claim = '0;
                 end
               end
               if (way < 0) begin
-                if (!item.hash.admit) begin
+                if (!(item.hash.admit || claimed)) begin
                   e.cases.push_back((held[0] && held[1]) ? CASE_UNTRACKED : CASE_REFUSED_FREE);
                 end
                 e.outcome = SK_UNTRACKED;
@@ -393,14 +412,16 @@ package tb_sketch_pkg;
       endcase
 
       if (item.ctx.kind != ITEM_INIT) begin
-        e.write_must = !same_state(prior, r);
+        e.write_must = !same_state(prior, r) || !same_claim(prior_claim, claim);
       end
       if ((item.ctx.kind == ITEM_SCAN) && item.ctx.scan_sk) begin
         e.cases.push_back(e.write_must ? CASE_SCAN_CLEARED : CASE_SCAN_UNCHANGED);
       end
       e.write_may = e.write_may || e.write_must;
+      e.claim = claim;
       e.row = r;
       rows[set] = r;
+      claims[set] = claim;
       if (item.ctx.kind == ITEM_INIT) defined[set] = 1;
       return e;
     endfunction
