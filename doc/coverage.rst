@@ -98,33 +98,44 @@ the condition holds, summed over every run.
        reported
      - 1,504
    * - ``c_sk_refused``
-     - Admitted miss refused because its candidate way was active beside an
-       established way
-     - 2,462
-   * - ``c_sk_replaced_active``
-     - Admitted miss that replaced an active candidate way while neither way
-       was established
-     - 11,214
+     - Admitted miss refused because its candidate way was active
+     - not counted
+   * - ``c_sk_refused_beside_open``
+     - Admitted miss refused while the way beside its candidate was not
+       established
+     - not counted
    * - ``c_sk_replaced_established``
      - Admitted miss that replaced an established candidate way with an
        activity of 0 beside another established way
      - 2,776
    * - ``c_sk_refused_step``
-     - Admitted miss refused by an established candidate way, whose activity
-       drops by one
-     - 1,684
-   * - ``c_sk_refused_cleared``
-     - Admitted miss refused by a candidate way that is not established, whose
-       activity drops to 0
-     - 778
+     - Admitted miss refused by an established candidate way
+     - not counted
+   * - ``c_sk_refused_unestablished``
+     - Admitted miss refused by a candidate way that is not established
+     - not counted
    * - ``c_sk_tie_older_way0``, ``c_sk_tie_older_way1``
      - Admitted miss into two ways at an activity of 0, neither established,
        whose candidate is way 0 or way 1 by the newest flag of way 0
      - 7,979, 4,885
-   * - ``c_sk_take_clears_active``
-     - Header that takes a way that is not held and clears the activity of the
+   * - ``c_sk_take_lowers_active``
+     - Header that takes a way that is not held and lowers the activity of the
        active way beside it
-     - 12,988
+     - not counted
+   * - ``c_sk_claim_refused``
+     - Miss admitted only by the claim of its set and refused again
+     - not counted
+   * - ``c_sk_claim_replaced``
+     - Miss admitted only by the claim of its set that replaced the candidate
+     - not counted
+   * - ``c_sk_claim_taken``
+     - Miss admitted only by the claim of its set that took a way that was not
+       held
+     - not counted
+   * - ``c_sk_claim_cleared_other``
+     - Allocation by a source that does not match the valid claim of its set,
+       which clears it
+     - not counted
    * - ``c_sk_uncounted_reported``
      - Header that is not counted blocked by a reported slot
      - 1,364
@@ -307,4 +318,7 @@ Two line points and two branch points of ``shm_sketch.sv`` are missed. They
 are the loop of the function that checks at elaboration that a third of the
 threshold is exact, which no simulation runs, and no exclusion has been
 written for them. The figures and the cover point counts
-above come from the coverage stage of one ``.ci/run`` on the present RTL.
+above come from the coverage stage of one ``.ci/run``, made before the sketch
+took its claim and the present refusal rule. The sketch cover points marked
+as not counted have not been counted on the present RTL, and the line and
+branch figures of ``shm_sketch.sv`` are those of that earlier run.

@@ -70,6 +70,8 @@ module shm_cover_sketch (
     input logic       i_uncounted_reported,
     input logic       i_scan_retire,
     input logic       i_refused,
+    input logic       i_claimed,
+    input logic       i_claim_valid,
     input logic       i_replaced,
     input logic       i_taken,
     input logic       i_contest,
@@ -123,18 +125,28 @@ module shm_cover_sketch (
   cover property (i_refused);
   c_sk_refused_step :
   cover property (i_refused && i_established[i_way]);
-  c_sk_refused_cleared :
+  c_sk_refused_unestablished :
   cover property (i_refused && !i_established[i_way]);
-  c_sk_replaced_active :
-  cover property (i_replaced && i_active[i_way] && (i_established == '0));
+  c_sk_refused_beside_open :
+  cover property (i_refused && !i_established[!i_way]);
   c_sk_replaced_established :
   cover property (i_replaced && !i_active[i_way] && (&i_established));
   c_sk_tie_older_way0 :
   cover property (i_contest && (i_established == '0) && (i_active == '0) && !i_way);
   c_sk_tie_older_way1 :
   cover property (i_contest && (i_established == '0) && (i_active == '0) && i_way);
-  c_sk_take_clears_active :
+  c_sk_take_lowers_active :
   cover property (i_taken && i_held[!i_way] && i_active[!i_way]);
+
+  // claim of a refused source
+  c_sk_claim_refused :
+  cover property (i_refused && i_claimed);
+  c_sk_claim_replaced :
+  cover property (i_replaced && i_claimed);
+  c_sk_claim_taken :
+  cover property (i_taken && i_claimed);
+  c_sk_claim_cleared_other :
+  cover property ((i_replaced || i_taken) && i_claim_valid && !i_claimed);
 endmodule
 
 module shm_cover_bl (
@@ -263,15 +275,17 @@ bind shm_sketch shm_cover_sketch u_cover (
     .i_scan_clear        (scan_active && (|expired)),
     .i_reported_old_hit  (hdr_active && reported_hit && !fresh[way]),
     .i_restamp           (hdr_active && reported_hit && !i_s8_can_insert && !fresh[way]),
-    .i_refused_free      (hdr_active && i_s8.counted && !hit_any && !i_s8.hash.admit && !(&held)),
-    .i_held_victim       (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && (|(held & ~fresh))),
-    .i_both_reported     (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && (&held_reported)),
+    .i_refused_free      (hdr_active && i_s8.counted && !hit_any && !admitted && !(&held)),
+    .i_held_victim       (hdr_active && i_s8.counted && !hit_any && admitted && (|(held & ~fresh))),
+    .i_both_reported     (hdr_active && i_s8.counted && !hit_any && admitted && (&held_reported)),
     .i_uncounted_reported(hdr_active && !i_s8.counted && reported_hit),
     .i_scan_retire       (scan_active && !s8_overdue_r && (|(expired & {row[1].reported, row[0].reported}))),
     .i_refused           (hdr_active && i_s8.counted && refused),
-    .i_replaced          (hdr_active && i_s8.counted && tracked && replacing),
-    .i_taken             (hdr_active && i_s8.counted && tracked && !hit_any && !replacing),
-    .i_contest           (hdr_active && i_s8.counted && !hit_any && i_s8.hash.admit && contested),
+    .i_claimed           (!i_s8.hash.admit && matched.claimed),
+    .i_claim_valid       (claim.valid),
+    .i_replaced          (hdr_active && i_s8.counted && tracked && !hit_any && contested),
+    .i_taken             (hdr_active && i_s8.counted && tracked && !hit_any && !contested),
+    .i_contest           (hdr_active && i_s8.counted && !hit_any && admitted && contested),
     .i_way               (way),
     .i_held              (held),
     .i_established       (ranked.established),
