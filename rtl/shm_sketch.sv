@@ -44,7 +44,7 @@ module shm_sketch
     logic [SK_WAYS-1:0] held_reported;
     logic [SK_WAYS-1:0] hit;
     logic [SK_WAYS-1:0] expired;
-    logic               claimed;
+    logic               admitted;
   } sk_match_t;
 
   typedef struct packed {
@@ -76,7 +76,7 @@ module shm_sketch
   endfunction
 
   function automatic sk_match_t match(sk_row_t r, sk_claim_t claim, logic [STAMP_BITS-1:0] epoch,
-                                      logic [FP_BITS-1:0] fp, logic overdue);
+                                      logic [FP_BITS-1:0] fp, logic admit, logic overdue);
     sk_match_t result;
     logic [STAMP_BITS-1:0] age;
     for (int w = 0; w < SK_WAYS; w++) begin
@@ -88,7 +88,7 @@ module shm_sketch
       result.hit[w] = result.held[w] && (r[w].fp == fp);
       result.expired[w] = r[w].valid && (overdue || (age >= AGE_LIMIT));
     end
-    result.claimed = claim.valid && (claim.tag == fp[SK_CLAIM_BITS-1:0]);
+    result.admitted = admit || (claim.valid && (claim.tag == fp[SK_CLAIM_BITS-1:0]));
     return result;
   endfunction
 
@@ -279,7 +279,7 @@ module shm_sketch
   assign s8_bit_mask_nxt = BM_BITS'(1'b1) << i_s7.hash.bit_index;
   assign s8_sw_count_nxt = ones(i_sw_cmd.bitmap);
   assign s8_match_nxt = match(
-      s8_row_nxt, s8_claim_nxt, i_s7.ctx.epoch, i_s7.hash.fp, s8_overdue_nxt
+      s8_row_nxt, s8_claim_nxt, i_s7.ctx.epoch, i_s7.hash.fp, i_s7.hash.admit, s8_overdue_nxt
   );
   assign s8_established_nxt = third(i_s7_threshold);
   assign s7_load = i_s7.valid && i_s7.sk_read;
@@ -303,7 +303,9 @@ module shm_sketch
   assign claim = hop ? wr_r[0].claim : s8_claim_r;
   assign row = hop ? wr_r[0].row : s8_row_r;
   assign counts = hop ? wr_r[0].counts : s8_counts_r;
-  assign hop_match = match(wr_r[0].row, wr_r[0].claim, i_s8.ctx.epoch, i_s8.hash.fp, s8_overdue_r);
+  assign hop_match = match(
+      wr_r[0].row, wr_r[0].claim, i_s8.ctx.epoch, i_s8.hash.fp, i_s8.hash.admit, s8_overdue_r
+  );
   assign matched = hop ? hop_match : s8_match_r;
 
   // replacement ranks of both rows, so that only the select by hop is on the s8 loop
@@ -383,7 +385,7 @@ module shm_sketch
   assign hdr_bitmap = hit_any ? (slot.bitmap | s8_bit_mask_r) : s8_bit_mask_r;
 
   // replacement rule
-  assign admitted = i_s8.hash.admit || matched.claimed;
+  assign admitted = matched.admitted;
   assign refused = !hit_any && admitted && contested && ranked.active[way];
   assign tracked = hit_any || (admitted && !(&held_reported) && !refused);
   assign reported_hit = hit_any && slot.reported;

@@ -281,7 +281,7 @@ bind shm_sketch shm_cover_sketch u_cover (
     .i_uncounted_reported(hdr_active && !i_s8.counted && reported_hit),
     .i_scan_retire       (scan_active && !s8_overdue_r && (|(expired & {row[1].reported, row[0].reported}))),
     .i_refused           (hdr_active && i_s8.counted && refused),
-    .i_claimed           (!i_s8.hash.admit && matched.claimed),
+    .i_claimed           (!i_s8.hash.admit && admitted),
     .i_claim_valid       (claim.valid),
     .i_replaced          (hdr_active && i_s8.counted && tracked && !hit_any && contested),
     .i_taken             (hdr_active && i_s8.counted && tracked && !hit_any && !contested),
