@@ -853,6 +853,33 @@ so a source cannot have more admitted destinations of distinct bits.
        insert record, and the later headers are listed. A sketch read after the
        scanner's 11th header finds its 3 bits in way 0, no slot of the source
        of 9 ones and the established source in way 1.
+   * - ``free_way_keeps_counting_scanner``
+     - full
+     - At a threshold of 46, where a way is established at 15 ones, three
+       sources of one sketch set send within one window. A scanner sends 122
+       destinations of distinct bits, one every second cycle. Its 12th is its
+       first admitted destination and takes the free way 0, and its next six
+       set new bits, so way 0 holds 7 ones with an activity of 3. A benign
+       source then takes the free way 1 with an admitted destination, and a
+       second benign source makes an admitted miss. None of the later
+       destinations of the scanner is admitted until its 85th. The scanner
+       must cross once with the drop action and one insert record, and its
+       later headers must be listed. Sketch reads of the three sources are
+       taken after the scanner's 18th header, after the benign misses and at
+       the end.
+   * - ``refusal_keeps_refused_scanner``
+     - full
+     - At a threshold of 46, an established scanner holds way 0 of a sketch
+       set with 31 ones and an activity of 3, and a benign source holds way 1
+       with 3 ones, an activity of 2 and the newest flag. In the same window a
+       second scanner of the set sends 120 destinations of distinct bits, one
+       every second cycle. Its 37th is its first admitted destination and its
+       80th the next one. Among the headers in between, the established
+       scanner sets new bits until it crosses and frees way 0. Each scanner
+       must cross once with the drop action and one insert record, and its
+       later headers must be listed. Sketch reads of the three sources are
+       taken before the second scanner, after its first admitted miss, after
+       the crossing of the established scanner and at the end.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,

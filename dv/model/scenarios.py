@@ -3511,6 +3511,156 @@ def stale_activity_refusal(b, threshold=46, ones=(9, 16), destinations=60, admit
     b.checks.append(check)
 
 
+def scanner_blocked(b, result, cycles, scanner, label, action=2):
+    """Checks that the headers of a scanner (cycles) are untracked or counted up to exactly one crossing,
+    listed from there to the last, and that the crossing made one insert record of its key. Returns the
+    cycle of the crossing."""
+    reasons = [reason_of(verdict_at(result, at)) for at in cycles]
+    crossings = [index for index, reason in enumerate(reasons) if reason == RSN_CROSSING]
+    b.check(len(crossings) == 1, f"{label}: scanner crosses {len(crossings)} times in {len(cycles)} headers,"
+            f" expected once, and its last header has reason {reasons[-1]}")
+    crossing = crossings[0]
+    for index, (at, reason) in enumerate(zip(cycles, reasons)):
+        if index < crossing:
+            allowed, want = (RSN_UNTRACKED, RSN_COUNTED), 0
+        else:
+            allowed, want = (RSN_CROSSING,) if index == crossing else (RSN_LISTED,), action
+        b.check(reason in allowed and verdict_at(result, at) & 3 == want,
+                f"{label}: scanner header {index} in cycle {at} has reason {reason} and action"
+                f" {verdict_at(result, at) & 3}, expected one of {allowed} and action {want}")
+    at = cycles[crossing]
+    inserts = [fields for fields in map(record_fields, records(result)) if fields["key"] == scanner.key()]
+    b.check(len(inserts) == 1 and inserts[0]["kind"] == REC_INSERT and inserts[0]["cause"] == 0
+            and inserts[0]["set"] == scanner.bl_set() and inserts[0]["expiry"] == ms_before(result, at) + 60000,
+            f"{label}: records of the scanner's key {inserts}, expected one insert record")
+    return at
+
+
+def free_way_keeps_counting_scanner(b, threshold=46, destinations=122, admitted=(11, 84), counted=6,
+                                    cycles_per_ms=100):
+    b.note("a scanner takes the free way 0 at its first admitted miss and sets six more bits, two benign"
+           " sources of its set then take the free way 1 and make an admitted miss, and the scanner, whose"
+           " later destinations are not admitted until its 85th, is blocked")
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=2))
+    b.keep_items = True
+    group = one_set(b, b.source(), 2)
+    scanner, first, second = group
+    slots = SetSlots(threshold)
+    hdrs = SlotPlan(2)
+
+    # the scanner's first admitted miss and its next bits
+    counting = range(admitted[0] + 1, admitted[0] + 1 + counted)
+    dsts = scanner.distinct_dsts(destinations, admitted=admitted,
+                                 refused=[index for index in range(admitted[1])
+                                          if index != admitted[0] and index not in counting])
+    cycle = b.done + 10
+    sent = []
+    for dst in dsts[:counting.stop]:
+        hdrs.send(slots, cycle, scanner, dst)
+        sent.append(cycle)
+        cycle += 2
+    b.check(slots.way_of(scanner) == 0 and slots.count(0) == counted + 1 and slots.activity(0) == 3
+            and slots.ways[0]["newest"] and slots.ways[1] is None, "scanner slot before the benign sources")
+    early, at = read_slots(b, slots, group, cycle + 10)
+
+    # benign misses into the free way and then into the full set
+    cycle, seen = play(slots, hdrs, at + 20, group, [(1, 1)])
+    b.check(seen == "T1" and slots.way_of(scanner) == 0, f"first benign source took {seen}")
+    cycle, _ = play(slots, hdrs, cycle + 2, group, [(2, 1)])
+    middle, at = read_slots(b, slots, group, cycle + 10)
+
+    cycle = at + 20
+    for dst in dsts[counting.stop:]:
+        hdrs.send(slots, cycle, scanner, dst)
+        sent.append(cycle)
+        cycle += 2
+    late, at = read_slots(b, slots, group, cycle + 20)
+    b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], at)
+    hdrs.stimulus(b)
+
+    def check(result):
+        b.check(not [end for end in result.trace["window_end"] if end > b.done], "window end during the test")
+        scanner_blocked(b, result, sent, scanner, "scanner")
+        b.check(all(record_key(value) == scanner.key() for value in records(result)),
+                "records of other sources")
+        hdrs.check(b, result)
+        check_slots(b, result, early, "before the benign sources")
+        check_slots(b, result, middle, "after the benign sources")
+        check_slots(b, result, late, "after the scanner")
+    b.checks.append(check)
+
+
+def refusal_keeps_refused_scanner(b, threshold=46, destinations=120, admitted=(36, 79), ones=(28, 3),
+                                  benign_ones=3, cycles_per_ms=100):
+    b.note("a scanner's first admitted miss meets an active benign way of 3 ones beside an established"
+           " scanner of 31 ones, the established scanner crosses and frees its way while the first one sends"
+           " destinations that are not admitted until its 80th, and both scanners are blocked")
+    b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
+    b.ready(0, 1, 1)
+    b.configure(threshold=threshold, mode=mode_word(action=2))
+    b.keep_items = True
+    group = one_set(b, b.source(), 2)
+    established, benign, scanner = group
+    slots = SetSlots(threshold)
+    hdrs = SlotPlan(2)
+
+    # established scanner beside a newer benign source
+    steps = [(0, 1), (0, ones[0] - 1), (1, 1), (0, ones[1]), (1, benign_ones - 1)]
+    cycle, seen = play(slots, hdrs, b.done + 10, group, steps)
+    b.check(seen == "T0T1" and slots.count(0) == sum(ones) and slots.activity(0) == 3 and slots.established(0)
+            and slots.count(1) == benign_ones and slots.activity(1) == benign_ones - 1
+            and not slots.established(1) and slots.ways[1]["newest"], "set before the scanner")
+    early, at = read_slots(b, slots, group, cycle + 10)
+
+    # the scanner's first admitted miss
+    dsts = scanner.distinct_dsts(destinations, admitted=admitted,
+                                 refused=[index for index in range(admitted[1]) if index != admitted[0]])
+    cycle = at + 20
+    sent = []
+    for dst in dsts[:admitted[0] + 1]:
+        hdrs.send(slots, cycle, scanner, dst)
+        sent.append(cycle)
+        cycle += 2
+    refused, at = read_slots(b, slots, group, cycle + 10)
+
+    # the established scanner crosses among destinations of the scanner that are not admitted
+    cycle = at + 20
+    for index, dst in enumerate(dsts[admitted[0] + 1:admitted[1]]):
+        hdrs.send(slots, cycle, scanner, dst)
+        sent.append(cycle)
+        cycle += 2
+        if index % 2 == 0 and slots.way_of(established) is not None:
+            cycle, _ = play(slots, hdrs, cycle, group, [(0, 1)])
+            cycle += 1
+    b.check(established.key() in slots.listed, "established scanner not listed before the second admitted miss")
+    crossed, at = read_slots(b, slots, group, cycle + 10)
+
+    cycle = at + 20
+    for dst in dsts[admitted[1]:]:
+        hdrs.send(slots, cycle, scanner, dst)
+        sent.append(cycle)
+        cycle += 2
+    late, at = read_slots(b, slots, group, cycle + 20)
+    b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], at)
+    hdrs.stimulus(b)
+    established_cycles = [at for at, _ in hdrs.of(established)]
+
+    def check(result):
+        b.check(not [end for end in result.trace["window_end"] if end > b.done], "window end during the test")
+        scanner_blocked(b, result, sent, scanner, "scanner")
+        scanner_blocked(b, result, established_cycles, established, "established scanner")
+        b.check(all(record_key(value) in (scanner.key(), established.key()) for value in records(result)),
+                "records of other sources")
+        hdrs.check(b, result)
+        check_slots(b, result, early, "before the scanner")
+        check_slots(b, result, refused, "after the first admitted miss")
+        check_slots(b, result, crossed, "after the established scanner's crossing")
+        check_slots(b, result, late, "after the scanner")
+    b.checks.append(check)
+
+
 GENERATORS = {
     "stream": stream,
     "rollover": rollover,
@@ -3566,6 +3716,8 @@ GENERATORS = {
     "late_scanner_locked_set": late_scanner_locked_set,
     "new_slot_returning_source": new_slot_returning_source,
     "stale_activity_refusal": stale_activity_refusal,
+    "free_way_keeps_counting_scanner": free_way_keeps_counting_scanner,
+    "refusal_keeps_refused_scanner": refusal_keeps_refused_scanner,
 }
 
 
