@@ -79,9 +79,10 @@ The sketch has 8,192 sets of two ways. A way (slot) holds a valid bit, a
 reported flag, a 2-bit activity, a newest flag, an 8-bit epoch stamp, a 32-bit
 fingerprint and a 128-bit bitmap. Each sketch set also holds a claim, a valid
 bit and a 4-bit tag (see Sketch). The blacklist has 1,024 sets of four ways,
-each holding a valid bit, a 64-bit key and a 32-bit expiry in milliseconds. Row layouts are the packed
-structs ``sk_row_t`` and ``bl_row_t`` of ``shm_pkg``. Rows are read and
-written whole.
+each holding a valid bit, a 64-bit key and a 32-bit expiry in milliseconds.
+Row layouts are the packed structs ``sk_set_t`` (the claim above the two ways
+of ``sk_row_t``) and ``bl_row_t`` of ``shm_pkg``. Rows are read and written
+whole.
 
 Both tables sit behind ``shm_ram_1r1w``, which builds a one-read one-write
 memory from two single-port copies and a live-copy table. A read in cycle c
