@@ -19,5 +19,7 @@ rtl/shm_syn_flow_commit.sv
 rtl/shm_syn_flow.sv
 rtl/shm_syn_age.sv
 rtl/shm_syn_cfg_regs.sv
+rtl/shm_syn_cfg_ctrl.sv
+rtl/shm_syn_cfg_count.sv
 rtl/shm_syn_cfg.sv
 rtl/shm_syn_top.sv

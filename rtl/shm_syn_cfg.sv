@@ -63,106 +63,60 @@ module shm_syn_cfg
     input  logic       [      SLOT_BITS-1:0] i_slot
 );
 
-  localparam int DATA_W = CFG_DATA_W;
-  localparam int BANK_W = SLOT_SEC_W + TIMEOUT_W + $bits(cfg_bank_t);
-  localparam int ADD_W = $clog2(RECS_PER_ITEM + 1);
-
-  // counters in address order
-  localparam int CNT_HEADERS = 0;
-  localparam int CNT_COOKIES_SENT = 1;
-  localparam int CNT_COOKIES_VALID = 2;
-  localparam int CNT_COOKIES_FAILED = 3;
-  localparam int CNT_REFUSED = 4;
-  localparam int CNT_OPENED = 5;
-  localparam int CNT_ESTABLISHED = 6;
-  localparam int CNT_LEARNED = 7;
-  localparam int CNT_EVT_LOSS = 8;
-  localparam int CNT_TIME_STEP = 9;
-  localparam int CNT_SCAN_WAIT = 10;
-
-  localparam reason_e [DROP_COUNTERS-1:0] DROP_REASONS = {
-    RSN_CLIENT_RESET,
-    RSN_OPENING,
-    RSN_INVALID,
-    RSN_NO_FLOW,
-    RSN_BAD_COOKIE,
-    RSN_TABLE_FULL,
-    RSN_SPOOFED
-  };
-
-  localparam logic [BANK_W-1:0] BANK_RESET = {SLOT_SEC_RESET, GRACE_MS_RESET, CFG_BANK_RESET};
-
-  typedef struct packed {
-    logic [SLOT_SEC_W-1:0] slot_sec;
-    logic [TIMEOUT_W-1:0]  grace_ms;
-    cfg_bank_t             settings;
-  } bank_t;
-
   // register port
-  logic                                       write_req;
-  logic      [   CFG_ADDR_W-1:0]              write_addr;
-  logic      [       DATA_W-1:0]              wdata;
-  logic      [   CFG_STRB_W-1:0]              write_strb;
-  logic                                       write_error;
-  logic                                       read_req;
-  logic      [   CFG_ADDR_W-1:0]              read_addr;
-  logic      [       DATA_W-1:0]              read_data;
-  logic                                       read_error;
-  logic                                       write_sticky;
-  logic                                       write_ctrl;
-  logic                                       write_op_cmd;
+  logic                                                  write_req;
+  logic         [   CFG_ADDR_W-1:0]                      write_addr;
+  logic         [   CFG_DATA_W-1:0]                      wdata;
+  logic         [   CFG_STRB_W-1:0]                      write_strb;
+  logic                                                  write_error;
+  logic                                                  read_req;
+  logic         [   CFG_ADDR_W-1:0]                      read_addr;
+  logic         [   CFG_DATA_W-1:0]                      read_data;
+  logic                                                  read_error;
+  logic                                                  write_sticky;
+  logic                                                  write_ctrl;
+  logic                                                  write_op_cmd;
+  logic                                                  write_commit;
 
   // shadow settings
-  cfg_bank_t                                  shadow;
-  logic      [    TIMEOUT_W-1:0]              shadow_grace_ms;
-  logic      [   SLOT_SEC_W-1:0]              shadow_slot_sec;
-  logic      [        KEY_W-1:0]              shadow_key;
-  bank_t                                      shadow_bank;
+  cfg_bank_t                                             shadow;
+  logic         [    TIMEOUT_W-1:0]                      shadow_grace_ms;
+  logic         [   SLOT_SEC_W-1:0]                      shadow_slot_sec;
+  logic         [        KEY_W-1:0]                      shadow_key;
+  commit_bank_t                                          shadow_bank;
+  sw_cmd_t                                               op_next;
 
   // banks and commit
-  logic                                       commit_write;
-  logic                                       commit_pending;
-  logic                                       commit_apply;
-  logic                                       active_bank;
-  /* verilator lint_off UNUSEDSIGNAL */  // the stage gives the grace time, the active bank the rest
-  bank_t                                      staged;
-  bank_t     [    CFG_BANKS-1:0]              banks;
-  bank_t                                      active;
+  logic                                                  apply_ok;
+  logic                                                  commit_pending;
+  logic                                                  commit_apply;
+  logic                                                  active_bank;
+  logic                                                  high_pending;
+  logic                                                  high_apply;
+  logic                                                  high_sel;
+  /* verilator lint_off UNUSEDSIGNAL */  // the stage gives the grace time
+  commit_bank_t                                          staged;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [     SERVICES-1:0]              service_grace;
-  logic                                       grace_needed_r;
+  commit_bank_t [    CFG_BANKS-1:0]                      banks;
+  logic         [    CFG_BANKS-1:0][   COMMIT_LOW_W-1:0] low_banks;
+  logic         [    CFG_BANKS-1:0][  COMMIT_HIGH_W-1:0] high_banks;
+  logic         [ COMMIT_LOW_W-1:0]                      low_staged;
+  logic         [COMMIT_HIGH_W-1:0]                      high_staged;
+  services_t    [    CFG_BANKS-1:0]                      bank_services;
+  logic         [    CFG_BANKS-1:0][     SLOT_SEC_W-1:0] bank_slot_sec;
+  logic         [    CFG_BANKS-1:0][SCAN_INTERVAL_W-1:0] bank_scan_interval;
 
-  // key
-  logic                                       key_write;
-  logic      [     SERVICES-1:0]              service_bypass;
-  logic                                       key_allowed;
-  logic                                       key_accept;
-  logic      [        KEY_W-1:0]              key_r;
-  logic                                       clear_req_r;
-
-  // software ops
-  sw_cmd_t                                    op_next;
-  sw_cmd_t                                    sw_cmd_r;
-  logic                                       op_busy_r;
-  logic                                       op_busy_nxt;
-  logic                                       op_pending_r;
-  logic                                       op_pending_nxt;
-  logic                                       op_done_r;
-  logic                                       op_done_nxt;
-  sw_resp_t                                   op_resp_r;
-
-  // counters and flags
-  logic                                       cookie_failed;
-  logic      [     COUNTERS-1:0][  ADD_W-1:0] counter_add;
-  logic      [     COUNTERS-1:0][COUNT_W-1:0] counter_r;
-  logic      [   REL_CAUSES-1:0][  ADD_W-1:0] release_add;
-  logic      [   REL_CAUSES-1:0][COUNT_W-1:0] release_r;
-  logic      [DROP_COUNTERS-1:0]              drop_add;
-  logic      [DROP_COUNTERS-1:0][COUNT_W-1:0] drop_r;
-  logic      [        OCC_W-1:0]              occupancy_r;
-  logic      [     STICKY_W-1:0]              sticky_r;
-  logic      [     STICKY_W-1:0]              sticky_set;
-  logic      [     STICKY_W-1:0]              sticky_clear;
+  // software ops, counters and flags
+  logic                                                  op_busy;
+  logic                                                  op_done;
+  sw_resp_t                                              op_resp;
+  sw_cmd_t                                               sw_cmd;
+  logic                                                  clear;
+  logic         [     STICKY_W-1:0]                      sticky;
+  logic         [     COUNTERS-1:0][        COUNT_W-1:0] counter;
+  logic         [   REL_CAUSES-1:0][        COUNT_W-1:0] release_count;
+  logic         [DROP_COUNTERS-1:0][        COUNT_W-1:0] drop;
+  logic         [        OCC_W-1:0]                      occupancy;
 
   // register port
   shm_axil_slave #(
@@ -213,6 +167,7 @@ module shm_syn_cfg
       .o_write_sticky   (write_sticky),
       .o_write_ctrl     (write_ctrl),
       .o_write_op_cmd   (write_op_cmd),
+      .o_write_commit   (write_commit),
       .i_read_addr      (read_addr),
       .o_read_data      (read_data),
       .o_read_error     (read_error),
@@ -223,245 +178,137 @@ module shm_syn_cfg
       .o_op_next        (op_next),
       .i_init_done      (i_init_done),
       .i_commit_pending (commit_pending),
-      .i_op_busy        (op_busy_r),
-      .i_op_done        (op_done_r),
+      .i_op_busy        (op_busy),
+      .i_op_done        (op_done),
       .i_bank           (active_bank),
       .i_grace          (i_grace),
-      .i_clear          (i_clear_running || clear_req_r),
-      .i_sticky         (sticky_r),
-      .i_op_cmd         (sw_cmd_r),
-      .i_op_resp        (op_resp_r),
-      .i_counter        (counter_r),
-      .i_release        (release_r),
-      .i_drop           (drop_r),
-      .i_occupancy      (occupancy_r),
+      .i_clear          (clear),
+      .i_sticky         (sticky),
+      .i_op_cmd         (sw_cmd),
+      .i_op_resp        (op_resp),
+      .i_counter        (counter),
+      .i_release        (release_count),
+      .i_drop           (drop),
+      .i_occupancy      (occupancy),
       .i_ms             (i_ms),
       .i_slot           (i_slot)
   );
 
-  // banks and commit
-  assign shadow_bank  = '{slot_sec: shadow_slot_sec, grace_ms: shadow_grace_ms, settings: shadow};
-  assign commit_write = write_ctrl && wdata[0];
+  // bank commit in two halves
+  // The halves take the same stage and apply, so they hold one commit between them. The low
+  // half gives the pending flag and the active bank.
+  assign shadow_bank = '{slot_sec: shadow_slot_sec, grace_ms: shadow_grace_ms, settings: shadow};
 
   shm_bank_commit #(
-      .WIDTH(BANK_W),
-      .RESET(BANK_RESET)
-  ) u_commit (
+      .WIDTH(COMMIT_LOW_W),
+      .RESET(COMMIT_LOW_RESET)
+  ) u_bank_low (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_stage     (commit_write),
-      .i_stage_data(shadow_bank),
-      .i_apply_ok  (!i_bank_inflight[!active_bank]),
+      .i_stage     (write_commit),
+      .i_stage_data(shadow_bank[COMMIT_LOW_W-1:0]),
+      .i_apply_ok  (apply_ok),
       .o_pending   (commit_pending),
       .o_apply     (commit_apply),
-      .o_staged    (staged),
+      .o_staged    (low_staged),
       .o_sel       (active_bank),
-      .o_bank      (banks)
+      .o_bank      (low_banks)
   );
 
-  assign active = banks[active_bank];
+  shm_bank_commit #(
+      .WIDTH(COMMIT_HIGH_W),
+      .RESET(COMMIT_HIGH_RESET)
+  ) u_bank_high (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_stage     (write_commit),
+      .i_stage_data(shadow_bank[COMMIT_W-1:COMMIT_LOW_W]),
+      .i_apply_ok  (apply_ok),
+      .o_pending   (high_pending),
+      .o_apply     (high_apply),
+      .o_staged    (high_staged),
+      .o_sel       (high_sel),
+      .o_bank      (high_banks)
+  );
 
-  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_bank_out
+  assign staged = {high_staged, low_staged};
+
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_bank
+    assign banks[b] = {high_banks[b], low_banks[b]};
+    assign bank_services[b] = banks[b].settings.service;
+    assign bank_slot_sec[b] = banks[b].slot_sec;
+    assign bank_scan_interval[b] = banks[b].settings.scan_interval;
     assign o_banks[b] = banks[b].settings;
   end
 
   assign o_active_bank = active_bank;
-  assign o_slot_sec = active.slot_sec;
-  assign o_scan_interval = active.settings.scan_interval;
-
-  // grace start
-  always_comb begin
-    for (int s = 0; s < SERVICES; s++) begin
-      service_grace[s] = (shadow.service[s].mode == MODE_PROTECT) &&
-          ((active.settings.service[s].mode != MODE_PROTECT) ||
-           (shadow.service[s].enable != active.settings.service[s].enable) ||
-           (shadow.service[s].ipv4 != active.settings.service[s].ipv4) ||
-           (shadow.service[s].prefix_len != active.settings.service[s].prefix_len) ||
-           (shadow.service[s].prefix != active.settings.service[s].prefix) ||
-           (shadow.service[s].port_lo != active.settings.service[s].port_lo) ||
-           (shadow.service[s].port_hi != active.settings.service[s].port_hi));
-    end
-  end
-
-  // the active bank cannot change while a commit is pending, so the compare is made at the write
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      grace_needed_r <= 1'b0;
-    end else if (commit_write) begin
-      grace_needed_r <= |service_grace;
-    end
-  end
-
-  assign o_grace_start = commit_apply && grace_needed_r;
   assign o_grace_ms = staged.grace_ms;
 
-  // key commit
-  always_comb begin
-    for (int s = 0; s < SERVICES; s++) begin
-      service_bypass[s] = !active.settings.service[s].enable ||
-          (active.settings.service[s].mode == MODE_BYPASS);
-    end
-  end
+  // commit control, key, clear, software ops and sticky flags
+  shm_syn_cfg_ctrl u_ctrl (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_write_commit      (write_commit),
+      .i_write_ctrl        (write_ctrl),
+      .i_write_sticky      (write_sticky),
+      .i_write_op_cmd      (write_op_cmd),
+      .i_write_data        (wdata),
+      .i_shadow_services   (shadow.service),
+      .i_shadow_key        (shadow_key),
+      .i_op_next           (op_next),
+      .i_bank_services     (bank_services),
+      .i_bank_slot_sec     (bank_slot_sec),
+      .i_bank_scan_interval(bank_scan_interval),
+      .i_active_bank       (active_bank),
+      .i_commit_pending    (commit_pending),
+      .i_bank_inflight     (i_bank_inflight),
+      .o_apply_ok          (apply_ok),
+      .o_slot_sec          (o_slot_sec),
+      .o_scan_interval     (o_scan_interval),
+      .o_grace_start       (o_grace_start),
+      .i_occupancy         (occupancy),
+      .i_clear_running     (i_clear_running),
+      .o_key               (o_key),
+      .o_clear_req         (o_clear_req),
+      .o_clear             (clear),
+      .o_sw_pending        (o_sw_pending),
+      .o_sw_cmd            (sw_cmd),
+      .i_sw_taken          (i_sw_taken),
+      .i_sw_done           (i_sw_done),
+      .i_sw_resp           (i_sw_resp),
+      .o_op_busy           (op_busy),
+      .o_op_done           (op_done),
+      .o_op_resp           (op_resp),
+      .i_evt_lost          (i_evt_lost),
+      .i_time_step         (i_time_step),
+      .o_sticky            (sticky)
+  );
 
-  assign key_write = write_ctrl && wdata[1];
-  assign key_allowed = (&service_bypass) && (occupancy_r == '0) && !commit_pending &&
-      !i_bank_inflight[!active_bank] && !op_busy_r;
-  assign key_accept = key_write && key_allowed;
+  assign o_sw_cmd = sw_cmd;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      key_r <= '0;
-    end else if (key_accept) begin
-      key_r <= shadow_key;
-    end
-  end
+  // counters and occupancy
+  shm_syn_cfg_count u_count (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_verdict_valid(i_verdict_valid),
+      .i_decision     (i_decision),
+      .i_info         (i_info),
+      .i_rec          (i_rec),
+      .i_rec_valid    (i_rec_valid),
+      .i_refused      (i_refused),
+      .i_occupancy_inc(i_occupancy_inc),
+      .i_occupancy_dec(i_occupancy_dec),
+      .i_hdr_accept   (i_hdr_accept),
+      .i_time_step    (i_time_step),
+      .i_scan_wait    (i_scan_wait),
+      .i_evt_lost     (i_evt_lost),
+      .o_counter      (counter),
+      .o_release      (release_count),
+      .o_drop         (drop),
+      .o_occupancy    (occupancy)
+  );
 
-  assign o_key = key_r;
-
-  // clear request
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      clear_req_r <= 1'b0;
-    end else begin
-      clear_req_r <= write_ctrl && wdata[2];
-    end
-  end
-
-  assign o_clear_req = clear_req_r;
-
-  // op command and handshake
-  assign op_busy_nxt = (op_busy_r && !i_sw_done) || write_op_cmd;
-  assign op_pending_nxt = (op_pending_r && !i_sw_taken) || write_op_cmd;
-  assign op_done_nxt = !write_op_cmd && (op_done_r || i_sw_done);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      op_busy_r <= 1'b0;
-      op_pending_r <= 1'b0;
-      op_done_r <= 1'b0;
-    end else begin
-      op_busy_r <= op_busy_nxt;
-      op_pending_r <= op_pending_nxt;
-      op_done_r <= op_done_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sw_cmd_r <= '0;
-    end else if (write_op_cmd) begin
-      sw_cmd_r <= op_next;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      op_resp_r <= '0;
-    end else if (i_sw_done) begin
-      op_resp_r <= i_sw_resp;
-    end
-  end
-
-  assign o_sw_pending = op_pending_r;
-  assign o_sw_cmd = sw_cmd_r;
-
-  // counter increments
-  assign cookie_failed = (i_decision.reason == RSN_BAD_COOKIE) ||
-      (i_decision.reason == RSN_GRACE_PASS) ||
-      ((i_decision.reason == RSN_OPENING) && (i_info.row == ROW_IN_ACK) &&
-       (i_info.mode == MODE_PROTECT));
-
-  always_comb begin
-    counter_add = '0;
-    counter_add[CNT_HEADERS] = ADD_W'(i_hdr_accept);
-    counter_add[CNT_COOKIES_SENT] = ADD_W'(i_verdict_valid && (i_decision.action == ACT_SYNACK));
-    counter_add[CNT_COOKIES_VALID] = ADD_W'(i_verdict_valid &&
-                                            ((i_decision.reason == RSN_COOKIE_VALID) ||
-                                             (i_decision.reason == RSN_OPEN_AGAIN) ||
-                                             (i_decision.reason == RSN_REUSED) ||
-                                             (i_decision.reason == RSN_TABLE_FULL)));
-    counter_add[CNT_COOKIES_FAILED] = ADD_W'(i_verdict_valid && cookie_failed);
-    counter_add[CNT_REFUSED] = ADD_W'(i_refused);
-    counter_add[CNT_OPENED] = ADD_W'(i_verdict_valid && (i_decision.action == ACT_OPEN));
-    counter_add[CNT_ESTABLISHED] = ADD_W'(i_verdict_valid &&
-                                          (i_decision.reason == RSN_ESTABLISHED));
-    counter_add[CNT_EVT_LOSS] = ADD_W'(i_evt_lost);
-    counter_add[CNT_TIME_STEP] = ADD_W'(i_time_step);
-    counter_add[CNT_SCAN_WAIT] = ADD_W'(i_scan_wait);
-
-    release_add = '0;
-    for (int k = 0; k < RECS_PER_ITEM; k++) begin
-      if (i_rec_valid[k] && (i_rec[k].kind == REC_INSERT) &&
-          (i_rec[k].cause == CAUSE_INS_LEARNED)) begin
-        counter_add[CNT_LEARNED] = counter_add[CNT_LEARNED] + ADD_W'(1);
-      end
-      for (int c = 0; c < REL_CAUSES; c++) begin
-        if (i_rec_valid[k] && (i_rec[k].kind == REC_RELEASE) && (i_rec[k].cause == 4'(c))) begin
-          release_add[c] = release_add[c] + ADD_W'(1);
-        end
-      end
-    end
-
-    for (int d = 0; d < DROP_COUNTERS; d++) begin
-      drop_add[d] = i_verdict_valid && (i_decision.action == ACT_DROP) &&
-          (i_decision.reason == DROP_REASONS[d]);
-    end
-  end
-
-  for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        counter_r[c] <= '0;
-      end else if (counter_add[c] != '0) begin
-        counter_r[c] <= counter_r[c] + COUNT_W'(counter_add[c]);
-      end
-    end
-  end
-
-  for (genvar c = 0; c < REL_CAUSES; c++) begin : g_release
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        release_r[c] <= '0;
-      end else if (release_add[c] != '0) begin
-        release_r[c] <= release_r[c] + COUNT_W'(release_add[c]);
-      end
-    end
-  end
-
-  for (genvar d = 0; d < DROP_COUNTERS; d++) begin : g_drop
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        drop_r[d] <= '0;
-      end else if (drop_add[d]) begin
-        drop_r[d] <= drop_r[d] + COUNT_W'(1);
-      end
-    end
-  end
-
-  // occupancy
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      occupancy_r <= '0;
-    end else if ((WAY_W + 1)'(i_occupancy_inc) != i_occupancy_dec) begin
-      occupancy_r <= occupancy_r + OCC_W'(i_occupancy_inc) - OCC_W'(i_occupancy_dec);
-    end
-  end
-
-  assign o_occupancy = occupancy_r;
-
-  // sticky flags
-  assign sticky_set[STICKY_EVT_LOST] = (i_evt_lost != '0);
-  assign sticky_set[STICKY_TIME_STEP] = i_time_step;
-  assign sticky_set[STICKY_KEY_REFUSED] = key_write && !key_allowed;
-  assign sticky_clear = write_sticky ? wdata[STICKY_W-1:0] : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sticky_r <= '0;
-    end else begin
-      sticky_r <= sticky_set | (sticky_r & ~sticky_clear);
-    end
-  end
+  assign o_occupancy = occupancy;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -494,32 +341,8 @@ module shm_syn_cfg
   assert property (!commit_pending |=> $stable(o_active_bank));
   a_grace_at_commit :
   assert property (o_grace_start |-> commit_apply);
-
-  // key
-  a_key_fixed :
-  assert property (!key_accept |=> $stable(o_key));
-  a_key_empty_table :
-  assert property (key_accept |-> (occupancy_r == '0) && !i_bank_inflight[!o_active_bank]);
-
-  // software ops, one outstanding
-  a_op_one_outstanding :
-  assert property (write_op_cmd |-> !op_busy_r);
-  a_sw_cmd_stable :
-  assert property (op_busy_r |=> !op_busy_r || $stable(o_sw_cmd));
-  a_pending_inside_busy :
-  assert property (o_sw_pending |-> op_busy_r);
-  a_taken_when_pending :
-  assert property (i_sw_taken |-> o_sw_pending);
-  a_done_after_taken :
-  assert property (i_sw_done |-> op_busy_r && !o_sw_pending);
-  a_sw_op_valid :
-  assert property (op_busy_r |-> (o_sw_cmd.op != OP_NONE) && (o_sw_cmd.op <= OP_READ));
-
-  // occupancy
-  a_occupancy_no_underflow :
-  assert property (OCC_W'(i_occupancy_dec) <= occupancy_r + OCC_W'(i_occupancy_inc));
-  a_occupancy_bounded :
-  assert property (32'(occupancy_r) <= ENTRIES);
+  a_halves_agree :
+  assert property ({high_pending, high_apply, high_sel} == {commit_pending, commit_apply, active_bank});
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module shm_syn_cfg_regs
     output logic                                       o_write_sticky,
     output logic                                       o_write_ctrl,
     output logic                                       o_write_op_cmd,
+    output logic                                       o_write_commit,
     // read request
     input  logic      [   CFG_ADDR_W-1:0]              i_read_addr,
     output logic      [   CFG_DATA_W-1:0]              o_read_data,
@@ -293,6 +294,9 @@ module shm_syn_cfg_regs
   assign o_write_sticky = write_ok && (write_address.target == REG_STICKY);
   assign o_write_ctrl = write_ok && (write_address.target == REG_CTRL);
   assign o_write_op_cmd = write_ok && (write_address.target == REG_OP_CMD);
+
+  // the commit stage is decoded here, so that its path to the bank halves crosses no other unit
+  assign o_write_commit = o_write_ctrl && wdata[0];
 
   // shadow settings
   always_ff @(posedge i_clk) begin

@@ -354,6 +354,26 @@ package shm_syn_pkg;
   localparam logic [TIMEOUT_W-1:0] GRACE_MS_RESET = TIMEOUT_W'(10000);
   localparam logic [SLOT_SEC_W-1:0] SLOT_SEC_RESET = SLOT_SEC_W'(8);
 
+  // a bank as the commit holds it, with the slot length and grace period of the commit
+  typedef struct packed {
+    logic [SLOT_SEC_W-1:0] slot_sec;
+    logic [TIMEOUT_W-1:0]  grace_ms;
+    cfg_bank_t             settings;
+  } commit_bank_t;
+
+  localparam commit_bank_t COMMIT_BANK_RESET = '{
+      slot_sec: SLOT_SEC_RESET,
+      grace_ms: GRACE_MS_RESET,
+      settings: CFG_BANK_RESET
+  };
+
+  // the commit is built as two halves, which the layout takes as units of their own
+  localparam int COMMIT_W = $bits(commit_bank_t);
+  localparam int COMMIT_LOW_W = COMMIT_W / 2;
+  localparam int COMMIT_HIGH_W = COMMIT_W - COMMIT_LOW_W;
+  localparam logic [COMMIT_LOW_W-1:0] COMMIT_LOW_RESET = COMMIT_BANK_RESET[COMMIT_LOW_W-1:0];
+  localparam logic [COMMIT_HIGH_W-1:0] COMMIT_HIGH_RESET = COMMIT_BANK_RESET[COMMIT_W-1:COMMIT_LOW_W];
+
   // pipeline items
   typedef enum logic [1:0] {
     ITEM_HDR  = 2'd0,

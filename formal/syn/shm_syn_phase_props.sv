@@ -40,6 +40,8 @@ module shm_syn_phase_props
     input logic                                 i_bank,
     input cfg_bank_t  [CFG_BANKS-1:0]           i_banks,
     input logic                                 i_bank_apply,
+    input logic       [          2:0]           i_commit_low,
+    input logic       [          2:0]           i_commit_high,
     input logic                                 i_grace_start,
     input logic       [    KEY_W-1:0]           i_key,
     input logic       [    OCC_W-1:0]           i_occupancy,
@@ -374,6 +376,8 @@ module shm_syn_phase_props
     assert property (@(posedge i_clk) !(i_rst_n && started_r) || (&bank_held));
     p_grace_with_flip :
     assert property (@(posedge i_clk) !(i_rst_n && i_grace_start) || i_bank_apply);
+    p_halves_agree :
+    assert property (@(posedge i_clk) !i_rst_n || (i_commit_low == i_commit_high));
     p_key_quiet :
     assert property (@(posedge i_clk) !(i_rst_n && started_r && (i_key != key_r)) || key_quiet_r);
   end
@@ -451,6 +455,8 @@ bind shm_syn_top shm_syn_phase_props #(
     .i_bank          (active_bank),
     .i_banks         (banks),
     .i_bank_apply    (u_cfg.commit_apply),
+    .i_commit_low    ({u_cfg.u_bank_low.o_pending, u_cfg.u_bank_low.o_apply, u_cfg.u_bank_low.o_sel}),
+    .i_commit_high   ({u_cfg.u_bank_high.o_pending, u_cfg.u_bank_high.o_apply, u_cfg.u_bank_high.o_sel}),
     .i_grace_start   (grace_start),
     .i_key           (key),
     .i_occupancy     (occupancy),

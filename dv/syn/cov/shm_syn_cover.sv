@@ -531,10 +531,10 @@ bind shm_syn_age shm_syn_cover_age u_cover (
     .i_grace_end    (ms_tick && (grace_left_r == TIMEOUT_W'(1)))
 );
 
-bind shm_syn_cfg shm_syn_cover_cfg u_cover (
+bind shm_syn_cfg_ctrl shm_syn_cover_cfg u_cover (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_commit_pending(commit_pending),
+    .i_commit_pending(i_commit_pending),
     .i_commit_apply  (commit_apply),
     .i_key_write     (key_write),
     .i_key_allowed   (key_allowed)
