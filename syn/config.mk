@@ -19,6 +19,10 @@ UNIT_PARAMS_shm_syn_sip_flow   = FIRST_ROUND shm_syn_pkg::SHARED_ROUNDS+1 \
   LAST_ROUND shm_syn_pkg::FLOW_ROUNDS MSG_WORDS shm_syn_pkg::FLOW_WORDS
 UNIT_PARAMS_shm_syn_sip_mac    = FIRST_ROUND shm_syn_pkg::SHARED_ROUNDS+1 \
   LAST_ROUND shm_syn_pkg::MAC_ROUNDS MSG_WORDS shm_syn_pkg::MAC_WORDS
+UNIT_MODULE_shm_syn_cfg_bank_low  = shm_bank_commit
+UNIT_MODULE_shm_syn_cfg_bank_high = shm_bank_commit
+UNIT_PARAMS_shm_syn_cfg_bank_low  = WIDTH shm_syn_pkg::COMMIT_LOW_W RESET shm_syn_pkg::COMMIT_LOW_RESET
+UNIT_PARAMS_shm_syn_cfg_bank_high = WIDTH shm_syn_pkg::COMMIT_HIGH_W RESET shm_syn_pkg::COMMIT_HIGH_RESET
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(or $(UNIT_MODULE_$(UNIT)),$(UNIT))
@@ -109,6 +113,15 @@ DIE_shm_syn_sip_mac    = 110 110
 
 # the proxy's event FIFO holds its entries in macros and takes its own die
 DIE_syn_shm_evt = 160 160
+
+# The proxy's configuration unit is laid out as its six parts. The control part is sized for
+# the pins of its two banks and the shadow service table, not for its cells.
+DIE_syn_shm_axil_slave    = 40 40
+DIE_shm_syn_cfg_regs      = 140 140
+DIE_shm_syn_cfg_ctrl      = 270 270
+DIE_shm_syn_cfg_count     = 50 50
+DIE_shm_syn_cfg_bank_low  = 190 190
+DIE_shm_syn_cfg_bank_high = 190 190
 
 SHM_DIE := $(or $(DIE_$(BLOCK)_$(UNIT)),$(DIE_$(UNIT)))
 export DIE_AREA = 0 0 $(SHM_DIE)

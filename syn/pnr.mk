@@ -39,13 +39,15 @@ endef
 # Paths between units $(5) of top $(3) of block $(1), from the flow's synthesis with every
 # unit kept as its own module, into folder $(2). Ports $(4) take budgets whatever their figures.
 # The size threshold keeps the units whole and merges the shared modules into them. Units laid
-# out under an alias name it in $(6), in the order of $(5).
+# out under an alias name it in $(6), in the order of $(5). A top that is itself a unit of its
+# block names its entry of syn/pnr_budgets.tcl in $(7), and its ports keep those budgets. $(8)
+# replaces the size threshold where a unit is smaller than it.
 define pnr_paths
 	mkdir -p $(2)
-	cd $(2) && $(PNR_FLOW) BLOCK=$(1) UNIT=$(3) SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000 \
+	cd $(2) && $(PNR_FLOW) BLOCK=$(1) UNIT=$(3) SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(or $(8),5000) \
 	  synth > synth.log 2>&1
 	SHM_PATHS_TOP=$(3) SHM_PATHS_BLOCK=$(1) SHM_PATHS_NAMED="$(4)" SHM_PATHS_UNITS="$(5)" \
-	  SHM_PATHS_ALIASES="$(6)" \
+	  SHM_PATHS_ALIASES="$(6)" SHM_PATHS_OUTER="$(7)" SHM_PNR_BUDGETS=$(CURDIR)/syn/pnr_budgets.tcl \
 	  SHM_PATHS_NETLIST=$(2)/results/asap7/$(3)/base/1_2_yosys.v \
 	  SHM_PATHS_REPORT=$(2)/paths.txt SHM_PATHS_BUDGETS=$(2)/budgets.txt \
 	  SHM_PATHS_LIBS="$$(ls $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib* | sort) \

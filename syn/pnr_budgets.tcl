@@ -10,6 +10,11 @@
 # measured with. make syn-pnr-paths-sip gives no budget to the runs of the proxy's SipHash
 # engine, so they have no entry.
 # i_s8_insert_req of shm/shm_cfg replaces the store flag pair and was set by hand to shm/shm_bl's.
+# The parts of the proxy's configuration unit take their entries from make syn-pnr-paths-cfg,
+# which holds the ports of the parts on the nets of the ports of syn/shm_syn_cfg at that entry's
+# figures, so syn/shm_syn_cfg stays as the source of those figures. o_apply of both commit halves
+# drives nothing, because shm_syn_cfg_ctrl forms the apply itself, and was set to 0 by hand so that
+# its feed-through from i_apply_ok is timed to the end of the cycle and not to the default.
 proc shm_port_budgets {block unit} {
   switch -- $block/$unit {
     shm/shm_age {
@@ -168,6 +173,18 @@ proc shm_port_budgets {block unit} {
         out o_s9_rec_valid           2000
       }
     }
+    syn/shm_axil_slave {
+      return {
+        in  i_rd_data                2400
+        in  i_rd_error               2250
+        in  i_wr_error               2340
+        out o_rd_addr                1850
+        out o_wr_addr                2040
+        out o_wr_data                1980
+        out o_wr_req                 1700
+        out o_wr_strb                1840
+      }
+    }
     syn/shm_evt {
       return {
         in  i_rec                    1650
@@ -209,6 +226,77 @@ proc shm_port_budgets {block unit} {
         out o_scan_interval          1700
         out o_slot_sec               1500
         out o_sw_pending             2100
+      }
+    }
+    syn/shm_syn_cfg_bank_high {
+      return {
+        in  i_apply_ok               2040
+        in  i_stage                  2090
+        out o_apply                     0
+        out o_bank                   2590
+      }
+    }
+    syn/shm_syn_cfg_bank_low {
+      return {
+        in  i_apply_ok               2040
+        in  i_stage                  2090
+        out o_apply                     0
+        out o_bank                   2590
+        out o_pending                2030
+        out o_sel                    2630
+      }
+    }
+    syn/shm_syn_cfg_count {
+      return {
+        in  i_evt_lost               1390
+        in  i_hdr_accept             1670
+        in  i_rec_valid               780
+        in  i_scan_wait              1860
+        in  i_time_step              1880
+        in  i_verdict_valid          1240
+      }
+    }
+    syn/shm_syn_cfg_ctrl {
+      return {
+        in  i_active_bank             320
+        in  i_bank_inflight          1330
+        in  i_commit_pending          920
+        in  i_evt_lost               1390
+        in  i_op_next                1860
+        in  i_sw_taken               2180
+        in  i_time_step              1880
+        in  i_write_commit           2090
+        in  i_write_ctrl             2210
+        in  i_write_data              970
+        in  i_write_op_cmd           2240
+        in  i_write_sticky           2340
+        out o_apply_ok                910
+        out o_grace_start            1020
+        out o_op_busy                2160
+        out o_scan_interval          1700
+        out o_slot_sec               1500
+        out o_sw_pending             2100
+      }
+    }
+    syn/shm_syn_cfg_regs {
+      return {
+        in  i_bank                    320
+        in  i_commit_pending          920
+        in  i_init_done               670
+        in  i_op_busy                 790
+        in  i_read_addr              1100
+        in  i_write_addr              910
+        in  i_write_data              970
+        in  i_write_req              1250
+        in  i_write_strb             1110
+        out o_op_next                1090
+        out o_read_data               550
+        out o_read_error              700
+        out o_write_commit            860
+        out o_write_ctrl              740
+        out o_write_error             610
+        out o_write_op_cmd            710
+        out o_write_sticky            610
       }
     }
     syn/shm_syn_class {

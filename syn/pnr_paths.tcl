@@ -19,6 +19,22 @@ set_output_delay [expr {0.2 * $period}] -clock core_clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_false_path -from [get_ports i_rst_n]
 
+# A top that is itself a unit of its block keeps the budgets of its own ports, so its parts share
+# the time that those budgets leave inside it.
+array set outer {}
+if {$::env(SHM_PATHS_OUTER) ne ""} {
+  source $::env(SHM_PNR_BUDGETS)
+  lassign [split $::env(SHM_PATHS_OUTER) /] outer_block outer_unit
+  foreach {direction port figure} [shm_port_budgets $outer_block $outer_unit] {
+    set outer($port) $figure
+    if {$direction eq "in"} {
+      set_input_delay $figure -clock core_clk [get_ports $port]
+    } else {
+      set_output_delay $figure -clock core_clk [get_ports $port]
+    }
+  }
+}
+
 # The laid-out units that synthesis kept as modules. Any other module belongs to the glue, and
 # so does a unit below the size threshold, which the report names.
 set units {}
@@ -289,6 +305,55 @@ foreach unit $units {
   }
 }
 
+# A unit port on a net of a top port takes that port's figure, so the top's budgets are kept
+# exactly. A top port without a budget stands at the default, which an output that also drives
+# another unit only has to meet.
+proc top_port_of {unit name} {
+  set direction [expr {[string match o_* $name] ? "output" : "input"}]
+  foreach pin [get_pins -quiet $unit/$name*] {
+    if {[bus [get_name $pin]] ne $name} {
+      continue
+    }
+    foreach port [get_ports -quiet -of_objects [get_nets -quiet -of_objects $pin]] {
+      if {[get_property $port direction] eq $direction} {
+        return [bus [get_full_name $port]]
+      }
+    }
+  }
+  return ""
+}
+
+array set feeds {}
+foreach key [array names before] {
+  lassign $key from to
+  if {$to ne "top"} {
+    set feeds($from) 1
+  }
+}
+
+array set fixed {}
+array set kept {}
+foreach unit $units {
+  set buses {}
+  foreach pin [get_pins $unit/*] {
+    lappend buses [bus [get_name $pin]]
+  }
+  foreach name [lsort -unique $buses] {
+    if {$name in {i_clk i_rst_n}} {
+      continue
+    }
+    set port [top_port_of $unit $name]
+    if {$port eq ""} {
+      continue
+    }
+    set figure [expr {[info exists outer($port)] ? $outer($port) : 600}]
+    if {[info exists outer($port)]} {
+      set kept($unit.$name) 1
+    }
+    set fixed($unit.$name) [expr {[string match o_* $name] ? $period - $unit_skew - $figure : $figure}]
+  }
+}
+
 # An output left to the defaults closes its own unit's part at 2,350 ps. As the start of the
 # glue or unit after it, it stands at 600 ps like an input, because the default of the receiver
 # assumes a path that arrives by then.
@@ -300,7 +365,7 @@ proc anchor_value {node} {
 
 # edges u -> v with weight w stand for x(v) - x(u) <= w
 proc constraints {margin} {
-  global part budget_ports clockless period unit_skew
+  global part budget_ports clockless period unit_skew fixed feeds kept
   set end [expr {$period - $unit_skew}]
   set edges {}
   foreach key [array names part] {
@@ -313,8 +378,10 @@ proc constraints {margin} {
     }
     set from [expr {$entry eq "launch" ? "zero" : $entry}]
     set to [expr {$exit eq "capture" ? "end" : $exit}]
-    set free [expr {($from in $budget_ports) + ($to in $budget_ports)}]
-    if {$from ni $budget_ports && $owner in {top net} && [string match *.o_* $from]} {
+    set free [expr {($from in $budget_ports || [info exists fixed($from)]) +
+                    ($to in $budget_ports || [info exists fixed($to)])}]
+    if {$from ni $budget_ports && ![info exists fixed($from)] && $owner in {top net}
+        && [string match *.o_* $from]} {
       set from [string map {.o_ .start_o_} $from]
     }
     if {$free == 0} {
@@ -335,7 +402,11 @@ proc constraints {margin} {
   }
   lappend edges [list zero end $end] [list end zero [expr {-$end}]]
   foreach node [lrange $nodes 2 end] {
-    if {$node in $budget_ports} {
+    if {[info exists fixed($node)] && [info exists feeds($node)] && ![info exists kept($node)]} {
+      lappend edges [list zero $node $fixed($node)] [list $node zero 0.0]
+    } elseif {[info exists fixed($node)]} {
+      lappend edges [list zero $node $fixed($node)] [list $node zero [expr {-$fixed($node)}]]
+    } elseif {$node in $budget_ports} {
       lappend edges [list zero $node $end] [list $node zero 0.0]
     } else {
       set value [expr {[string match *.start_o_* $node] ? 600 : [anchor_value $node]}]
@@ -391,9 +462,18 @@ foreach edge $edges {
 array set backward [bellman_ford $nodes $reversed]
 
 array set budget {}
+foreach port [array names kept] {
+  if {$port ni $budget_ports} {
+    lappend budget_ports $port
+  }
+}
 foreach port $budget_ports {
-  set earliest [expr {-$backward($port)}]
-  set arrival [expr {round(($earliest + $latest($port)) / 20.0) * 10}]
+  if {![info exists latest($port)]} {
+    set arrival $fixed($port)
+  } else {
+    set earliest [expr {-$backward($port)}]
+    set arrival [expr {round(($earliest + $latest($port)) / 20.0) * 10}]
+  }
   lassign [split $port .] unit name
   if {[string match o_* $name]} {
     set budget([list $unit out $name]) [expr {$period - $unit_skew - $arrival}]

@@ -11,14 +11,21 @@ SYN_SIP_PNR_INSTANCES := u_shared_first u_shared_second u_flow_branch u_mac_bran
 SYN_SIP_PNR_UNITS     := shm_syn_sip_first shm_syn_sip_second shm_syn_sip_flow shm_syn_sip_mac
 SYN_SIP_PNR_NAMED     :=
 
-SYN_PNR_UNITS     := shm_syn_decide shm_syn_age shm_evt shm_syn_class $(SYN_SIP_PNR_UNITS) shm_syn_cfg \
-                     shm_syn_flow
+# the configuration unit is laid out as its six parts, the two commit halves under aliases
+SYN_CFG_PNR_INSTANCES := u_slave u_regs u_ctrl u_count u_bank_low u_bank_high
+SYN_CFG_PNR_UNITS     := shm_axil_slave shm_syn_cfg_regs shm_syn_cfg_ctrl shm_syn_cfg_count \
+                         shm_syn_cfg_bank_low shm_syn_cfg_bank_high
+SYN_CFG_PNR_NAMED     := u_regs.o_write_commit u_bank_low.i_stage u_bank_high.i_stage u_ctrl.o_apply_ok \
+                         u_bank_low.i_apply_ok u_bank_high.i_apply_ok
+
+SYN_PNR_UNITS     := shm_syn_decide shm_syn_age shm_evt shm_syn_class $(SYN_SIP_PNR_UNITS) \
+                     $(SYN_CFG_PNR_UNITS) shm_syn_flow
 SYN_PNR_OUT       := $(abspath $(BUILD))/syn_pnr
 SYN_PNR_INSTANCES := u_class u_sip u_flow u_evt u_age u_cfg
 SYN_PNR_NAMED     :=
 SYN_PNR_LIST       = $(or $(UNIT),$(SYN_PNR_UNITS))
 
-.PHONY: syn-synth syn-pnr syn-pnr-check syn-pnr-cells syn-pnr-paths syn-pnr-paths-sip
+.PHONY: syn-synth syn-pnr syn-pnr-check syn-pnr-cells syn-pnr-paths syn-pnr-paths-sip syn-pnr-paths-cfg
 
 syn-synth:
 	rm -rf $(SYN_SYN_OUT)
@@ -45,3 +52,9 @@ syn-pnr-paths:
 
 syn-pnr-paths-sip:
 	$(call pnr_paths,syn,$(SYN_PNR_OUT)/paths_sip,shm_syn_sip,$(SYN_SIP_PNR_NAMED),$(SYN_SIP_PNR_INSTANCES),$(SYN_SIP_PNR_UNITS))
+
+# The ports of the configuration unit keep the budgets that the whole unit has, and its parts
+# share what is left. A stale folder would hold a synthesis from older RTL.
+syn-pnr-paths-cfg:
+	rm -rf $(SYN_PNR_OUT)/paths_cfg
+	$(call pnr_paths,syn,$(SYN_PNR_OUT)/paths_cfg,shm_syn_cfg,$(SYN_CFG_PNR_NAMED),$(SYN_CFG_PNR_INSTANCES),$(SYN_CFG_PNR_UNITS),syn/shm_syn_cfg,10)

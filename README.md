@@ -221,7 +221,7 @@ Features of the proxy:
 | Mutants | all killed, at most two waived | of 30 rows (15 control, 15 data), 30 killed and none waived. S14 left the table because it does not build, and S31 was drawn in its place | `make syn-coverage` | The proxy's line, branch and cover-point coverage over every proxy scenario and unit run, passing only at 100% with every cover point hit |
 | `make syn-formal` | The proxy's proofs at its formal size, every group |
 | `make syn-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the proxy at full size (not in CI) |
-| `make syn-pnr-paths`, `make syn-pnr-paths-sip` | The budgets of the proxy's paths between units, from a synthesis with its units kept apart, at the layout size, and of the paths between the runs of its SipHash engine (not in CI) |
+| `make syn-pnr-paths`, `make syn-pnr-paths-sip`, `make syn-pnr-paths-cfg` | The budgets of the proxy's paths between units, from a synthesis with its units kept apart, at the layout size, and of the paths between the runs of its SipHash engine and between the units of its configuration unit (not in CI) |
 | `make syn-pnr UNIT=<unit>`, `make syn-pnr-check`, `make syn-pnr-cells` | The proxy's units through the same flow, config and SDC at full size (flow table at the layout size), the report check of all ten units, and cell counts (not in CI) |
 | `make syn-mutants` |
 
@@ -357,7 +357,10 @@ the unit ports (`syn/pnr_budgets.tcl`, from `make pnr-paths` and `make
 vol-pnr-paths`) that add up to the period less the skew, so the two unit
 layouts time such a path together. The top-level glue is not laid out. The
 proxy's SipHash engine is laid out as its four runs of rounds, each an
-instance of one module that is laid out under an alias of its own. The
+instance of one module that is laid out under an alias of its own, and its
+configuration unit `shm_syn_cfg` as its six units (the AXI4-Lite slave, the
+registers, the control, the counters and the two halves of the bank commit,
+which are laid out under aliases). The
 constraint, the budget of every path between units and the figures per unit
 and corner are in `doc/synthesis.rst`.
 
