@@ -114,12 +114,12 @@ DIE_shm_syn_sip_mac    = 110 110
 # the proxy's event FIFO holds its entries in macros and takes its own die
 DIE_syn_shm_evt = 160 160
 
-# The proxy's configuration unit is laid out as its six parts. The control part is sized for
-# the pins of its two banks and the shadow service table, not for its cells.
+# The proxy's configuration unit is laid out as its six parts. Every part but the slave is sized
+# for its pins, at no more than about ten per micron of perimeter, and not for its cells.
 DIE_syn_shm_axil_slave    = 40 40
-DIE_shm_syn_cfg_regs      = 140 140
+DIE_shm_syn_cfg_regs      = 150 150
 DIE_shm_syn_cfg_ctrl      = 270 270
-DIE_shm_syn_cfg_count     = 50 50
+DIE_shm_syn_cfg_count     = 90 90
 DIE_shm_syn_cfg_bank_low  = 190 190
 DIE_shm_syn_cfg_bank_high = 190 190
 
