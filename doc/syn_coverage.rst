@@ -90,8 +90,8 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in small modules bound
-into ``shm_syn_flow``, ``shm_syn_top``, ``shm_syn_age``, ``shm_syn_cfg`` and
-``shm_syn_cfg_regs``. The commit stage (``shm_syn_flow_commit`` and
+into ``shm_syn_flow``, ``shm_syn_top``, ``shm_syn_age``, ``shm_syn_cfg_ctrl``
+and ``shm_syn_cfg_regs``. The commit stage (``shm_syn_flow_commit`` and
 ``shm_syn_decide``) has no clock of its own, so its points are bound into
 ``shm_syn_flow`` and read the commit stage through ``u_commit`` and
 ``u_commit.u_decide``. A hit is a cycle in which the condition holds, summed

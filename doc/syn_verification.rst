@@ -1175,6 +1175,9 @@ The table holds 30 rows, 15 control and 15 data, over nine units: five in
 ``shm_syn_class``, two in ``shm_syn_cfg_regs`` and ``shm_syn_age`` and one
 in the SipHash engine. That row (S06) was drawn in ``shm_syn_sip`` and
 follows its line into ``shm_syn_sip_rounds``, which now holds the rounds.
+The five rows of ``shm_syn_cfg`` (S01, S02, S16, S17 and S18) likewise
+follow their lines into ``shm_syn_cfg_count``, which now holds the
+counters.
 
 Every row names ``top:syn`` as its test. ``make syn-mutants``
 (``dv/mutants/run.py --block syn``) copies the committed tree once per row

@@ -2122,8 +2122,10 @@ reads the proxy at its layout size (``SHM_SYN_SIZE_LAYOUT``, 256 sets per
 sub-table), which changes only the number of sets. The units are ``shm_syn_class``,
 ``shm_syn_sip``, ``shm_syn_flow``, ``shm_evt``, ``shm_syn_age`` and
 ``shm_syn_cfg``. ``shm_syn_decide`` sits inside the commit stage of
-``shm_syn_flow`` and is part of that unit here. No port is named to take a
-budget whatever its figures, and the largest common margin is 0.50.
+``shm_syn_flow`` and is part of that unit here. ``shm_syn_cfg`` is one unit
+here as well, and its parts keep its budgets (see Configuration unit below).
+No port is named to take a budget whatever its figures, and the largest
+common margin is 0.50.
 
 The crossings with the least slack before placement are the time step and
 scan wait flags of ``shm_syn_age`` into ``shm_syn_cfg``, the timeouts that
@@ -2619,6 +2621,263 @@ has no entry for them.
      - default
      - default
 
+Configuration unit
+^^^^^^^^^^^^^^^^^^
+
+``shm_syn_cfg`` is laid out as its six parts (see Layout below), and ``make
+syn-pnr-paths-cfg`` derives the budgets between them from the flow's
+synthesis of ``shm_syn_cfg`` with each part kept as a module of its own.
+The size threshold of that synthesis is 10, because the slave comes to only
+239 cells. The parts are named by their layout names. The ports of
+``shm_syn_cfg`` keep the budgets of ``syn/shm_syn_cfg`` in
+``syn/pnr_budgets.tcl``, so the paths tool times them from those figures,
+and every port of a part on the net of such a port takes that figure
+exactly. A port of ``shm_syn_cfg`` without a budget stands at the default,
+and a part output on it that also drives another part only has to meet the
+default. The other crossings share what is left, and the largest common
+margin is 0.63.
+
+The commit stage is decoded in ``shm_syn_cfg_regs``, so the path from a
+register write to the staging registers of the commit halves crosses one
+boundary between parts. The two halves each have an ``o_apply`` that
+drives nothing, because ``shm_syn_cfg_ctrl`` forms the apply itself. Its
+path from ``i_apply_ok`` has no end inside ``shm_syn_cfg``, so the paths
+tool gives it no budget, and it has a budget of 0 set by hand, which times
+it to the end of the cycle.
+
+The table lists every crossing that has a budget, with the columns of the
+scan detector's table. Every other crossing between the parts leaves a
+register of the driving part and has a slack of at least 2,043 ps before
+placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Before (ps)
+     - Glue (ps)
+     - After (ps)
+     - Slack (ps)
+     - Output budget (ps)
+     - Input budget (ps)
+   * - ``shm_syn_cfg_bank_low`` ``o_sel``
+     - ``shm_syn_cfg_ctrl`` ``i_active_bank``
+     - 110.3
+     - 0.0
+     - 2,171.7
+     - 680.7
+     - 2,630
+     - 320
+   * - ``shm_syn_cfg_bank_low`` ``o_bank``
+     - ``shm_syn_cfg_ctrl`` ``i_bank_scan_interval``
+     - 101.3
+     - 0.0
+     - 1,757.3
+     - 1,102.8
+     - 2,590
+     - default
+   * - ``shm_syn_cfg_ctrl`` ``o_apply_ok``
+     - ``shm_syn_cfg_bank_low`` ``i_apply_ok``
+     - 1,449.6
+     - 0.0
+     - 280.9
+     - 1,219.5
+     - 910
+     - 2,040
+   * - ``shm_syn_cfg_ctrl`` ``o_apply_ok``
+     - ``shm_syn_cfg_bank_high`` ``i_apply_ok``
+     - 1,449.6
+     - 0.0
+     - 273.2
+     - 1,227.2
+     - 910
+     - 2,040
+   * - ``shm_axil_slave`` ``o_wr_addr``
+     - ``shm_syn_cfg_regs`` ``i_write_addr``
+     - 639.1
+     - 0.0
+     - 1,075.4
+     - 1,235.5
+     - 2,040
+     - 910
+   * - ``shm_syn_cfg_regs`` ``o_write_commit``
+     - ``shm_syn_cfg_ctrl`` ``i_write_commit``
+     - 1,290.7
+     - 0.0
+     - 423.8
+     - 1,235.5
+     - 860
+     - 2,090
+   * - ``shm_syn_cfg_bank_high`` ``o_bank``
+     - ``shm_syn_cfg_ctrl`` ``i_bank_slot_sec``
+     - 101.3
+     - 0.0
+     - 1,556.2
+     - 1,302.8
+     - 2,590
+     - default
+   * - ``shm_axil_slave`` ``o_wr_data``
+     - ``shm_syn_cfg_regs`` ``i_write_data``
+     - 639.9
+     - 0.0
+     - 994.1
+     - 1,327.8
+     - 1,980
+     - 970
+   * - ``shm_syn_cfg_regs`` ``o_write_commit``
+     - ``shm_syn_cfg_bank_low`` ``i_stage``
+     - 1,290.7
+     - 0.0
+     - 289.6
+     - 1,369.7
+     - 860
+     - 2,090
+   * - ``shm_syn_cfg_regs`` ``o_write_commit``
+     - ``shm_syn_cfg_bank_high`` ``i_stage``
+     - 1,290.7
+     - 0.0
+     - 276.3
+     - 1,383.1
+     - 860
+     - 2,090
+   * - ``shm_syn_cfg_regs`` ``o_write_op_cmd``
+     - ``shm_syn_cfg_ctrl`` ``i_write_op_cmd``
+     - 1,302.0
+     - 0.0
+     - 249.5
+     - 1,398.5
+     - 710
+     - 2,240
+   * - ``shm_syn_cfg_regs`` ``o_write_ctrl``
+     - ``shm_syn_cfg_ctrl`` ``i_write_ctrl``
+     - 1,278.4
+     - 0.0
+     - 257.1
+     - 1,414.4
+     - 740
+     - 2,210
+   * - ``shm_axil_slave`` ``o_rd_addr``
+     - ``shm_syn_cfg_regs`` ``i_read_addr``
+     - 630.7
+     - 0.0
+     - 819.7
+     - 1,502.1
+     - 1,850
+     - 1,100
+   * - ``shm_syn_cfg_regs`` ``o_read_data``
+     - ``shm_axil_slave`` ``i_rd_data``
+     - 1,359.4
+     - 0.0
+     - 95.2
+     - 1,502.1
+     - 550
+     - 2,400
+   * - ``shm_axil_slave`` ``o_wr_strb``
+     - ``shm_syn_cfg_regs`` ``i_write_strb``
+     - 624.6
+     - 0.0
+     - 798.8
+     - 1,526.6
+     - 1,840
+     - 1,110
+   * - ``shm_axil_slave`` ``o_wr_req``
+     - ``shm_syn_cfg_regs`` ``i_write_req``
+     - 707.7
+     - 0.0
+     - 701.2
+     - 1,541.0
+     - 1,700
+     - 1,250
+   * - ``shm_syn_cfg_regs`` ``o_write_sticky``
+     - ``shm_syn_cfg_ctrl`` ``i_write_sticky``
+     - 1,278.8
+     - 0.0
+     - 101.0
+     - 1,570.2
+     - 610
+     - 2,340
+   * - ``shm_syn_cfg_regs`` ``o_read_error``
+     - ``shm_axil_slave`` ``i_rd_error``
+     - 1,232.7
+     - 0.0
+     - 164.2
+     - 1,572.8
+     - 700
+     - 2,250
+   * - ``shm_syn_cfg_regs`` ``o_write_error``
+     - ``shm_axil_slave`` ``i_wr_error``
+     - 1,271.7
+     - 0.0
+     - 89.6
+     - 1,588.7
+     - 610
+     - 2,340
+   * - ``shm_syn_cfg_bank_low`` ``o_pending``
+     - ``shm_syn_cfg_ctrl`` ``i_commit_pending``
+     - 113.9
+     - 0.0
+     - 1,055.2
+     - 1,780.8
+     - 2,030
+     - 920
+   * - ``shm_syn_cfg_ctrl`` ``o_op_busy``
+     - ``shm_syn_cfg_regs`` ``i_op_busy``
+     - 94.0
+     - 0.0
+     - 867.8
+     - 1,988.1
+     - 2,160
+     - 790
+   * - ``shm_axil_slave`` ``o_wr_data``
+     - ``shm_syn_cfg_ctrl`` ``i_write_data``
+     - 638.7
+     - 0.0
+     - 255.4
+     - 2,062.0
+     - 1,980
+     - 970
+   * - ``shm_syn_cfg_bank_low`` ``o_pending``
+     - ``shm_syn_cfg_regs`` ``i_commit_pending``
+     - 100.6
+     - 0.0
+     - 714.0
+     - 2,135.4
+     - 2,030
+     - 920
+   * - ``shm_syn_cfg_regs`` ``o_op_next``
+     - ``shm_syn_cfg_ctrl`` ``i_op_next``
+     - 673.0
+     - 0.0
+     - 96.6
+     - 2,182.0
+     - 1,090
+     - 1,860
+   * - ``shm_syn_cfg_bank_high`` ``o_bank``
+     - ``shm_syn_cfg_ctrl`` ``i_bank_services``
+     - 101.3
+     - 0.0
+     - 571.4
+     - 2,277.3
+     - 2,590
+     - default
+   * - ``shm_syn_cfg_bank_low`` ``o_bank``
+     - ``shm_syn_cfg_ctrl`` ``i_bank_services``
+     - 89.5
+     - 0.0
+     - 525.6
+     - 2,334.9
+     - 2,590
+     - default
+   * - ``shm_syn_cfg_bank_low`` ``o_sel``
+     - ``shm_syn_cfg_regs`` ``i_bank``
+     - 97.6
+     - 0.0
+     - 220.8
+     - 2,631.6
+     - 2,630
+     - 320
+
 Layout
 ~~~~~~
 
@@ -2626,10 +2885,10 @@ Layout
 OpenROAD flow scripts on ASAP7 at 3,000 ps, from ``syn/config.mk`` with
 ``BLOCK=syn`` and from ``syn/pnr.sdc`` with the budgets of
 ``syn/pnr_budgets.tcl``, into ``build/syn_pnr/<unit>``. Without ``UNIT``,
-the eight units that fit one layout are laid out in turn. ``make
-syn-pnr-check`` judges the reports of all ten units of the table below
-with ``syn/pnr_check.py`` on the pass criteria of the other blocks, so the
-two units that are not laid out fail it. ``make syn-pnr-check UNIT=<unit>``
+the fourteen units that fit one layout are laid out in turn. ``make
+syn-pnr-check`` judges the reports of all fifteen units of the table below
+with ``syn/pnr_check.py`` on the pass criteria of the other blocks, so
+``shm_syn_flow``, which is not laid out, fails it. ``make syn-pnr-check UNIT=<unit>``
 judges one unit, and ``make syn-pnr-cells`` runs only the
 synthesis step of the flow, for the whole block and for each unit, or for
 the one unit that ``UNIT`` names, into ``build/syn_pnr/cells``. The counts
@@ -2687,6 +2946,45 @@ parameters of its instance through ``VERILOG_TOP_PARAMS``, and makes the
 alias the flow's ``DESIGN_NICKNAME``, so the report folders,
 ``syn/pnr_check.py`` and the budget lookup of ``syn/pnr.sdc`` go by the
 alias.
+
+``shm_syn_cfg`` holds only the wiring between six parts, and each part is
+laid out as a unit of its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instance
+     - Contents
+   * - ``shm_axil_slave``
+     - ``u_slave``
+     - the AXI4-Lite slave
+   * - ``shm_syn_cfg_regs``
+     - ``u_regs``
+     - shadow registers, op operands, write checks, read data and the
+       decode of the commit stage
+   * - ``shm_syn_cfg_ctrl``
+     - ``u_ctrl``
+     - settings of the active bank, apply of the commit, grace start, key
+       commit, clear request, software op handshake and sticky flags
+   * - ``shm_syn_cfg_count``
+     - ``u_count``
+     - counters, release and drop counts and occupancy
+   * - ``shm_syn_cfg_bank_low``
+     - ``u_bank_low``
+     - ``shm_bank_commit`` on the low 1,799 bits of the committed bank
+       (``COMMIT_LOW_W``)
+   * - ``shm_syn_cfg_bank_high``
+     - ``u_bank_high``
+     - ``shm_bank_commit`` on the high 1,800 bits (``COMMIT_HIGH_W``), which
+       hold the slot length and the grace period
+
+Both halves take the same stage and the same apply, so their pending, apply
+and select flags are always equal, and the flags of the low half are the
+ones that ``shm_syn_cfg`` uses. The assertion ``a_halves_agree`` checks this
+in simulation, and ``p_halves_agree`` proves it in the ``syn_commit`` group.
+The config maps both aliases to ``shm_bank_commit`` with the width and reset
+value of their half from ``shm_syn_pkg``.
 
 A unit is laid out only where its detailed route stays within 10 GB, which
 rules out units above about 30,000 cells. The detailed routes of the scan
@@ -2753,13 +3051,42 @@ macros, except where the synthesis of ``make syn-pnr-paths`` is named.
      - 3,902
      - 110 × 110
      - yes
-   * - ``shm_syn_cfg``
-     - 94,461 (83,515 in the synthesis of ``make syn-pnr-paths``, of which
-       44,175 in ``shm_bank_commit`` and 21,753 in ``shm_syn_cfg_regs``)
+   * - ``shm_axil_slave``
+     - 239
      - none
-     - 12,986
+     - 32
+     - 40 × 40
+     - yes
+   * - ``shm_syn_cfg_regs``
+     - 23,200
      - none
-     - no, too large at any size
+     - 3,274
+     - 150 × 150
+     - yes
+   * - ``shm_syn_cfg_ctrl``
+     - 13,081
+     - none
+     - 1,490
+     - 270 × 270
+     - yes
+   * - ``shm_syn_cfg_count``
+     - 4,549
+     - none
+     - 712
+     - 90 × 90
+     - yes
+   * - ``shm_syn_cfg_bank_low``
+     - 22,108
+     - none
+     - 3,478
+     - 190 × 190
+     - yes
+   * - ``shm_syn_cfg_bank_high``
+     - 22,078
+     - none
+     - 3,458
+     - 190 × 190
+     - yes
    * - ``shm_syn_flow`` at the layout size
      - 97,318 in the synthesis of ``make syn-pnr-paths`` (73,676, and
        23,618 in ``shm_syn_flow_commit``)
@@ -2770,8 +3097,10 @@ macros, except where the synthesis of ``make syn-pnr-paths`` is named.
 
 The layout size changes only the number of sets, and ``shm_syn_flow`` still
 comes to 97,318 cells at that size. The formal size is not a layout size.
-The SipHash runs do not depend on the size profile, and ``shm_syn_cfg``
-keeps 83,515 cells at the layout size. The synthesis of ``make
+The SipHash runs and the parts of ``shm_syn_cfg`` do not depend on the size
+profile. The counts of the parts come from the synthesis of ``make
+syn-pnr-paths-cfg``, 85,255 cells in all, where ``shm_syn_cfg`` itself has
+no cell. As one unit, ``shm_syn_cfg`` came to 94,461 cells. The synthesis of ``make
 syn-pnr-paths`` counts the whole block at the layout size as 340,843 cells.
 
 The dies of the SipHash runs leave about a third of the core to the cells
@@ -2783,7 +3112,11 @@ was not examined.
 
 ``shm_syn_class`` has 5,167 ports, and its first floorplan of 100 µm ×
 100 µm stopped in pin placement, which needs at least 496 µm of perimeter.
-Its die is 130 µm × 130 µm for that reason.
+Its die is 130 µm × 130 µm for that reason. The parts of ``shm_syn_cfg``
+but the slave are sized for their pins in the same way, at no more than about
+ten pins per micron of perimeter: ``shm_syn_cfg_ctrl`` has 10,535 ports
+(both banks and the shadow service table come in), each commit half about
+7,200, ``shm_syn_cfg_regs`` 5,572 and ``shm_syn_cfg_count`` 3,170.
 
 Results
 ^^^^^^^
@@ -2863,11 +3196,16 @@ The units below have not passed a layout.
        ``shm_syn_sip_flow``, ``shm_syn_sip_mac``
      - not laid out yet, because the engine was split into these units
        after the last layouts
-   * - ``shm_syn_cfg``, ``shm_syn_flow``
-     - not laid out, because each is more than twice the size whose
-       detailed route fits in 10 GB, at full size and at the layout size
+   * - ``shm_axil_slave``, ``shm_syn_cfg_regs``, ``shm_syn_cfg_ctrl``,
+       ``shm_syn_cfg_count``, ``shm_syn_cfg_bank_low``,
+       ``shm_syn_cfg_bank_high``
+     - not laid out yet, because ``shm_syn_cfg`` was split into these units
+       after the last layouts
+   * - ``shm_syn_flow``
+     - not laid out, because it is more than twice the size whose detailed
+       route fits in 10 GB, at full size and at the layout size
 
-The timing of the proxy's glue, of its two large units, of the SipHash
-runs and of the paths between units is known only before placement, from
-``make syn-synth``, ``make syn-pnr-paths`` and ``make
-syn-pnr-paths-sip``.
+The timing of the proxy's glue, of ``shm_syn_flow``, of the SipHash runs,
+of the parts of ``shm_syn_cfg`` and of the paths between units is known only
+before placement, from ``make syn-synth``, ``make syn-pnr-paths``, ``make
+syn-pnr-paths-sip`` and ``make syn-pnr-paths-cfg``.
