@@ -288,6 +288,25 @@ rule, on seeds 1 to 2,000 of every variant with a sequential model written
 from the specification alone, and from the scenario work. Both models agree with ``dv/model`` on every
 scanner and write of seeds 1 to 20 of every variant.
 
+RR-17 to RR-24 come from the review of a rule with a claim per set, which
+differs from the present rule in four ways. A take lowers the activity of the
+other way by one instead of clearing it. Every admitted miss whose candidate
+is active is refused, and every refusal lowers the candidate's activity by
+one. A refusal also writes a claim, a valid bit and the low 4 bits of the
+refused header's fingerprint, and a later miss of the set with that tag is
+admitted until the next allocation by a header clears the claim. The rule was
+chosen on seeds 1 to 2,000, so the review replayed it and the present rule
+with a sequential model on seeds 2,001 to 4,000 of every variant, none of
+which took part in the choice, and worked one-set sequences through both
+rules. On 14 of those traces under the rule with the claim and 11 under the
+present rule, the sequential model gives the same figures as ``dv/model``
+with the same rule: every missed scanner with its own-slot figures, the
+benign and extra sources blocked, the occupancy and the writes per benign
+header to 12 digits. Every case of the S8 decision is defined under the rule
+with the claim, for software sketch ops, scan ops, initialization, crossings,
+reported retries and claim matches alike. The review ran no RTL, testbench,
+synthesis or layout.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -476,6 +495,201 @@ scanner and write of seeds 1 to 20 of every variant.
      - None. The single step keeps the lead of a kept source that is still
        counting over the new slot (RR-09).
      - ``late_scanner_locked_set``
+   * - RR-17
+     - Two scanners count at the same time in a set whose other way holds an
+       established source that has stopped. Every header of the refused
+       scanner matches the claim and takes one step from the holder, which
+       gains at most one step per header, so the two scanners swap the free
+       way at their own header rate. Neither reaches the 15 ones at which the
+       stopped way would become the candidate, and each swap restarts a
+       bitmap at one bit. Over 2,000 one-set sequences of two scanners with
+       128 random destinations each, interleaved at random beside a way of 20
+       ones, 66 of the 4,000 scanners miss by replacement, against 7 under the
+       present rule.
+     - serious
+     - None yet. Such a set is rare on the accuracy trace. Of the stress
+       traces of seeds 2,001 to 3,000, 140 hold two scanners in one set, and
+       in 4 of them that set also holds a source that reaches 15 ones with a
+       slot of its own. No trace of seeds 2,001 to 4,000 misses by it.
+     - One-set sequences, not in the project
+   * - RR-18
+     - A take lowers the activity of the other way by one instead of clearing
+       it. A scanner that takes a free way beside a stopped holder with an
+       old activity of 3 is then at 0 against 2, so it is the candidate of the
+       next admitted miss and is replaced outright, because the newest flag
+       breaks only a tie at 0. On late stress seed 2,979 a scanner takes the
+       way at its 34th header, the admitted miss of a benign source replaces
+       it 780 headers later, before its 35th, and its next admitted
+       destination is its 75th, from which it sets 41 ones. The present rule
+       clears the holder's activity on the take (RR-10) and blocks the
+       scanner.
+     - serious
+     - None yet.
+     - Sequential model, late stress seed 2,979
+   * - RR-19
+     - Every admitted miss whose candidate is active is refused, also beside
+       a way that is not established, and the destination of a refused
+       header is not counted. On late stress seed 2,059 a scanner first
+       admitted at its 70th header (47 ones with a slot of its own) is
+       refused at its 70th and 71st headers by a young benign way at an
+       activity of 2 beside a way of 12 ones, replaces it at its 72nd and ends
+       with 45 ones. The present rule does not refuse beside a way that is not
+       established and blocks the scanner. It misses the same scanner on
+       stress seed 2,059 by the case of RR-20.
+     - serious
+     - None yet.
+     - Sequential model, late stress seed 2,059
+   * - RR-20
+     - The case of RR-16 misses on fresh seeds. A holder that stopped at
+       an activity of 3 keeps 2 after a replacement of the other way, so
+       the new slot is the candidate of the next admitted miss. On late
+       stress seed 2,814 a returning benign source replaces the
+       scanner's new slot before the scanner's next header, under both
+       rules (the slot is taken at its 22nd header with the claim, at
+       its 20th without). Its next admitted destination is its 76th
+       header, from which it sets 39 ones. On late stress seed 3,374 a
+       scanner admitted at its first header is refused twice (RR-19),
+       takes the way at its third and is replaced the same way before
+       its fourth, and it sets 45 ones from its next admitted
+       destination, its 71st. Under the present rule trace seed 2,363
+       and stress seed 2,059 miss by this case.
+     - serious
+     - None yet. The rule with the claim blocks the scanners of trace seed
+       2,363 and stress seed 2,059, because it refuses the returning sources
+       while the new slot is active.
+     - Sequential model, late stress seeds 2,814 and 3,374
+   * - RR-21
+     - Two established scanners share a set at 85% occupancy. The one with
+       35 ones sets no new bit for about 9,000 headers, three refused misses
+       of returning benign sources take its activity from 3 to 0 (the case of
+       RR-11), and the next admitted miss replaces it. Its later slots are
+       replaced at once or start too late (stress seed 2,930, 68 ones with a
+       slot of its own, missed under both rules). With the claim, one of the
+       three refused headers is refused by its own admission bits and is
+       admitted only because its source shares the tag of the source that
+       holds the claim.
+     - serious
+     - None yet. Activity saturates at 3, so a stopped established source
+       outlasts three admitted misses at most.
+     - Sequential model, stress seed 2,930
+   * - RR-22
+     - The claim admits every miss of the source that was refused last,
+       whether it is a scanner or not. A benign source that has lost its way
+       and revisits its destinations then spends a step of the candidate at
+       every header instead of at its admitted ones. On stress seed 3,668 a
+       scanner in the way beside an established scanner, at 18 ones, is
+       taken to an activity of 0 by four headers of one benign source that
+       its own admission bits refuse, and the next admitted miss replaces it
+       before its 67th header. Its last slot, taken at its 78th header, sets
+       43 ones. The present rule admits none of the four headers, and the
+       scanner crosses.
+     - serious
+     - None yet.
+     - Sequential model, stress seed 3,668
+   * - RR-23
+     - The claim is matched by every source of its set with the same 4-bit
+       tag. It has no stamp, so it also admits misses after the window of the
+       refusal, or after a window-salt change has given the set other
+       sources. Such a header is admitted where its own admission bits refuse
+       it, spends a step of the candidate's activity or replaces it, and
+       starts its source's count before the lead of 7 destinations that the
+       threshold conversion assumes. On the stress variant of seeds 2,001 to
+       3,000, 573 of the 2,464 misses per trace that a claim admits belong to
+       a source other than the one that wrote the claim. No benign source is
+       blocked on any trace, because none has more than 32 destinations.
+     - minor
+     - None. A wider tag needs a tenth macro per copy, because the row of
+       351 bits fills nine 39-bit macros exactly.
+     - Sequential model, stress seeds 2,001 to 3,000
+   * - RR-24
+     - The Sketch section with the claim still says that the rate of
+       admission is fixed, and the threshold conversion still takes 7
+       destinations as the mean lead, although a claim admits misses beyond
+       the one destination in eight.
+     - minor
+     - None yet.
+     - Reading
+
+The traces of seeds 2,001 to 4,000 that miss a scanner are counted below,
+2,000 traces per variant and rule. A trace misses by replacement when a missed
+scanner would reach 46 ones with a slot of its own from its first admitted
+destination, and by admission alone otherwise. The misses by admission alone
+are seeds 2,087 and 2,613 in every variant and under both rules. The rule with
+the claim blocks every scanner of trace seed 2,363 and stress seeds 2,059,
+3,142 and 3,397 and late stress seed 3,142, and it misses stress seed 3,668
+and late stress seeds 2,059, 2,979 and 3,374, which the present rule blocks.
+No benign or extra source is blocked on any trace, and the worst writes per
+benign header are on seed 3,098 in every row. On seeds 2,001 to 3,000 the rule
+with the claim refuses 397 misses per accuracy trace and 5,382 per stress
+trace, against 7 and 61, mostly in place of replacements, so the writes per
+benign header rise by about 0.001.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Rule
+     - Traces missing a scanner
+     - By replacement (seeds)
+     - By admission alone
+     - Worst writes per benign header
+     - Most benign sources blocked
+   * - Accuracy
+     - Present
+     - 3
+     - 1 (2,363)
+     - 2
+     - 0.1196
+     - 0
+   * - Accuracy
+     - With the claim
+     - 2
+     - 0
+     - 2
+     - 0.1205
+     - 0
+   * - Late
+     - Present
+     - 2
+     - 0
+     - 2
+     - 0.1196
+     - 0
+   * - Late
+     - With the claim
+     - 2
+     - 0
+     - 2
+     - 0.1205
+     - 0
+   * - Stress
+     - Present
+     - 6
+     - 4 (2,059, 2,930, 3,142, 3,397)
+     - 2
+     - 0.1326
+     - 0
+   * - Stress
+     - With the claim
+     - 4
+     - 2 (2,930, 3,668)
+     - 2
+     - 0.1339
+     - 0
+   * - Late stress
+     - Present
+     - 4
+     - 2 (2,814, 3,142)
+     - 2
+     - 0.1327
+     - 0
+   * - Late stress
+     - With the claim
+     - 6
+     - 4 (2,059, 2,814, 2,979, 3,374)
+     - 2
+     - 0.1339
+     - 0
 
 Volumetric meter
 ----------------
