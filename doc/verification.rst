@@ -697,19 +697,22 @@ so a source cannot have more admitted destinations of distinct bits.
        sets 3 more bits, and two more passing sources and then a scanner
        replace way 1, each replacement lowering the benign activity by one,
        to 0. The benign source then sets one new bit and the scanner two, so
-       the next admitted miss replaces the less active benign way of 5 ones
-       and the scanner keeps its way with 3 ones. Each later scanner header
-       sets a new bit and is followed by one to three admitted misses of
-       passing sources, and in every fourth round the passing holder of way 0
-       sets a new bit first. The misses replace way 0 in turn, or are refused
-       while its holder is active beside the established scanner. The scanner
+       the next admitted miss is refused by the less active benign way of 5
+       ones, and the next miss of the same passing source replaces it. The
+       scanner keeps its way with 3 ones. Each later scanner header sets a new
+       bit and is followed by one to three admitted misses of passing sources,
+       and in every fourth round the passing holder of way 0 sets a new bit
+       first. The misses replace way 0 in turn, or are refused while its holder
+       is active. The scanner
        crosses at its 20th bit with the drop action and one insert record,
        and a passing source takes the freed way. In a second set two benign
        sources hold 3 and 2 ones. A late scanner sends distinct bits every
        second cycle, and one benign source in turn sends a new destination
        ahead of each eighth scanner header, except while the scanner holds a
-       slot of one bit. The late scanner takes a way at its first admitted
-       destination while neither holder is established, keeps it and crosses.
+       slot of one bit. Neither holder is established at the late scanner's
+       first admitted destination. The scanner takes a way there, or at its
+       next header through the claim when that miss is refused, keeps it and
+       crosses.
        Sketch reads of the sources of the first set come before and after the
        crossing, and of the second set at the end.
    * - ``weaker_way_limit``, ``weaker_way_limit_formal``
@@ -717,26 +720,30 @@ so a source cannot have more admitted destinations of distinct bits.
      - One case per window of 1 ms, at a threshold of 12 and, after a commit,
        14, where a way is established at 4 ones in both. Two holders take ways
        0 and 1 and count, and admitted misses of one or two newcomers follow.
-       Beside an established way, a way that is not established is refused
-       once, which takes its activity to 0, and the next miss replaces it. A
-       new bit of that way between the misses adds one refusal, and a repeated
-       bit adds none. With both ways established, a refusal lowers the activity
-       of the candidate by one and leaves the other way alone, and new bits of
-       either holder between the misses decide later choices, so that one case
-       sees six refusals before way 0 is replaced. A way that sets its fourth
-       bit after a refusal becomes established and is refused again. Between
-       two ways that are not established the less active way is replaced at
-       once. When both are at an activity of 0, the way without the newest flag
-       is replaced although it holds more ones, and the next miss replaces the
+       A miss whose candidate is active is refused. Each refusal lowers the
+       activity of the candidate by one and leaves the other way alone, and
+       the first miss after the activity reaches 0 replaces the candidate, so
+       the way that the refusals spend is the one that is replaced. Beside an
+       established way, a way of 3 ones at an activity of 2 is refused twice. A
+       new bit of the candidate between the misses adds one refusal, and a
+       repeated bit adds none. With both ways established, new bits of either
+       holder between the misses decide later choices, so that one case sees
+       six refusals before way 0 is replaced. A way that sets its fourth bit
+       after a refusal becomes established and is refused again. Between two
+       ways that are not established the less active way is the candidate.
+       When both are at an activity of 0, the way without the newest flag is
+       replaced although it holds more ones, and the next miss replaces the
        other way. At any other equal activity the way with fewer ones is the
        candidate, and way 0 when the counts are equal too. A take of a free way
-       clears the activity of the other way and a replacement lowers it by one,
-       so a holder of 3 ones at an activity of 2 loses its way to the next miss
-       after one take or two replacements beside it. A way of exactly 4 ones is
-       established at both thresholds, so a miss beside it is refused, and a
-       way of 3 ones is not, so the miss replaces the less active way at once.
-       The generator checks in the model the outcome of every miss, that every
-       refusal writes the sketch, and sketch reads of all sources of the case.
+       and a replacement each lower the activity of the other way by one, so a
+       holder of 3 ones at an activity of 2 loses its way to the next miss
+       after two allocations beside it. At both thresholds a way of exactly 4
+       ones at an activity of 1 is established, so the miss chooses the other
+       way at an activity of 2 and is refused twice before it replaces it. A
+       way of 3 ones in the same place is not established, so the miss
+       replaces the less active way at once. The generator checks in the model
+       the outcome of every miss, that every refusal writes the sketch, and
+       sketch reads of all sources of the case.
    * - ``clear_way_limit``
      - full
      - Seven scanners are refused by a full blacklist set at a threshold of 3,
@@ -744,15 +751,14 @@ so a source cannot have more admitted destinations of distinct bits.
        After a commit to a threshold of 12, where a way is established at 4
        ones, the clear holders set 0 to 4 new bits. Admitted misses, each
        followed by a header of the scanner (reason 6), choose the clear way and
-       replace it when its activity is 0. A clear way of 2 or 3 ones is refused
-       once, which takes its activity to 0. A clear way of 4 or 5 ones is
-       established, so each refusal lowers its activity by one, and a clear
-       holder with 4 new bits is refused three times, because the activity
-       stops at 3. A new bit after the second miss adds one refusal, and a
-       repeated bit after the first adds none. A clear holder of 3 ones that
-       sets its fourth bit after the first refusal becomes established and is
-       refused once more. Sketch reads of all sources find the reported slots
-       unchanged.
+       replace it when its activity is 0. Each refusal lowers the activity of
+       the clear way by one, established or not, so a clear way of 2 ones is
+       refused once and one of 3 ones twice, and a clear holder with 4 new bits
+       is refused three times, because the activity stops at 3. A new bit after
+       the second miss adds one refusal, and a repeated bit after the first
+       adds none. A clear holder of 3 ones that sets its fourth bit after the
+       first refusal is refused twice more. Sketch reads of all sources find
+       the reported slots unchanged.
    * - ``weaker_way_forwarded``, ``weaker_way_forwarded_formal``
      - full, formal
      - One case per window of 1 ms at a threshold of 14, where a way is
@@ -787,9 +793,9 @@ so a source cannot have more admitted destinations of distinct bits.
        being refused. A refused slot rewritten by a hit insert with its own
        bitmap stays at an activity of 0 and is replaced by the next miss. A new
        source inserted with 2 bits beside an established way is replaced by the
-       next miss. A new source inserted with 5 bits beside an active way that
-       is not established leaves that activity alone, so one miss is refused
-       before the next replaces the active way. An insert writes a clear newest
+       next miss. A new source inserted with 5 bits beside an active way of 3
+       ones that is not established leaves that activity of 2 alone, so two
+       misses are refused before the next replaces the active way. An insert writes a clear newest
        flag, so a new source of one bit inserted into way 0 beside a new slot
        of one bit, and a hit insert of the newest slot of one bit with its own
        bitmap, are both replaced by the next miss, which would otherwise
@@ -804,12 +810,15 @@ so a source cannot have more admitted destinations of distinct bits.
        start of a window and stop, both with an activity of 3 and below the
        established level of 15 ones at a threshold of 46. 30 ms later in the
        same window a scanner of that set sends 128 destinations of distinct
-       bits, one every second cycle. Its first admitted destination replaces
-       the slot of 6 ones, which has fewer ones at equal activity, and lowers
-       the activity of the slot of 8 ones to 2. From the scanner's fourth bit
+       bits, one every second cycle. Its first admitted miss chooses the slot
+       of 6 ones, which has fewer ones at equal activity, and is refused. The
+       claim admits the scanner's next headers, and the next two are refused
+       as well, each spending one step of that slot. The third replaces it at
+       an activity of 0 and lowers the activity of the slot of 8 ones to 2.
+       From the scanner's fourth bit
        on, a passing source sends an admitted destination behind every third
-       scanner header. These misses replace the slot of 8 ones and then each
-       other. The scanner keeps its way, crosses with the drop action and one
+       scanner header. The slot of 8 ones refuses two of these misses, then
+       they replace it and each other. The scanner keeps its way, crosses with the drop action and one
        insert record, and its later headers are listed.
    * - ``new_slot_returning_source``
      - full
@@ -847,12 +856,14 @@ so a source cannot have more admitted destinations of distinct bits.
        scanner of that set sends 60 destinations of distinct bits, one every
        second cycle, and only its 1st, 9th and 17th are admitted. Behind every
        third scanner header one benign source in turn sends a revisit. The
-       first admitted miss is refused and takes way 0 to an activity of 0, and
-       the second replaces it, so the scanner is counted from its 9th header.
-       It crosses at its 46th counted header with the drop action and one
-       insert record, and the later headers are listed. A sketch read after the
-       scanner's 11th header finds its 3 bits in way 0, no slot of the source
-       of 9 ones and the established source in way 1.
+       first admitted miss is refused by way 0, and the claim admits the
+       scanner's 2nd to 4th headers. The 2nd and 3rd are refused as well, and
+       with the activity spent the 4th replaces way 0, so the scanner is
+       counted from its 4th header. It crosses at its 46th counted header with
+       the drop action and one insert record, and the later headers are
+       listed. A sketch read after the scanner's 11th header finds its 8 bits
+       in way 0, no slot of the source of 9 ones and the established source in
+       way 1.
    * - ``free_way_keeps_counting_scanner``
      - full
      - At a threshold of 46, where a way is established at 15 ones, three
@@ -862,11 +873,13 @@ so a source cannot have more admitted destinations of distinct bits.
        set new bits, so way 0 holds 7 ones with an activity of 3. A benign
        source then takes the free way 1 with an admitted destination, and a
        second benign source makes an admitted miss. None of the later
-       destinations of the scanner is admitted until its 85th. The scanner
-       must cross once with the drop action and one insert record, and its
-       later headers must be listed. Sketch reads of the three sources are
-       taken after the scanner's 18th header, after the benign misses and at
-       the end.
+       destinations of the scanner is admitted until its 85th. The take of way
+       1 lowers the activity of the scanner's way to 2, so the second benign
+       miss replaces way 1 and lowers the scanner's way to 1. The scanner is
+       counted from its 12th header on, crosses at its 57th with the drop
+       action and one insert record, and its later headers are listed. Sketch
+       reads of the three sources are taken after the scanner's 18th header,
+       after the benign misses and at the end.
    * - ``refusal_keeps_refused_scanner``
      - full
      - At a threshold of 46, an established scanner holds way 0 of a sketch
@@ -875,11 +888,16 @@ so a source cannot have more admitted destinations of distinct bits.
        second scanner of the set sends 120 destinations of distinct bits, one
        every second cycle. Its 37th is its first admitted destination and its
        80th the next one. Among the headers in between, the established
-       scanner sets new bits until it crosses and frees way 0. Each scanner
-       must cross once with the drop action and one insert record, and its
-       later headers must be listed. Sketch reads of the three sources are
-       taken before the second scanner, after its first admitted miss, after
-       the crossing of the established scanner and at the end.
+       scanner sets new bits until it crosses and frees way 0. The first
+       admitted miss of the second scanner is refused by the benign way, which
+       goes to an activity of 1, and the claim admits the next two headers.
+       The first of them is refused as well and the second replaces the
+       benign way, so the second scanner is counted from its 39th header and
+       crosses at its 84th. Each scanner crosses once with the drop action and
+       one insert record, and its later headers are listed. Sketch reads of
+       the three sources are taken before the second scanner, after its first
+       admitted miss, after the crossing of the established scanner and at
+       the end.
    * - ``latency_200k``
      - full
      - 200,000 headers at one per clock from 3,000 sources with skewed rates,

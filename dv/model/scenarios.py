@@ -2662,16 +2662,18 @@ BLOCKING = (RSN_LISTED, RSN_CROSSING, RSN_REFUSED, RSN_REPORTED)
 
 
 class SetSlots:
-    """Expected ways of one sketch set within one window, item by item. A crossing lists its source,
-    except for the sources in refused, whose crossings are refused and leave the slot reported."""
+    """Expected ways and claim of one sketch set within one window, item by item. A crossing lists its
+    source, except for the sources in refused, whose crossings are refused and leave the slot reported."""
 
     ACTIVITY_MAX = 3
+    CLAIM_BITS = 4
 
     def __init__(self, threshold, refused=()):
         self.threshold = threshold
         self.refused = {src.key() for src in refused}
         self.listed = set()
         self.ways = [None, None]
+        self.claim = None
 
     def way_of(self, src):
         for way, slot in enumerate(self.ways):
@@ -2687,6 +2689,12 @@ class SetSlots:
 
     def established(self, way):
         return self.ways[way]["reported"] or self.count(way) >= self.threshold // 3
+
+    def tag(self, src):
+        return src.fingerprint() & ((1 << self.CLAIM_BITS) - 1)
+
+    def claimed(self, src):
+        return self.claim is not None and self.claim == self.tag(src)
 
     def choice(self):
         """Way that an admitted miss takes and whether it is refused, or None when both ways are reported."""
@@ -2706,7 +2714,7 @@ class SetSlots:
             way = 1 if self.ways[0]["newest"] else 0
         else:
             way = 0 if self.count(0) <= self.count(1) else 1
-        return way, self.activity(way) > 0 and self.established(1 - way)
+        return way, self.activity(way) > 0
 
     def header(self, src, dst):
         """Verdict reason of a header and whether it writes the set."""
@@ -2726,19 +2734,20 @@ class SetSlots:
             if self.count(way) >= self.threshold:
                 return self.crossing(way)
             return RSN_COUNTED, new
-        if not src.admitted(dst):
+        if not src.admitted(dst) and not self.claimed(src):
             return RSN_UNTRACKED, False
         way, refused = self.choice()
         if way is None:
             return RSN_UNTRACKED, False
         if refused:
-            slot = self.ways[way]
-            slot["activity"] = max(0, slot["activity"] - 1) if self.established(way) else 0
+            self.ways[way]["activity"] -= 1
+            self.claim = self.tag(src)
             return RSN_UNTRACKED, True
         other = self.ways[1 - way]
         if other is not None:
-            other["activity"] = 0 if self.ways[way] is None else max(0, other["activity"] - 1)
+            other["activity"] = max(0, other["activity"] - 1)
             other["newest"] = False
+        self.claim = None
         self.ways[way] = {"src": src, "bitmap": bit, "activity": 0, "newest": True, "reported": False,
                           "dsts": [dst]}
         if self.count(way) >= self.threshold:
@@ -2871,7 +2880,8 @@ def passing_miss(slots, passers, turn):
 def weaker_way_scanner(b, threshold=20, benign_ones=4, benign_every=16):
     b.note("a young scanner slot of 3 ones keeps its way beside a benign slot of 5 ones that set fewer new"
            " bits since the last replacement, and a late scanner takes a way from two benign holders at its"
-           " first admitted miss, each keeping its way among passing sources and crossing")
+           " first admitted miss or through its claim at the next header, each keeping its way among passing"
+           " sources and crossing")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, mode=mode_word(action=2))
@@ -2887,8 +2897,8 @@ def weaker_way_scanner(b, threshold=20, benign_ones=4, benign_every=16):
     b.check(seen == "T0T1T1T1T1" and slots.activity(0) == 0, f"set up as {seen}")
 
     # young scanner beside the benign way
-    cycle, seen = play(slots, hdrs, cycle, group, [(0, 1), (1, 2), (5, 1)])
-    b.check(seen == "T0" and slots.way_of(scanner) == 1 and slots.count(1) == 3 and slots.way_of(benign) is None,
+    cycle, seen = play(slots, hdrs, cycle, group, [(0, 1), (1, 2), (5, 1), (5, 1)])
+    b.check(seen == "RT0" and slots.way_of(scanner) == 1 and slots.count(1) == 3 and slots.way_of(benign) is None,
             "young scanner slot not kept beside the benign way")
     early, at = read_slots(b, slots, [scanner, benign] + passers, cycle + 20)
 
@@ -2947,9 +2957,13 @@ def weaker_way_scanner(b, threshold=20, benign_ones=4, benign_every=16):
             crossing_b = cycle - 2
             break
     b.check(crossing_b is not None, "late scanner does not cross")
+    # a refusal of the first admitted miss leaves the claim that admits the next header
     reasons = hdrs.of(late_scanner, last=crossing_b)
-    b.check(all((reason == RSN_COUNTED) == (at >= first) for at, reason in reasons),
-            "late scanner not tracked from its first admitted destination on")
+    cycles = [at for at, _ in reasons]
+    taken = next(at for at, reason in reasons if reason == RSN_COUNTED)
+    b.check(taken in cycles[cycles.index(first):cycles.index(first) + 2]
+            and all((reason == RSN_COUNTED) == (at >= taken) for at, reason in reasons),
+            "late scanner not tracked from its first admitted destination or the next header on")
     hdrs.send(slots_b, cycle, late_scanner, late_dsts[0])
     second, at = read_slots(b, slots_b, others, cycle + 30)
     b.reads(["CNT_INSERT", "CNT_DROP", "BL_OCCUPANCY"], at)
@@ -2972,9 +2986,9 @@ def weaker_way_scanner(b, threshold=20, benign_ones=4, benign_every=16):
 
 def weaker_way_limit(b, thresholds=(12, 14), cycles_per_ms=400):
     b.note("admitted misses into two held clear ways, one case per window: the way chosen by establishment,"
-           " activity, the newest flag between two inactive ways and ones-count, refusals while it is active"
-           " beside an established way, each lowering its activity by one when it is established and to 0 when"
-           " not, and the established level of a third of the threshold at 12 and at 14")
+           " activity, the newest flag between two inactive ways and ones-count, refusals while it is active,"
+           " each lowering its activity by one, and the established level of a third of the threshold at 12"
+           " and at 14")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
     b.configure(threshold=thresholds[0], window_ms=1, mode=mode_word(action=2))
@@ -2983,23 +2997,23 @@ def weaker_way_limit(b, thresholds=(12, 14), cycles_per_ms=400):
     first = [(0, 1), (1, 1)]
     misses = [(2, 1)] * 6
     cases = [
-        (0, first + [(1, 2), (0, 5)] + misses[:2], "T0T1RT1"),
-        (0, first + [(1, 2), (0, 5), (2, 1), (1, 0)] + misses[:1], "T0T1RT1"),
+        (0, first + [(1, 2), (0, 5)] + misses[:3], "T0T1RRT1"),
+        (0, first + [(1, 2), (0, 5), (2, 1), (1, 0)] + misses[:2], "T0T1RRT1"),
         (0, first + [(1, 1), (0, 5), (2, 1), (1, 1)] + misses[:2], "T0T1RRT1"),
         (0, first + [(0, 6), (1, 4), (2, 1), (1, 1)] + misses[:4], "T0T1RRRRT1"),
         (0, first + [(0, 5), (2, 1), (2, 4), (0, 1), (3, 1), (0, 2)] + [(3, 1)] * 3, "T0T1T1RRRT1"),
-        (0, first + [(0, 5), (2, 1), (2, 2), (3, 1), (2, 1), (3, 1), (3, 1)], "T0T1T1RRT1"),
+        (0, first + [(0, 5), (2, 1), (2, 2), (3, 1), (2, 1)] + [(3, 1)] * 3, "T0T1T1RRRT1"),
         (0, first + [(0, 4), (1, 4)] + misses[:4], "T0T1RRRT0"),
         (0, first + [(0, 4), (1, 3)] + misses[:4], "T0T1RRRT1"),
-        (0, first + [(0, 2), (1, 2), (2, 1)], "T0T1T0"),
+        (0, first + [(0, 2), (1, 2)] + misses[:3], "T0T1RRT0"),
         (0, first + [(0, 2), (2, 1), (3, 1), (2, 1)], "T0T1T1T1T0"),
-        (0, first + [(0, 2), (2, 1), (2, 1), (3, 1)], "T0T1T1T1"),
-        (0, [(0, 3), (1, 2), (2, 1)], "T0T1T0"),
-        (0, [(0, 3), (1, 1), (2, 1), (3, 1)], "T0T1T0T1"),
-        (0, first + [(1, 1), (0, 3)] + misses[:2], "T0T1RT1"),
-        (0, first + [(1, 1), (0, 2), (2, 1)], "T0T1T1"),
-        (1, first + [(1, 1), (0, 3)] + misses[:2], "T0T1RT1"),
-        (1, first + [(1, 1), (0, 2), (2, 1)], "T0T1T1"),
+        (0, first + [(0, 2), (2, 1), (2, 1), (3, 1), (3, 1)], "T0T1T1RT1"),
+        (0, [(0, 3), (1, 2)] + misses[:2], "T0T1RT1"),
+        (0, [(0, 3), (1, 1), (2, 1), (3, 1)], "T0T1T1T0"),
+        (0, first + [(0, 3), (2, 1), (3, 1), (3, 2)] + misses[:3], "T0T1T1T1RRT1"),
+        (0, first + [(0, 2), (2, 1), (3, 1), (3, 2)] + misses[:1], "T0T1T1T1T0"),
+        (1, first + [(0, 3), (2, 1), (3, 1), (3, 2)] + misses[:3], "T0T1T1T1RRT1"),
+        (1, first + [(0, 2), (2, 1), (3, 1), (3, 2)] + misses[:1], "T0T1T1T1T0"),
         (1, first + [(0, 5), (1, 4), (2, 1), (1, 1), (2, 1), (0, 1), (2, 1), (1, 1)] + misses[:4],
          "T0T1RRRRRRT0"),
     ]
@@ -3037,16 +3051,15 @@ def weaker_way_limit(b, thresholds=(12, 14), cycles_per_ms=400):
 
 def clear_way_limit(b, low=3, threshold=12):
     b.note("a reported slot beside a clear way, where admitted misses choose the clear way, are refused while"
-           " its activity is above 0, each lowering it by one when the clear way is established and to 0 when"
-           " not, and replace it at 0")
+           " its activity is above 0, each lowering it by one, and replace it at 0")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=low, mode=mode_word(action=3))
     b.keep_items = True
     # reported way, ones of the clear way, a header of the clear holder after some misses, and the outcome
     # of every miss
-    cases = [(0, 1, None, "T1"), (1, 2, None, "RT0"), (0, 3, None, "RT1"), (1, 5, None, "RRRT0"),
-             (0, 4, ("new", 2), "RRRRT1"), (1, 4, ("repeat", 1), "RRRT0"), (0, 3, ("new", 1), "RRT1")]
+    cases = [(0, 1, None, "T1"), (1, 2, None, "RT0"), (0, 3, None, "RRT1"), (1, 5, None, "RRRT0"),
+             (0, 4, ("new", 2), "RRRRT1"), (1, 4, ("repeat", 1), "RRRT0"), (0, 3, ("new", 1), "RRRT1")]
     reporters, fillers = reported_group(b, len(cases))
     groups = [one_set(b, src, 2) for src in reporters]
     keys = {src.key() for group in groups for src in group} | {src.key() for src in fillers}
@@ -3200,7 +3213,7 @@ def sw_insert_weaker_way(b, low=3, threshold=12):
         ([(0, 1), (1, 1), (1, 2), (0, 5), (4, 1)], "T0T1R", 1, None, 1, "T1"),
         ([(0, 1), (1, 1), (1, 3), (0, 2)], "T0T1", 0, 6, 0, "T0"),
         ([(0, 1), (1, 1), (1, 5)], "T0T1", 3, 2, 0, "T0"),
-        ([(0, 1), (1, 1), (1, 2)], "T0T1", 3, 5, 0, "RT1"),
+        ([(0, 1), (1, 1), (1, 2)], "T0T1", 3, 5, 0, "RRT1"),
         ([(0, 1), (1, 1)], "T0T1", 3, 1, 0, "T0"),
         ([(0, 1), (1, 1), (2, 1)], "T0T1T0", 2, None, 0, "T0"),
     ]
@@ -3286,8 +3299,8 @@ def sw_insert_weaker_way(b, low=3, threshold=12):
 def late_scanner_locked_set(b, threshold=46, ones=(8, 6), destinations=128, passing=3, gap_ms=30,
                             cycles_per_ms=100):
     b.note("two benign sources count early in a window and stop, and a scanner of their set that starts later"
-           " in the window takes a way at its first admitted destination, keeps it among passing sources,"
-           " crosses and is blocked")
+           " in the window takes a way through the claim of its first admitted destination, keeps it among"
+           " passing sources, crosses and is blocked")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, mode=mode_word(action=2))
@@ -3300,22 +3313,27 @@ def late_scanner_locked_set(b, threshold=46, ones=(8, 6), destinations=128, pass
     b.check(seen == "T0T1" and not slots.established(0) and not slots.established(1), "benign sources")
     early, at = read_slots(b, slots, [first, second, scanner], cycle + 10)
 
+    # the scanner's first admitted miss and its next two headers, which its claim admits, are refused and
+    # spend the activity of 3 of the slot of 6 ones, so its fourth header from there replaces that slot.
     # passing sources wait for the scanner's fourth bit, because until then the stopped source beside it,
     # left at an activity of 2 by the replacement, is at least as active
     scanner_dsts = scanner.distinct_dsts(destinations, admitted=())
     cycle = at + gap_ms * cycles_per_ms
     started = cycle
+    admitted_index = None
     taken = None
     turn = 0
     for index, dst in enumerate(scanner_dsts):
-        if taken is None and scanner.admitted(dst):
-            taken = cycle
-            taken_index = index
+        if admitted_index is None and scanner.admitted(dst):
+            admitted_index = index
             b.check(slots.way_of(scanner) is None and not slots.established(0) and not slots.established(1),
                     "holders before the scanner's first admitted destination")
         hdrs.send(slots, cycle, scanner, dst)
-        if taken == cycle:
-            b.check(slots.way_of(scanner) == 1 and slots.way_of(second) is None, "way taken by the scanner")
+        if taken is None and slots.way_of(scanner) is not None:
+            taken = cycle
+            taken_index = index
+            b.check(index == admitted_index + 3 and slots.way_of(scanner) == 1 and slots.way_of(second) is None,
+                    "way taken by the scanner")
         if taken is not None and index >= taken_index + 3 and index % 3 == 2:
             src = passing_miss(slots, passers, turn)
             turn += 1
@@ -3445,7 +3463,8 @@ def stale_activity_refusal(b, threshold=46, ones=(9, 16), destinations=60, admit
                            revisit_ms=3, cycles_per_ms=100):
     b.note("a benign source of 9 ones that set its bits early in a window and since then only revisits"
            " them, beside an established benign source, gives way to a late scanner of sparse admitted"
-           " destinations by its second admitted miss, and the scanner is blocked")
+           " destinations at the third header that the claim of its first admitted miss admits, and the"
+           " scanner is blocked")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
     b.configure(threshold=threshold, mode=mode_word(action=2))
@@ -3494,7 +3513,8 @@ def stale_activity_refusal(b, threshold=46, ones=(9, 16), destinations=60, admit
 
     def check(result):
         b.check(not [end for end in result.trace["window_end"] if end > b.done], "window end during the test")
-        first = scanner_verdicts(b, result, sent, threshold, admitted[:2], "scanner")
+        # the first admitted miss and the two headers that its claim admits spend the stale activity of 3
+        first = scanner_verdicts(b, result, sent, threshold, (admitted[0] + SetSlots.ACTIVITY_MAX,), "scanner")
         scanner_slot(b, result, middle, scanner, dsts[first:pause + 1], "after the second admitted miss")
         found = {src.key(): slot_found(result, cycles) for src, cycles, _ in middle}
         b.check(found[stale.key()] is None, "after the second admitted miss: the stale source keeps its way")
