@@ -184,8 +184,10 @@ that is not overdue and younger than 128 windows. A header hits a held slot
 with its fingerprint. A reported hit blocks every header, counted or not,
 and frees the slot when the insert succeeds or otherwise restamps it when
 its stamp differs. A hit that sets a new bit raises the activity of its
-slot by one, up to 3. An admitted miss takes the lowest way that is not
-held, if there is one. When both ways are held and reported it is untracked
+slot by one, up to 3. A counted miss is admitted by its admission bits, or
+by the claim of its set when the claim is valid and its tag equals the low 4
+bits of the header's fingerprint. An admitted miss takes the lowest way that
+is not held, if there is one. When both ways are held and reported it is untracked
 with no write. Otherwise a way is established when it is reported or its
 ones-count is at least the threshold of the header's bank divided by 3 and
 rounded down, and active when its activity is above 0. The candidate is the
@@ -194,8 +196,8 @@ else the way with the lower activity. At equal activity it is way 1 when the
 newest flag of way 0 is set and way 0 when it is clear if neither way is
 established and both activities are 0, and otherwise the way with fewer
 ones (way 0 on a tie). A
-miss whose candidate is active beside an established way is refused and
-untracked. Any other miss replaces the candidate. A software sketch insert
+miss whose candidate is active is refused and untracked. Any other miss
+replaces the candidate. A software sketch insert
 that misses takes the lowest way that is not held, or else the way with
 fewer ones, reported or not and whatever its activity. Software sketch ops,
 sketch scans and initialization items are predicted as well. Overdue is
@@ -206,23 +208,24 @@ them. The ones-counts are also taken from the RTL, because
 ``f_sketch_counts`` checks them against the row and a popcount on both sides
 is slow to prove equal.
 
-The proofs compare whole rows, so the reference writes the activity and the
-newest flag exactly. A header that takes or replaces a way clears the newest
-flag of the other way. Taking a way that is not held also clears the
-activity of the other way, whether that way is held or not, while a
-replacement lowers it by one when it is above 0. The other way changes in
-this way also when the header crosses and frees its slot. The slot that such
+The proofs compare whole rows with the claim of their set, so the reference
+writes the activity, the newest flag and the claim exactly. A header that
+takes or replaces a way clears the newest flag of the other way and the
+claim, and lowers the activity of the other way by one when it is above 0,
+whether that way is held or not. The other way and the claim change in this
+way also when the header crosses and frees its slot. The slot that such
 a header writes has an activity of 0 and the newest flag set. A software
 insert, on a hit or a miss, writes an activity of 0 and the newest flag
 clear and leaves the other way alone. A hit that sets a new bit writes its
 activity plus one, up to 3, also when it crosses and its insert is refused,
 and keeps its newest flag. A refused crossing without a new bit and a
 restamp leave the activity unchanged, and a hit whose bit is already set and
-that does not cross writes nothing. A refused miss writes the row with only
-the candidate's activity changed, lowered by one when the candidate is
-established and to 0 when it is not. A slot freed by a crossing or a retry,
+that does not cross writes nothing. A refused miss writes the row with the
+candidate's activity lowered by one and the claim set valid with the low 4
+bits of its fingerprint as the tag, and nothing else changed. Hits, software
+sketch ops and scans leave the claim alone. A slot freed by a crossing or a retry,
 deleted or retired keeps every field but the valid bit, which is cleared.
-Initialization writes zero rows.
+Initialization writes zero rows and an invalid claim.
 
 The warm start allows every activity with every count and every pair of
 newest flags. This includes a valid slot with an activity above its

@@ -10,7 +10,7 @@ module shm_shadow
   // table writes at s9
   input  logic                  i_sk_wr_en,
   input  logic [SK_SET_W-1:0]   i_sk_wr_set,
-  input  sk_row_t               i_sk_wr_row,
+  input  sk_set_t               i_sk_wr_row,
   input  logic                  i_bl_wr_en,
   input  logic [BL_SET_W-1:0]   i_bl_wr_set,
   input  bl_row_t               i_bl_wr_row,
@@ -33,7 +33,7 @@ module shm_shadow
   input  sk_counts_t            i_s8_counts,
   input  logic                  i_s8_wr_en,
   input  logic [SK_SET_W-1:0]   i_s8_wr_set,
-  input  sk_row_t               i_s8_wr_row,
+  input  sk_set_t               i_s8_wr_row,
   // scanner premise
   input  logic [MS_BITS-1:0]    i_ms,
   input  logic [11:0]           i_scan_interval,
@@ -76,7 +76,7 @@ module shm_shadow
   localparam int THRESHOLD_STAGE = 8;
 
   // tables as a sequential machine holds them
-  sk_row_t sk_table_r[SK_SETS];
+  sk_set_t sk_table_r[SK_SETS];
   bl_row_t bl_table_r[BL_SETS];
 
   always_ff @(posedge i_clk) begin
@@ -88,9 +88,12 @@ module shm_shadow
     end
   end
 
+  sk_set_t s8_sketch_set;
+
   // the item one ahead is writing at s9 while this one is at s8
-  assign o_sk_row = (i_sk_wr_en && (i_sk_wr_set == i_s8_sk_set)) ? i_sk_wr_row :
+  assign s8_sketch_set = (i_sk_wr_en && (i_sk_wr_set == i_s8_sk_set)) ? i_sk_wr_row :
       sk_table_r[i_s8_sk_set];
+  assign o_sk_row = s8_sketch_set.ways;
   assign o_bl_row = (i_bl_wr_en && (i_bl_wr_set == i_s8_bl_set)) ? i_bl_wr_row :
       bl_table_r[i_s8_bl_set];
 
@@ -112,6 +115,8 @@ module shm_shadow
   logic [CNT_W-1:0]                       third;
   logic [SK_WAYS-1:0]                     established;
   logic [SK_WAYS-1:0]                     active;
+  logic                                   claimed;
+  logic                                   admitted;
   logic                                   candidate;
   logic                                   refused;
   logic                                   sw_victim;
@@ -124,12 +129,14 @@ module shm_shadow
   logic                                   hdr_active;
   logic                                   sw_active;
   sk_row_t                                rule_row;
+  sk_claim_t                              rule_claim;
+  sk_set_t                                rule_sketch_set;
   logic                                   rule_write;
   logic                                   rule_may_write;
   logic                                   rule_write_r;
   logic                                   rule_may_write_r;
   logic [SK_SET_W-1:0]                    rule_set_r;
-  sk_row_t                                rule_row_r;
+  sk_set_t                                rule_sketch_set_r;
 
   always_comb begin
     overdue = (i_s8.hash.sk_set < i_s8.ctx.sweep_pos) ? i_s8.ctx.cur_pass_old :
@@ -159,6 +166,11 @@ module shm_shadow
       sw_victim = held_count[1] < held_count[0];
     end
 
+    // a miss is admitted by its admission bits or by the claim of its set
+    claimed = s8_sketch_set.claim.valid &&
+        (s8_sketch_set.claim.tag == i_s8.hash.fp[SK_CLAIM_BITS-1:0]);
+    admitted = i_s8.hash.admit || claimed;
+
     // candidate of an admitted miss
     if (!(&held)) begin
       candidate = sw_victim;
@@ -173,7 +185,7 @@ module shm_shadow
     end else begin
       candidate = held_count[1] < held_count[0];
     end
-    refused = (&held) && active[candidate] && established[!candidate];
+    refused = (&held) && active[candidate];
     target = (|hit) ? hit_way : candidate;
     sw_target = (|hit) ? hit_way : sw_victim;
   end
@@ -211,6 +223,7 @@ module shm_shadow
   // way that can already be empty
   always_comb begin
     rule_row = o_sk_row;
+    rule_claim = s8_sketch_set.claim;
     rule_write = 1'b0;
     rule_may_write = 1'b0;
     o_sk_outcome = SK_SKIPPED;
@@ -229,17 +242,17 @@ module shm_shadow
         end
       end else if (!i_s8.counted) begin
         o_sk_outcome = SK_SKIPPED;
-      end else if ((|hit) || (i_s8.hash.admit && !(&held_reported) && !refused)) begin
+      end else if ((|hit) || (admitted && !(&held_reported) && !refused)) begin
         o_sk_outcome = crossing ? SK_CROSSING : SK_COUNTED;
         o_sk_insert_req = crossing;
-        // a replacement spends one step of the kept way's activity, a take of a free way clears it
+        // a take of a free way and a replacement spend one step of the other way, held or not, and
+        // clear the claim
         if (!(|hit)) begin
           rule_row[!target].newest = 1'b0;
-          if (!(&held)) begin
-            rule_row[!target].activity = '0;
-          end else if (active[!target]) begin
+          if (o_sk_row[!target].activity != '0) begin
             rule_row[!target].activity = o_sk_row[!target].activity - 1'b1;
           end
+          rule_claim = '0;
         end
         if (crossing && i_s8_can_insert) begin
           rule_row[target].valid = 1'b0;
@@ -251,10 +264,11 @@ module shm_shadow
         end
       end else begin
         o_sk_outcome = SK_UNTRACKED;
-        // a refused miss spends one step of an established candidate and all of any other
-        if (i_s8.hash.admit && !(&held_reported)) begin
-          rule_row[candidate].activity = established[candidate] ?
-              o_sk_row[candidate].activity - 1'b1 : '0;
+        // a refused miss spends one step of the candidate and leaves its tag in the claim
+        if (admitted && !(&held_reported)) begin
+          rule_row[candidate].activity = o_sk_row[candidate].activity - 1'b1;
+          rule_claim.valid = 1'b1;
+          rule_claim.tag = i_s8.hash.fp[SK_CLAIM_BITS-1:0];
           rule_write = 1'b1;
         end
       end
@@ -282,10 +296,12 @@ module shm_shadow
 
     if (i_s8.valid && (i_s8.ctx.kind == ITEM_INIT)) begin
       rule_row = '0;
+      rule_claim = '0;
       rule_write = 1'b1;
     end
 
-    rule_write |= rule_row != o_sk_row;
+    rule_sketch_set = '{claim: rule_claim, ways: rule_row};
+    rule_write |= rule_sketch_set != s8_sketch_set;
     rule_may_write |= rule_write;
   end
 
@@ -298,16 +314,16 @@ module shm_shadow
       rule_may_write_r <= rule_may_write;
     end
     rule_set_r <= i_s8_sk_set;
-    rule_row_r <= rule_row;
+    rule_sketch_set_r <= rule_sketch_set;
   end
 
   // the row decided at s8 is the rule's row, and a row the rule leaves alone is not written
   assign o_sk_decision_ok = (!i_s8_wr_en || rule_may_write) && (!rule_write || i_s8_wr_en) &&
-      (!i_s8_wr_en || ((i_s8_wr_set == i_s8_sk_set) && (i_s8_wr_row == rule_row)));
+      (!i_s8_wr_en || ((i_s8_wr_set == i_s8_sk_set) && (i_s8_wr_row == rule_sketch_set)));
 
   // the same for the write at s9
   assign o_sk_write_ok = (!i_sk_wr_en || rule_may_write_r) && (!rule_write_r || i_sk_wr_en) &&
-      (!i_sk_wr_en || ((i_sk_wr_set == rule_set_r) && (i_sk_wr_row == rule_row_r)));
+      (!i_sk_wr_en || ((i_sk_wr_set == rule_set_r) && (i_sk_wr_row == rule_sketch_set_r)));
 
   // live entry of the header key or of its other key
   bl_row_t other_row;
