@@ -209,7 +209,10 @@ them. The ones-counts are also taken from the RTL, because
 is slow to prove equal.
 
 The proofs compare whole rows with the claim of their set, so the reference
-writes the activity, the newest flag and the claim exactly. A header that
+writes the activity, the newest flag and the claim exactly. The tag of an
+invalid claim is not compared, because a cleared claim is told by its valid
+bit alone, and a set whose only change would be that tag need not be
+written. A header that
 takes or replaces a way clears the newest flag of the other way and the
 claim, and lowers the activity of the other way by one when it is above 0,
 whether that way is held or not. The other way and the claim change in this

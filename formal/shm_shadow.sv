@@ -90,6 +90,12 @@ module shm_shadow
 
   sk_set_t s8_sketch_set;
 
+  // a cleared claim is told by its valid bit alone, so the tag of an invalid claim may be anything
+  function automatic logic same_set(sk_set_t a, sk_set_t b);
+    return (a.ways == b.ways) && (a.claim.valid == b.claim.valid) &&
+        (!a.claim.valid || (a.claim.tag == b.claim.tag));
+  endfunction
+
   // the item one ahead is writing at s9 while this one is at s8
   assign s8_sketch_set = (i_sk_wr_en && (i_sk_wr_set == i_s8_sk_set)) ? i_sk_wr_row :
       sk_table_r[i_s8_sk_set];
@@ -301,7 +307,7 @@ module shm_shadow
     end
 
     rule_sketch_set = '{claim: rule_claim, ways: rule_row};
-    rule_write |= rule_sketch_set != s8_sketch_set;
+    rule_write |= !same_set(rule_sketch_set, s8_sketch_set);
     rule_may_write |= rule_write;
   end
 
@@ -319,11 +325,11 @@ module shm_shadow
 
   // the row decided at s8 is the rule's row, and a row the rule leaves alone is not written
   assign o_sk_decision_ok = (!i_s8_wr_en || rule_may_write) && (!rule_write || i_s8_wr_en) &&
-      (!i_s8_wr_en || ((i_s8_wr_set == i_s8_sk_set) && (i_s8_wr_row == rule_sketch_set)));
+      (!i_s8_wr_en || ((i_s8_wr_set == i_s8_sk_set) && same_set(i_s8_wr_row, rule_sketch_set)));
 
   // the same for the write at s9
   assign o_sk_write_ok = (!i_sk_wr_en || rule_may_write_r) && (!rule_write_r || i_sk_wr_en) &&
-      (!i_sk_wr_en || ((i_sk_wr_set == rule_set_r) && (i_sk_wr_row == rule_sketch_set_r)));
+      (!i_sk_wr_en || ((i_sk_wr_set == rule_set_r) && same_set(i_sk_wr_row, rule_sketch_set_r)));
 
   // live entry of the header key or of its other key
   bl_row_t other_row;
