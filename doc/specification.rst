@@ -136,6 +136,8 @@ source, so a sweep of consecutive destinations is admitted within its first
 31, whatever its alignment. The rate is fixed. A counted header that misses is
 also admitted when it matches the claim of its set, which it does when the
 claim is valid and its tag equals the low 4 bits of the header's fingerprint.
+A header that matches the claim and whose admission bits are not zero is
+admitted only by the claim.
 
 A header that is not blacklisted at S8 is handled as follows. Only the first
 case applies to a header that is not counted, which otherwise passes and
@@ -161,17 +163,22 @@ writes nothing, so a refused source is blocked on every protocol.
   candidate is the other way. Otherwise it is the way with the lower activity.
   When neither way is established and both activities are 0, the candidate is
   way 1 if the newest flag of way 0 is set and way 0 if not. At any other
-  equal activity it is the way with the lower ones-count (way 0 on a tie). The
-  header is refused when the candidate is active. A refused header lowers the
-  activity of the candidate by one, leaves the other way alone, writes the
-  claim as valid with the low 4 bits of its fingerprint as the tag, writes the
-  row and is untracked. Otherwise the header replaces the candidate. A header
-  that takes or replaces a way lowers the activity of the other way by one
-  when it is above 0, whether or not that way is held, clears the other way's
-  newest flag and the claim, and writes a slot with its stamp, fingerprint, a
-  bitmap holding only its bit, the reported flag clear, an activity of 0 and
-  the newest flag set. The new count is 1 and the header crosses if the
-  threshold is 1.
+  equal activity it is the way with the lower ones-count (way 0 on a tie). A
+  header that is admitted only by the claim, and whose candidate is active
+  while the other way is established, writes nothing and is untracked. Any
+  other header whose candidate is active is refused. A refused header lowers
+  the activity of the candidate to 0 when the candidate is not established and
+  the other way is, and by one otherwise. It leaves the other way alone, writes
+  the claim as valid with the low 4 bits of its fingerprint as the tag, writes
+  the row and is untracked. Otherwise the header replaces the candidate. A
+  header that takes a free way lowers the activity of the other way to 1 when
+  it is above 1, whether or not that way is held, and a header that replaces a
+  way lowers the activity of the other way by one when it is above 0. Either
+  header clears the other way's newest flag and the claim, and writes a slot
+  with its stamp, fingerprint, a bitmap holding only its bit, the reported flag
+  clear and the newest flag set. The activity of the new slot is 1 when the
+  header took a free way beside a held way whose activity is then 1, and 0
+  otherwise. The new count is 1 and the header crosses if the threshold is 1.
 * Miss, not admitted. The header writes nothing and is untracked.
 
 The restamp of a reported slot, the freeing of a slot by a successful retry
@@ -180,11 +187,13 @@ already set. Such a header can cross after a commit lowers the threshold or a
 software sketch insert writes the bitmap. There is at most one restamp per
 reported source and window.
 
-Activity tells a source that is still counting from one that has stopped.
-Every allocation lowers the activity of the way it keeps by one, so a holder
-keeps its way while it sets new bits faster than admitted misses arrive in its
-set, and a holder whose activity is old beside a free way loses one step to
-the source that takes it. The newest flag marks the way of the set's last
+Activity tells a source that is still counting from one that has stopped. A
+replacement lowers the activity of the way it keeps by one, so a holder keeps
+its way while it sets new bits faster than admitted misses arrive in its set.
+A take of a free way leaves the other way at an activity of at most 1, and a
+new slot beside an active holder starts at 1, so the two are level and the
+next admitted miss of the set is refused rather than replacing either of
+them. The newest flag marks the way of the set's last
 allocation by a header. Between two ways that are not established and both at
 an activity of 0, the older one is the candidate, so a new slot is not
 replaced by the next admitted miss before its holder has had a chance to
@@ -192,21 +201,25 @@ count, unless the older way is more active or established. Between two equally
 active ways otherwise, the one further from the threshold is the candidate.
 
 An admitted miss whose candidate is active is refused, so two sources
-counting towards the threshold in one set keep both ways. Each refusal spends
-one step of the candidate's activity, so a holder that has stopped refuses as
-many admitted misses as its activity and is then replaced, while a holder that
-sets a new bit between two admitted misses of its set keeps its way. An
-established way is never the candidate beside a way that is not, so an
-established source that has stopped keeps its way for the rest of the window,
-and the admitted misses of the set take turns in the other way.
+counting towards the threshold in one set keep both ways. A candidate that is
+not established beside an established way spends all of its activity on one
+refusal. Any other candidate spends one step per refusal, so a holder that has
+stopped refuses as many admitted misses as its activity and is then replaced,
+while a holder that sets a new bit between two admitted misses of its set
+keeps its way. An established way is never the candidate beside a way that is
+not, so an established source that has stopped keeps its way for the rest of
+the window, and the admitted misses of the set take turns in the other way.
 
 The claim lets a refused source try again at its next header instead of at its
 next admitted destination, which can be dozens of headers later because
 admission is a fixed function of the destination. While the claim holds the
-refused source's tag, every miss of the refused source is admitted and is
-refused again, spending one more step, until the candidate's activity is 0 and
-the source replaces it. A candidate that sets new bits faster than that keeps
-its way. Every allocation by a header clears the claim, and initialization
+refused source's tag, every miss of the refused source is admitted. Beside a
+way that is not established it is refused again and spends one more step, until
+the candidate's activity is 0 and the source replaces it. Beside an established
+way the refusal has already taken a candidate that is not established to 0, so
+the next miss replaces it, and a candidate that has set a new bit since then,
+or that is established, is not spent by the claim. A candidate that sets new
+bits faster than the claim spends it keeps its way. Every allocation by a header clears the claim, and initialization
 clears it with the row. Hits, software sketch ops and the scanner leave it
 alone. The claim has no stamp, so it can outlast the window in which it was
 written. Sources of one set whose fingerprints share the low 4 bits share its

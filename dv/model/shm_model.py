@@ -120,13 +120,13 @@ class Tables:
 
     @staticmethod
     def candidate(row, held, threshold):
-        """Way that an admitted header miss takes and whether it is refused, or None when both are reported."""
+        """Way that an admitted header miss takes and whether each way is established (None for a free way)."""
         for way in range(len(row)):
             if not held[way]:
-                return way, False
+                return way, None
         reported = [bool(slot[REPORTED]) for slot in row]
         if all(reported):
-            return None, False
+            return None, None
         counts = [slot[BITMAP].bit_count() for slot in row]
         established = [reported[w] or counts[w] >= threshold // 3 for w in range(2)]
         if reported[0] != reported[1]:
@@ -139,7 +139,7 @@ class Tables:
             way = 1 if row[0][NEWEST] else 0
         else:
             way = 0 if counts[0] <= counts[1] else 1
-        return way, row[way][ACTIVITY] > 0
+        return way, established
 
     # blacklist insert with the precedence of the specification
 
@@ -230,26 +230,38 @@ class Tables:
             item.reason = RSN_COUNTED
             return
 
-        way, refused = None, False
+        way, established = None, None
         if item.admit or self.claims(item):
-            way, refused = self.candidate(row, held, cfg.threshold)
+            way, established = self.candidate(row, held, cfg.threshold)
         if way is None:
             item.reason = RSN_UNTRACKED
             return
-        if refused:
-            row[way][ACTIVITY] -= 1
+        free = established is None
+        if not free and row[way][ACTIVITY]:
+            # a header that only the claim admits waits beside an established way instead of spending the candidate
+            if not item.admit and established[1 - way]:
+                item.reason = RSN_UNTRACKED
+                return
+            if established[1 - way] and not established[way]:
+                row[way][ACTIVITY] = 0
+            else:
+                row[way][ACTIVITY] -= 1
             self.claim[item.sk_set] = [1, self.claim_tag(item.fp)]
             self.sk_written(item)
             item.reason = RSN_UNTRACKED
             return
 
         other = row[1 - way]
-        if other[ACTIVITY]:
+        if free:
+            other[ACTIVITY] = min(other[ACTIVITY], 1)
+        elif other[ACTIVITY]:
             other[ACTIVITY] -= 1
         other[NEWEST] = 0
         self.claim[item.sk_set] = [0, 0]
         slot = row[way]
-        slot[VALID], slot[REPORTED], slot[ACTIVITY], slot[NEWEST] = 1, 0, 0, 1
+        # a new slot beside an active holder starts level with it
+        start = 1 if free and held[1 - way] and other[ACTIVITY] else 0
+        slot[VALID], slot[REPORTED], slot[ACTIVITY], slot[NEWEST] = 1, 0, start, 1
         slot[STAMP], slot[FP], slot[BITMAP] = stamp, item.fp, 0
         if bit.bit_count() >= cfg.threshold:
             self.crossing(item, slot, bit, expiry, gen_now, False)
