@@ -192,13 +192,13 @@ replacement lowers the activity of the way it keeps by one, so a holder keeps
 its way while it sets new bits faster than admitted misses arrive in its set.
 A take of a free way leaves the other way at an activity of at most 1, and a
 new slot beside an active holder starts at 1, so the two are level and the
-next admitted miss of the set is refused rather than replacing either of
-them. The newest flag marks the way of the set's last
-allocation by a header. Between two ways that are not established and both at
-an activity of 0, the older one is the candidate, so a new slot is not
-replaced by the next admitted miss before its holder has had a chance to
-count, unless the older way is more active or established. Between two equally
-active ways otherwise, the one further from the threshold is the candidate.
+next admitted miss of the set is refused rather than replacing either of them.
+The newest flag marks the way of the set's last allocation by a header.
+Between two ways that are not established and both at an activity of 0, the
+older one is the candidate, so a new slot is not replaced by the next admitted
+miss before its holder has had a chance to count, unless the older way is more
+active or established. Between two equally active ways otherwise, the one
+further from the threshold is the candidate.
 
 An admitted miss whose candidate is active is refused, so two sources
 counting towards the threshold in one set keep both ways. A candidate that is
@@ -214,18 +214,18 @@ The claim lets a refused source try again at its next header instead of at its
 next admitted destination, which can be dozens of headers later because
 admission is a fixed function of the destination. While the claim holds the
 refused source's tag, every miss of the refused source is admitted. Beside a
-way that is not established it is refused again and spends one more step, until
-the candidate's activity is 0 and the source replaces it. Beside an established
-way the refusal has already taken a candidate that is not established to 0, so
-the next miss replaces it, and a candidate that has set a new bit since then,
-or that is established, is not spent by the claim. A candidate that sets new
-bits faster than the claim spends it keeps its way. Every allocation by a header clears the claim, and initialization
-clears it with the row. Hits, software sketch ops and the scanner leave it
-alone. The claim has no stamp, so it can outlast the window in which it was
-written. Sources of one set whose fingerprints share the low 4 bits share its
-claim, so a refusal can admit the next miss of another such source. Activity,
-the newest flag and the claim take part in no other decision, and a hit never
-reads them.
+way that is not established it is refused again and spends one more step,
+until the candidate's activity is 0 and the source replaces it. Beside an
+established way the refusal has already taken a candidate that is not
+established to 0, so the next miss replaces it, and a candidate that has set a
+new bit since then, or that is established, is not spent by the claim. A
+candidate that sets new bits faster than the claim spends it keeps its way.
+Every allocation by a header clears the claim, and initialization clears it
+with the row. Hits, software sketch ops and the scanner leave it alone. The
+claim has no stamp, so it can outlast the window in which it was written.
+Sources of one set whose fingerprints share the low 4 bits share its claim, so
+a refusal can admit the next miss of another such source. Activity, the newest
+flag and the claim take part in no other decision, and a hit never reads them.
 
 Admission delays the start of counting, so software converts a threshold of
 D distinct destinations into a ones-count threshold for 128-bit bitmaps as
