@@ -50,8 +50,11 @@ module shm_sketch
   typedef struct packed {
     logic [SK_WAYS-1:0]         established;
     logic [SK_WAYS-1:0]         active;
-    logic [SK_WAYS-1:0]         cleared;
-    sk_activity_t [SK_WAYS-1:0] lowered_activity;
+    logic [SK_WAYS-1:0]         refuses;
+    logic [SK_WAYS-1:0]         untouched;
+    sk_activity_t [SK_WAYS-1:0] refused_activity;
+    sk_activity_t [SK_WAYS-1:0] beside_activity;
+    sk_activity_t [SK_WAYS-1:0] start_activity;
     logic                       even_activity;
     logic                       lower_activity_way;
     logic                       fewer_ones_way;
@@ -120,14 +123,29 @@ module shm_sketch
 
   function automatic sk_rank_t rank(sk_row_t r, sk_counts_t ones_count,
                                     logic [SK_WAYS-1:0] held_way, logic [SK_WAYS-1:0] reported_way,
-                                    logic [CNT_W-1:0] established_ones);
+                                    logic [CNT_W-1:0] established_ones, logic claim_only);
     sk_rank_t result;
+    sk_activity_t lowered;
     for (int w = 0; w < SK_WAYS; w++) begin
       result.established[w] = reported_way[w] ||
           (held_way[w] && (ones_count[w] >= established_ones));
       result.active[w] = r[w].activity != '0;
-      result.cleared[w] = !result.active[w] && !r[w].newest;
-      result.lowered_activity[w] = result.active[w] ? r[w].activity - 1'b1 : '0;
+    end
+
+    // decision terms of each way
+    for (int w = 0; w < SK_WAYS; w++) begin
+      lowered = result.active[w] ? r[w].activity - 1'b1 : '0;
+
+      // a header admitted only by the claim waits beside an established way
+      result.refuses[w] = result.active[w] && !(claim_only && result.established[1-w]);
+      result.refused_activity[w] = (!result.established[w] && result.established[1-w]) ? '0 :
+          lowered;
+
+      // a take caps the other way at 1, a replacement lowers it by one
+      result.beside_activity[w] = (&held_way) ? lowered : sk_activity_t'(result.active[w]);
+      result.untouched[w] = (r[w].activity <= sk_activity_t'(1)) && !r[w].newest;
+      result.start_activity[w] = sk_activity_t'(!held_way[w] && held_way[1-w] &&
+                                                result.active[1-w]);
     end
     result.even_activity = r[1].activity == r[0].activity;
     result.lower_activity_way = r[1].activity < r[0].activity;
@@ -312,10 +330,20 @@ module shm_sketch
   // the established level comes from s7, because the item's bank is not written while it is in flight
   assign established_ones = s8_established_r;
   assign s8_rank = rank(
-      s8_row_r, s8_counts_r, s8_match_r.held, s8_match_r.held_reported, established_ones
+      s8_row_r,
+      s8_counts_r,
+      s8_match_r.held,
+      s8_match_r.held_reported,
+      established_ones,
+      !i_s8.hash.admit && s8_match_r.admitted
   );
   assign hop_rank = rank(
-      wr_r[0].row, wr_r[0].counts, hop_match.held, hop_match.held_reported, established_ones
+      wr_r[0].row,
+      wr_r[0].counts,
+      hop_match.held,
+      hop_match.held_reported,
+      established_ones,
+      !i_s8.hash.admit && hop_match.admitted
   );
   assign ranked = hop ? hop_rank : s8_rank;
 
@@ -374,7 +402,7 @@ module shm_sketch
   // the way beside an allocation
   always_comb begin
     other_slot = row[!way];
-    other_slot.activity = ranked.lowered_activity[!way];
+    other_slot.activity = ranked.beside_activity[!way];
     other_slot.newest = 1'b0;
   end
 
@@ -386,15 +414,16 @@ module shm_sketch
 
   // replacement rule
   assign admitted = matched.admitted;
-  assign refused = !hit_any && admitted && contested && ranked.active[way];
-  assign tracked = hit_any || (admitted && !(&held_reported) && !refused);
+  assign refused = !hit_any && admitted && contested && ranked.refuses[way];
+  assign tracked = hit_any ||
+      (admitted && !(&held_reported) && !(contested && ranked.active[way]));
   assign reported_hit = hit_any && slot.reported;
   assign crossing = tracked && !reported_hit && (hdr_count >= i_s8_threshold);
 
   always_comb begin
     hdr_slot.valid = 1'b1;
     hdr_slot.reported = crossing && !i_s8_can_insert;
-    hdr_slot.activity = hit_any ? slot.activity : '0;
+    hdr_slot.activity = hit_any ? slot.activity : ranked.start_activity[way];
     if (hit_any && !bit_seen && (slot.activity != SK_ACTIVITY_W'(SK_ACTIVITY_MAX))) begin
       hdr_slot.activity = slot.activity + 1'b1;
     end
@@ -453,14 +482,14 @@ module shm_sketch
           wr_en_nxt = 1'b1;
           wr_nxt.claim.valid = 1'b1;
           wr_nxt.claim.tag = i_s8.hash.fp[SK_CLAIM_BITS-1:0];
-          wr_nxt.row[way].activity = ranked.lowered_activity[way];
+          wr_nxt.row[way].activity = ranked.refused_activity[way];
         end
       end else if (crossing) begin
         outcome = SK_CROSSING;
         insert_req = 1'b1;
         if (i_s8_can_insert) begin
           // a take of an empty way still writes when it changes the other way or the claim
-          wr_en_nxt = slot.valid || !ranked.cleared[!way] || claim.valid;
+          wr_en_nxt = slot.valid || !ranked.untouched[!way] || claim.valid;
           wr_nxt.row[way] = freed_slot;
         end else begin
           wr_en_nxt = 1'b1;
@@ -577,12 +606,16 @@ module shm_sketch
   logic hdr_refusal;
   logic hdr_allocation;
   logic hdr_contest;
+  logic hdr_claim_wait;
   logic hdr_hit_write;
+  logic take;
   logic even_activity;
   logic [SK_WAYS-1:0] rest_kept;
   logic [SK_WAYS-1:0] activity_lowered;
   logic [SK_WAYS-1:0] way_established;
   sk_activity_t hit_activity;
+  sk_activity_t start_activity;
+  sk_activity_t capped_other;
 
   function automatic sk_slot_t slot_rest(sk_slot_t s);
     sk_slot_t result;
@@ -603,9 +636,15 @@ module shm_sketch
   assign hdr_refusal = hdr_active && i_s8.counted && refused;
   assign hdr_allocation = hdr_active && i_s8.counted && !hit_any && tracked;
   assign hdr_contest = hdr_active && i_s8.counted && !hit_any && admitted && contested;
+  assign hdr_claim_wait = hdr_contest && !i_s8.hash.admit && (row[way].activity != '0) &&
+      way_established[!way];
   assign hdr_hit_write = hdr_active && i_s8.counted && hit_any && !reported_hit && wr_en_nxt &&
       wr_nxt.row[way].valid;
   assign hit_activity = (bit_seen || (&slot.activity)) ? slot.activity : slot.activity + 1'b1;
+  assign take = !(&held);
+  assign start_activity = SK_ACTIVITY_W'(take && held[!way] && (row[!way].activity != '0));
+  assign capped_other = (row[!way].activity > SK_ACTIVITY_W'(1)) ? SK_ACTIVITY_W'(1) :
+      row[!way].activity;
 
   always_comb begin
     for (int w = 0; w < SK_WAYS; w++) begin
@@ -684,9 +723,14 @@ module shm_sketch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hdr_refusal |-> wr_nxt.row[!way] == row[!way]);
 
-  a_refusal_step :
+  a_refusal_cost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_refusal |-> activity_lowered[way]);
+    hdr_refusal |-> ((!way_established[way] && way_established[!way]) ?
+        (wr_nxt.row[way].activity == '0) : activity_lowered[way]));
+
+  a_claim_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_claim_wait |-> !wr_en_nxt && !hdr_refusal && (outcome == SK_UNTRACKED));
 
   a_refusal_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -694,7 +738,8 @@ module shm_sketch
 
   a_allocation_lowers_other :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_allocation |-> activity_lowered[!way] && !wr_nxt.row[!way].newest && rest_kept[!way] &&
+    hdr_allocation |-> (take ? (wr_nxt.row[!way].activity == capped_other) :
+        activity_lowered[!way]) && !wr_nxt.row[!way].newest && rest_kept[!way] &&
         !wr_nxt.claim.valid);
 
   // only a refusal or an allocation by a header writes the claim
@@ -706,7 +751,7 @@ module shm_sketch
   a_new_slot_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hdr_allocation && wr_nxt.row[way].valid |->
-        wr_en_nxt && (wr_nxt.row[way].activity == '0) && wr_nxt.row[way].newest);
+        wr_en_nxt && (wr_nxt.row[way].activity == start_activity) && wr_nxt.row[way].newest);
 
   a_sw_insert_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

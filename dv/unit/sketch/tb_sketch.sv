@@ -857,22 +857,23 @@ module tb_sketch;
     for (int i = 0; i < 8; i++) expect_outcome(tags[5+i], SK_UNTRACKED, 0, 0, "admission");
     for (int i = 8; i < 16; i++) expect_outcome(tags[5+i], SK_COUNTED, 0, 0, "admission");
     expect_writes(tags[5], tags[20], 2, "admission");
-    expect_read(tags[21], RES_OK, 0, 3, 0, bits_from(0, 2), "admission");
-    expect_read(tags[22], RES_NOT_FOUND, 0, 0, 0, '0, "admission");
-    expect_read(tags[23], RES_OK, 1, 1, 0, bits_from(9, 9), "admission");
+    expect_read(tags[21], RES_NOT_FOUND, 0, 0, 0, '0, "admission");
+    expect_read(tags[22], RES_OK, 1, 2, 0, bits_from(0, 1), "admission");
+    expect_read(tags[23], RES_OK, 0, 1, 0, bits_from(9, 9), "admission");
 
-    // way 0 has the lower activity and is replaced
+    // way 1 has the lower activity, is refused once and then replaced
     list.delete();
     list.push_back(header(2, KEY_C, 10, BM_BITS));
     list.push_back(header(2, KEY_C, 11, BM_BITS));
     list.push_back(header(2, KEY_D, 0, BM_BITS));
-    list[2].admit = 1;
-    list.push_back(software(OP_SK_READ, 2, KEY_A, '0));
+    list.push_back(header(2, KEY_D, 1, BM_BITS));
+    list.push_back(software(OP_SK_READ, 2, KEY_B, '0));
     list.push_back(software(OP_SK_READ, 2, KEY_D, '0));
     run_list(list, tags);
-    expect_outcome(tags[2], SK_COUNTED, 0, 0, "admission activity");
-    expect_read(tags[3], RES_NOT_FOUND, 0, 0, 0, '0, "admission activity");
-    expect_read(tags[4], RES_OK, 0, 1, 0, bits_from(0, 0), "admission activity");
+    expect_outcome(tags[2], SK_UNTRACKED, 0, 0, "admission activity");
+    expect_outcome(tags[3], SK_COUNTED, 0, 0, "admission activity");
+    expect_read(tags[4], RES_NOT_FOUND, 0, 0, 0, '0, "admission activity");
+    expect_read(tags[5], RES_OK, 1, 1, 0, bits_from(1, 1), "admission activity");
   endtask
 
   // scan ops on overdue sets and on old slots
@@ -1021,6 +1022,7 @@ module tb_sketch;
     int after_hit;
     int soft_miss;
     int after_miss;
+    int before_cross;
     int cross_at;
     int after_cross;
     int rival;
@@ -1060,26 +1062,27 @@ module tb_sketch;
     count_source(list, 1, KEY_X, 8, 1, distance, LIMIT);
     take = list.size();
     count_source(list, 1, KEY_B, 9, 1, distance, LIMIT);
-    count_source(list, 1, KEY_B, 10, 3, 1);
+    count_source(list, 1, KEY_B, 10, 4, 1);
     new_bit = list.size();
     count_source(list, 1, KEY_A, 5, 1, distance);
     after_bit = list.size();
     list.push_back(header(1, KEY_C, 13, LIMIT));
 
-    // a take lowers the other way by one, the less active way is replaced, and between two ways
-    // at an activity of 0 that are not established the one that is not the newest is replaced
+    // a take caps the other way at 1, the less active way is replaced, and between two ways at an
+    // activity of 0 that are not established the one that is not the newest is replaced
     count_source(list, 2, KEY_A, 0, 3, distance);
     cleared_at = list.size();
     count_source(list, 2, KEY_B, 8, 1, distance);
     miss_run(list, tie, 2, KEY_C, 9, 1, distance, LIMIT);
     miss_run(list, tie, 2, KEY_D, 10, 1, distance, LIMIT);
     miss_run(list, tie, 2, KEY_X, 11, 1, distance, LIMIT);
+    miss_run(list, tie, 2, KEY_E, 12, 1, distance, LIMIT);
 
     // unequal activities, and only the candidate is lowered
     count_source(list, 3, KEY_A, 0, 4, 1);
     count_source(list, 3, KEY_B, 0, 2, 1);
     count_source(list, 3, KEY_A, 4, 2, distance);
-    miss_run(list, lowered, 3, KEY_C, 8, 2, distance, LIMIT_LOW);
+    miss_run(list, lowered, 3, KEY_C, 8, 3, distance, LIMIT_LOW);
 
     // established at exactly a third of the threshold and one below, with way 0 written by software
     // at an activity of 0, so that only its level decides between it and the newest way 1
@@ -1100,6 +1103,7 @@ module tb_sketch;
     count_source(list, 2, KEY_X, 8, 3, distance);
     miss_run(list, replaced, 2, KEY_B, 12, 1, distance, LIMIT_WIDE);
     miss_run(list, replaced, 2, KEY_C, 13, 1, distance, LIMIT);
+    miss_run(list, replaced, 2, KEY_D, 14, 1, distance, LIMIT);
 
     // fewer ones at equal activity, then lower activity against more ones
     count_source(list, 3, KEY_A, 0, 5, 1);
@@ -1128,11 +1132,14 @@ module tb_sketch;
     after_miss = list.size();
     list.push_back(header(1, KEY_C, 8, LIMIT));
 
-    // a replacing header crosses at threshold 1 and frees its slot
+    // a replacing header crosses at threshold 1 and frees its slot, after one refusal
     count_source(list, 2, KEY_A, 0, 4, 1);
     count_source(list, 2, KEY_X, 8, 1, distance);
-    cross_at = list.size();
+    before_cross = list.size();
     list.push_back(header(2, KEY_B, 9, 1));
+    pad(list, distance - 1);
+    cross_at = list.size();
+    list.push_back(header(2, KEY_B, 10, 1));
     pad(list, distance - 1);
     after_cross = list.size();
     list.push_back(header(2, KEY_C, 10, LIMIT));
@@ -1149,8 +1156,11 @@ module tb_sketch;
     pad(list, STAGES, 1);
     count_source(list, 2, KEY_A, 0, 4, 1);
     count_source(list, 2, KEY_X, 8, 1, distance);
-    cross_refused = list.size();
     list.push_back(header(2, KEY_B, 9, 1));
+    list[$].can_insert = 0;
+    pad(list, distance - 1);
+    cross_refused = list.size();
+    list.push_back(header(2, KEY_B, 10, 1));
     list[$].can_insert = 0;
 
     // an active candidate is refused beside a way that is not established
@@ -1185,37 +1195,44 @@ module tb_sketch;
     end
 
     what = {name, " new bit"};
-    expect_outcome(tags[take], SK_COUNTED, 0, 0, what);
+    expect_outcome(tags[take], SK_UNTRACKED, 0, 0, what);
     expect_slot(tags[take], 0, KEY_A, 5, 1, what, 0, 0);
-    expect_slot(tags[take], 1, KEY_B, 1, 0, what, 0, 1);
-    expect_slot(tags[new_bit], 0, KEY_A, 6, 2, what);
+    expect_slot(tags[take], 1, KEY_X, 1, 0, what, 0, 1);
+    expect_claim(tags[take], 1, KEY_B, what);
+    expect_slot(tags[new_bit], 0, KEY_A, 6, 1, what);
     expect_outcome(tags[after_bit], SK_UNTRACKED, 0, 0, what);
-    expect_slot(tags[after_bit], 0, KEY_A, 6, 1, what);
+    expect_slot(tags[after_bit], 0, KEY_A, 6, 0, what);
     expect_slot(tags[after_bit], 1, KEY_B, 4, 3, what);
 
     what = {name, " take"};
     expect_outcome(tags[cleared_at], SK_COUNTED, 0, 0, what);
     expect_slot(tags[cleared_at], 0, KEY_A, 3, 1, what, 0, 0);
-    expect_slot(tags[cleared_at], 1, KEY_B, 1, 0, what, 0, 1);
+    expect_slot(tags[cleared_at], 1, KEY_B, 1, 1, what, 0, 1);
 
     what = {name, " tie"};
-    expect_outcome(tags[tie[0]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[tie[0]], 0, KEY_A, 3, 0, what, 0, 0);
-    expect_slot(tags[tie[0]], 1, KEY_C, 1, 0, what, 0, 1);
+    expect_outcome(tags[tie[0]], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[tie[0]], 0, KEY_A, 3, 1, what, 0, 0);
+    expect_slot(tags[tie[0]], 1, KEY_B, 1, 0, what, 0, 1);
+    expect_claim(tags[tie[0]], 1, KEY_C, what);
     expect_outcome(tags[tie[1]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[tie[1]], 0, KEY_D, 1, 0, what, 0, 1);
-    expect_slot(tags[tie[1]], 1, KEY_C, 1, 0, what, 0, 0);
+    expect_slot(tags[tie[1]], 0, KEY_A, 3, 0, what, 0, 0);
+    expect_slot(tags[tie[1]], 1, KEY_D, 1, 0, what, 0, 1);
     expect_outcome(tags[tie[2]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[tie[2]], 0, KEY_D, 1, 0, what, 0, 0);
-    expect_slot(tags[tie[2]], 1, KEY_X, 1, 0, what, 0, 1);
+    expect_slot(tags[tie[2]], 0, KEY_X, 1, 0, what, 0, 1);
+    expect_slot(tags[tie[2]], 1, KEY_D, 1, 0, what, 0, 0);
+    expect_outcome(tags[tie[3]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[tie[3]], 0, KEY_X, 1, 0, what, 0, 0);
+    expect_slot(tags[tie[3]], 1, KEY_E, 1, 0, what, 0, 1);
 
     what = {name, " lowered"};
-    expect_outcome(tags[lowered[0]], SK_UNTRACKED, 0, 0, what);
-    expect_slot(tags[lowered[0]], 0, KEY_A, 6, 3, what, 0, 0);
-    expect_slot(tags[lowered[0]], 1, KEY_B, 2, 0, what, 0, 1);
-    expect_outcome(tags[lowered[1]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[lowered[1]], 0, KEY_A, 6, 2, what, 0, 0);
-    expect_slot(tags[lowered[1]], 1, KEY_C, 1, 0, what, 0, 1);
+    for (int i = 0; i < 2; i++) begin
+      expect_outcome(tags[lowered[i]], SK_UNTRACKED, 0, 0, what);
+      expect_slot(tags[lowered[i]], 0, KEY_A, 6, 3, what, 0, 0);
+      expect_slot(tags[lowered[i]], 1, KEY_B, 2, 1 - i, what, 0, 1);
+    end
+    expect_outcome(tags[lowered[2]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[lowered[2]], 0, KEY_A, 6, 2, what, 0, 0);
+    expect_slot(tags[lowered[2]], 1, KEY_C, 1, 0, what, 0, 1);
 
     what = {name, " established edge"};
     expect_outcome(tags[edge_at], SK_COUNTED, 0, 0, what);
@@ -1226,12 +1243,16 @@ module tb_sketch;
     expect_slot(tags[below_at], 1, KEY_B, 1, 0, what, 0, 0);
 
     what = {name, " replaced"};
-    expect_outcome(tags[replaced[0]], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[replaced[0]], 0, KEY_B, 1, 0, what, 0, 1);
-    expect_slot(tags[replaced[0]], 1, KEY_X, 3, 1, what, 0, 0);
+    expect_outcome(tags[replaced[0]], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[replaced[0]], 0, KEY_A, 2, 0, what, 0, 0);
+    expect_slot(tags[replaced[0]], 1, KEY_X, 3, 3, what, 0, 1);
+    expect_claim(tags[replaced[0]], 1, KEY_B, what);
     expect_outcome(tags[replaced[1]], SK_COUNTED, 0, 0, what);
     expect_slot(tags[replaced[1]], 0, KEY_C, 1, 0, what, 0, 1);
-    expect_slot(tags[replaced[1]], 1, KEY_X, 3, 0, what, 0, 0);
+    expect_slot(tags[replaced[1]], 1, KEY_X, 3, 2, what, 0, 0);
+    expect_outcome(tags[replaced[2]], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[replaced[2]], 0, KEY_D, 1, 0, what, 0, 1);
+    expect_slot(tags[replaced[2]], 1, KEY_X, 3, 1, what, 0, 0);
 
     what = {name, " fewer ones"};
     for (int i = 0; i < 3; i++) begin
@@ -1261,15 +1282,18 @@ module tb_sketch;
 
     what = {name, " software insert miss"};
     expect_sw_way(tags[soft_miss], 1, what);
-    expect_slot(tags[soft_miss], 0, KEY_A, 5, 2, what);
+    expect_slot(tags[soft_miss], 0, KEY_A, 5, 1, what);
     expect_slot(tags[soft_miss], 1, KEY_D, 6, 0, what, 0, 0);
     expect_outcome(tags[after_miss], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[after_miss], 0, KEY_A, 5, 1, what, 0, 0);
+    expect_slot(tags[after_miss], 0, KEY_A, 5, 0, what, 0, 0);
     expect_slot(tags[after_miss], 1, KEY_C, 1, 0, what, 0, 1);
 
     what = {name, " crossing replacement"};
+    expect_outcome(tags[before_cross], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[before_cross], 0, KEY_A, 4, 1, what);
+    expect_slot(tags[before_cross], 1, KEY_X, 1, 0, what);
     expect_outcome(tags[cross_at], SK_CROSSING, 1, 0, what);
-    expect_slot(tags[cross_at], 0, KEY_A, 4, 1, what);
+    expect_slot(tags[cross_at], 0, KEY_A, 4, 0, what);
     expect_freed(tags[cross_at], 1, what);
     expect_outcome(tags[after_cross], SK_COUNTED, 0, 0, what);
     expect_slot(tags[after_cross], 0, KEY_A, 4, 0, what);
@@ -1290,7 +1314,7 @@ module tb_sketch;
 
     what = {name, " crossing refused"};
     expect_outcome(tags[cross_refused], SK_CROSSING, 1, 0, what);
-    expect_slot(tags[cross_refused], 0, KEY_A, 4, 1, what);
+    expect_slot(tags[cross_refused], 0, KEY_A, 4, 0, what);
     expect_slot(tags[cross_refused], 1, KEY_B, 1, 0, what, 1);
 
     what = {name, " active candidate"};
@@ -1322,18 +1346,29 @@ module tb_sketch;
                          fp[SK_CLAIM_BITS-1:0]));
   endfunction
 
-  // a take beside a counting holder keeps its protection, and a refused source retries through
-  // the claim at its next headers, each item distance items behind the one before
+  // a take beside a counting holder starts level with it, a refusal beside an established way
+  // spends the candidate, a refused source retries through the claim at its next headers, and a
+  // header admitted only by the claim waits beside an established way, each item distance items
+  // behind the one before
   task automatic directed_claim(int distance);
     spec_t list[$];
     int tags[$];
     int take;
-    int replace;
+    int refuse_c;
+    int refuse_again;
     int kept;
     int second;
-    int refuse[2];
+    int refuse_x;
     int claim_take;
     int claim_hit;
+    int level_take;
+    int level_hit;
+    int spend;
+    int step;
+    int refill;
+    int wait_at;
+    int after_wait;
+    int admitted_at;
     string name;
     string what;
     localparam int LIMIT = 12;
@@ -1341,6 +1376,9 @@ module tb_sketch;
     localparam logic [FP_BITS-1:0] KEY_B = 32'h6262_0002;
     localparam logic [FP_BITS-1:0] KEY_X = 32'h7373_0003;
     localparam logic [FP_BITS-1:0] KEY_C = 32'h8484_0004;
+    localparam logic [FP_BITS-1:0] KEY_H = 32'h1a1a_0005;
+    localparam logic [FP_BITS-1:0] KEY_T = 32'h2b2b_0006;
+    localparam logic [FP_BITS-1:0] KEY_E = 32'h6f6f_000a;
 
     name = $sformatf("claim at distance %0d", distance);
     restart();
@@ -1351,12 +1389,42 @@ module tb_sketch;
     take = list.size();
     list.push_back(header(0, KEY_B, 8, BM_BITS));
     pad(list, distance - 1);
-    replace = list.size();
+    refuse_c = list.size();
     list.push_back(header(0, KEY_C, 9, BM_BITS));
+    pad(list, distance - 1);
+    list.push_back(header(0, KEY_B, 10, BM_BITS));
+    pad(list, distance - 1);
+    refuse_again = list.size();
+    list.push_back(header(0, KEY_C, 11, BM_BITS));
+    list[$].admit = 0;
     pad(list, distance - 1);
     kept = list.size();
     list.push_back(header(0, KEY_X, 4, BM_BITS));
     list[$].admit = 0;
+
+    // take beside a holder at an activity of 3
+    pad(list, distance - 1);
+    for (int i = 0; i < 4; i++) list.push_back(header(2, KEY_H, i, BM_BITS));
+    pad(list, distance - 1);
+    level_take = list.size();
+    list.push_back(header(2, KEY_T, 8, BM_BITS));
+    pad(list, distance - 1);
+    level_hit = list.size();
+    list.push_back(header(2, KEY_T, 9, BM_BITS));
+
+    // refusal beside an established way, then beside a way established like the candidate
+    pad(list, distance - 1);
+    for (int i = 0; i < 4; i++) list.push_back(header(3, KEY_S, i, LIMIT));
+    pad(list, distance - 1);
+    for (int i = 0; i < 3; i++) list.push_back(header(3, KEY_B, 8 + i, LIMIT));
+    pad(list, distance - 1);
+    spend = list.size();
+    list.push_back(header(3, KEY_X, 12, LIMIT));
+    pad(list, distance - 1);
+    for (int i = 0; i < 3; i++) list.push_back(header(3, KEY_B, 11 + i, LIMIT));
+    pad(list, distance - 1);
+    step = list.size();
+    list.push_back(header(3, KEY_E, 15, LIMIT));
 
     // an established holder, an active holder that is not, and a source refused beside them
     pad(list, STAGES, 1);
@@ -1365,47 +1433,101 @@ module tb_sketch;
     second = list.size();
     for (int i = 0; i < 3; i++) list.push_back(header(1, KEY_B, 8 + i, LIMIT));
     pad(list, distance - 1);
-    for (int i = 0; i < 2; i++) begin
-      refuse[i] = list.size();
-      list.push_back(header(1, KEY_X, 12 + i, LIMIT));
-      list[$].admit = i == 0;
-      pad(list, distance - 1);
-    end
+    refuse_x = list.size();
+    list.push_back(header(1, KEY_X, 12, LIMIT));
+    pad(list, distance - 1);
     claim_take = list.size();
-    list.push_back(header(1, KEY_X, 14, LIMIT));
+    list.push_back(header(1, KEY_X, 13, LIMIT));
     list[$].admit = 0;
     pad(list, distance - 1);
     claim_hit = list.size();
-    list.push_back(header(1, KEY_X, 15, LIMIT));
+    list.push_back(header(1, KEY_X, 14, LIMIT));
     list[$].admit = 0;
+
+    // a claim-only header waits beside an established way, an admitted one is refused
+    pad(list, distance - 1);
+    for (int i = 0; i < 4; i++) list.push_back(header(0, KEY_S, i, LIMIT));
+    pad(list, distance - 1);
+    for (int i = 0; i < 2; i++) list.push_back(header(0, KEY_B, 8 + i, LIMIT));
+    pad(list, distance - 1);
+    list.push_back(header(0, KEY_X, 12, LIMIT));
+    pad(list, distance - 1);
+    refill = list.size();
+    list.push_back(header(0, KEY_B, 10, LIMIT));
+    pad(list, distance - 1);
+    wait_at = list.size();
+    list.push_back(header(0, KEY_X, 13, LIMIT));
+    list[$].admit = 0;
+    pad(list, distance - 1);
+    after_wait = list.size();
+    list.push_back(header(0, KEY_S, 4, LIMIT));
+    list[$].admit = 0;
+    pad(list, distance - 1);
+    admitted_at = list.size();
+    list.push_back(header(0, KEY_X, 14, LIMIT));
     run_list(list, tags);
 
     what = {name, " take"};
     expect_outcome(tags[take], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[take], 0, KEY_X, 4, 2, what, 0, 0);
-    expect_slot(tags[take], 1, KEY_B, 1, 0, what, 0, 1);
-    expect_outcome(tags[replace], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[replace], 0, KEY_X, 4, 1, what, 0, 0);
-    expect_slot(tags[replace], 1, KEY_C, 1, 0, what, 0, 1);
+    expect_slot(tags[take], 0, KEY_X, 4, 1, what, 0, 0);
+    expect_slot(tags[take], 1, KEY_B, 1, 1, what, 0, 1);
+    expect_outcome(tags[refuse_c], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[refuse_c], 0, KEY_X, 4, 1, what, 0, 0);
+    expect_slot(tags[refuse_c], 1, KEY_B, 1, 0, what, 0, 1);
+    expect_claim(tags[refuse_c], 1, KEY_C, what);
+    expect_outcome(tags[refuse_again], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[refuse_again], 0, KEY_X, 4, 1, what, 0, 0);
+    expect_slot(tags[refuse_again], 1, KEY_B, 2, 0, what, 0, 1);
+    expect_claim(tags[refuse_again], 1, KEY_C, what);
     expect_outcome(tags[kept], SK_COUNTED, 0, 0, what);
     expect_slot(tags[kept], 0, KEY_X, 5, 2, what, 0, 0);
 
     what = {name, " refusal"};
     expect_outcome(tags[second], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[second], 0, KEY_S, 4, 2, what, 0, 0);
+    expect_slot(tags[second], 0, KEY_S, 4, 1, what, 0, 0);
+    expect_slot(tags[second], 1, KEY_B, 1, 1, what, 0, 1);
     expect_claim(tags[second], 0, '0, what);
-    for (int i = 0; i < 2; i++) begin
-      expect_outcome(tags[refuse[i]], SK_UNTRACKED, 0, 0, what);
-      expect_slot(tags[refuse[i]], 0, KEY_S, 4, 2, what, 0, 0);
-      expect_slot(tags[refuse[i]], 1, KEY_B, 3, 1 - i, what, 0, 1);
-      expect_claim(tags[refuse[i]], 1, KEY_X, what);
-    end
+    expect_outcome(tags[refuse_x], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[refuse_x], 0, KEY_S, 4, 1, what, 0, 0);
+    expect_slot(tags[refuse_x], 1, KEY_B, 3, 0, what, 0, 1);
+    expect_claim(tags[refuse_x], 1, KEY_X, what);
     expect_outcome(tags[claim_take], SK_COUNTED, 0, 0, what);
-    expect_slot(tags[claim_take], 0, KEY_S, 4, 1, what, 0, 0);
+    expect_slot(tags[claim_take], 0, KEY_S, 4, 0, what, 0, 0);
     expect_slot(tags[claim_take], 1, KEY_X, 1, 0, what, 0, 1);
     expect_claim(tags[claim_take], 0, '0, what);
     expect_outcome(tags[claim_hit], SK_COUNTED, 0, 0, what);
     expect_slot(tags[claim_hit], 1, KEY_X, 2, 1, what, 0, 1);
+
+    what = {name, " level take"};
+    expect_outcome(tags[level_take], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[level_take], 0, KEY_H, 4, 1, what, 0, 0);
+    expect_slot(tags[level_take], 1, KEY_T, 1, 1, what, 0, 1);
+    expect_outcome(tags[level_hit], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[level_hit], 0, KEY_H, 4, 1, what, 0, 0);
+    expect_slot(tags[level_hit], 1, KEY_T, 2, 2, what, 0, 1);
+
+    what = {name, " refusal cost"};
+    expect_outcome(tags[spend], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[spend], 0, KEY_S, 4, 1, what, 0, 0);
+    expect_slot(tags[spend], 1, KEY_B, 3, 0, what, 0, 1);
+    expect_claim(tags[spend], 1, KEY_X, what);
+    expect_outcome(tags[step], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[step], 0, KEY_S, 4, 0, what, 0, 0);
+    expect_slot(tags[step], 1, KEY_B, 6, 3, what, 0, 1);
+    expect_claim(tags[step], 1, KEY_E, what);
+
+    what = {name, " claim wait"};
+    expect_slot(tags[refill], 1, KEY_B, 3, 1, what, 0, 1);
+    expect_claim(tags[refill], 1, KEY_X, what);
+    expect_outcome(tags[wait_at], SK_UNTRACKED, 0, 0, what);
+    expect_writes(tags[wait_at], tags[wait_at], 0, what);
+    expect_outcome(tags[after_wait], SK_COUNTED, 0, 0, what);
+    expect_slot(tags[after_wait], 0, KEY_S, 5, 2, what, 0, 0);
+    expect_slot(tags[after_wait], 1, KEY_B, 3, 1, what, 0, 1);
+    expect_claim(tags[after_wait], 1, KEY_X, what);
+    expect_outcome(tags[admitted_at], SK_UNTRACKED, 0, 0, what);
+    expect_slot(tags[admitted_at], 1, KEY_B, 3, 0, what, 0, 1);
+    expect_claim(tags[admitted_at], 1, KEY_X, what);
   endtask
 
   // a reported slot is hit across windows by counted and uncounted headers, restamped once per

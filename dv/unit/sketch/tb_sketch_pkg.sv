@@ -11,6 +11,7 @@ package tb_sketch_pkg;
     CASE_HIT_REPORTED_OLD,
     CASE_ALLOC_FREE,
     CASE_TAKE_LOWERED,
+    CASE_TAKE_CAPPED,
     CASE_ALLOC_REPLACE,
     CASE_REFUSED_FREE,
     CASE_SPARED_REPORTED,
@@ -25,8 +26,10 @@ package tb_sketch_pkg;
     CASE_REFUSAL_STEP,
     CASE_REFUSAL_UNESTABLISHED,
     CASE_REFUSED_BESIDE_OPEN,
+    CASE_REFUSAL_SPENT,
     CASE_CLAIM_ADMITTED,
     CASE_CLAIM_REFUSED,
+    CASE_CLAIM_WAITS,
     CASE_CLAIM_CLEARED,
     CASE_REPLACE_ESTABLISHED,
     CASE_REPLACE_LOWERED,
@@ -191,6 +194,8 @@ package tb_sketch_pkg;
       bit crossing;
       bit new_bit;
       bit refused;
+      bit free;
+      bit start;
       bit established[SK_WAYS];
       sk_case_e reason;
 
@@ -334,27 +339,39 @@ package tb_sketch_pkg;
               e.cases.push_back(CASE_SKIPPED);
             end else begin
               way = hit_way;
+              free = 0;
               if ((way < 0) && (item.hash.admit || claimed)) begin
                 if (!item.hash.admit) e.cases.push_back(CASE_CLAIM_ADMITTED);
                 if (!held[0] || !held[1]) begin
                   e.cases.push_back(CASE_ALLOC_FREE);
                   way = victim(r, held);
+                  free = 1;
                   if (held[1-way] && (r[1-way].activity != '0))
                     e.cases.push_back(CASE_TAKE_LOWERED);
+                  if (r[1-way].activity > 1) e.cases.push_back(CASE_TAKE_CAPPED);
                 end else if (r[0].reported && r[1].reported) begin
                   e.cases.push_back(CASE_BOTH_REPORTED);
                 end else begin
                   way = candidate(r, int'(threshold), reason, established);
                   e.cases.push_back(reason);
                   refused = r[way].activity != '0;
-                  if (refused) begin
+                  if (refused && !item.hash.admit && established[1-way]) begin
+                    // a header admitted only by the claim waits beside an established way
+                    e.cases.push_back(CASE_CLAIM_WAITS);
+                    way = -1;
+                  end else if (refused) begin
                     // a refused header lowers the candidate's activity and leaves its own claim
                     e.cases.push_back(CASE_MISS_REFUSED);
                     e.cases.push_back(established[way] ? CASE_REFUSAL_STEP :
                                                          CASE_REFUSAL_UNESTABLISHED);
                     if (!established[1-way]) e.cases.push_back(CASE_REFUSED_BESIDE_OPEN);
                     if (!item.hash.admit) e.cases.push_back(CASE_CLAIM_REFUSED);
-                    r[way].activity = r[way].activity - 1'b1;
+                    if (!established[way] && established[1-way]) begin
+                      if (r[way].activity > 1) e.cases.push_back(CASE_REFUSAL_SPENT);
+                      r[way].activity = '0;
+                    end else begin
+                      r[way].activity = r[way].activity - 1'b1;
+                    end
                     claim.valid = 1'b1;
                     claim.tag = item.hash.fp[SK_CLAIM_BITS-1:0];
                     way = -1;
@@ -366,12 +383,19 @@ package tb_sketch_pkg;
                   end
                 end
 
-                // a take and a replacement lower the kept way alike and clear the claim
+                // a take caps the kept way at 1 and a replacement lowers it by one, and both clear
+                // the claim
                 if (way >= 0) begin
                   if (claim.valid && !claimed) e.cases.push_back(CASE_CLAIM_CLEARED);
-                  if (r[1-way].activity != '0) r[1-way].activity = r[1-way].activity - 1'b1;
+                  if (free) begin
+                    if (r[1-way].activity > 1) r[1-way].activity = 1;
+                  end else if (r[1-way].activity != '0) begin
+                    r[1-way].activity = r[1-way].activity - 1'b1;
+                  end
+                  start = free && held[1-way] && (r[1-way].activity != '0);
                   r[1-way].newest = 0;
                   r[way] = fresh_slot;
+                  r[way].activity = SK_ACTIVITY_W'(start);
                   claim = '0;
                 end
               end
@@ -385,7 +409,7 @@ package tb_sketch_pkg;
                 if (hit_way >= 0) begin
                   e.cases.push_back(new_bit ? CASE_HIT_NEW_BIT : CASE_HIT_BIT_SET);
                 end
-                // a new bit of a held slot raises its activity, an allocation starts at zero
+                // a new bit of a held slot raises its activity
                 if ((hit_way >= 0) && new_bit) begin
                   if (r[way].activity == SK_ACTIVITY_W'(SK_ACTIVITY_MAX)) begin
                     e.cases.push_back(CASE_ACTIVITY_FULL);
