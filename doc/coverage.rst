@@ -104,6 +104,11 @@ the condition holds, summed over every run.
      - Admitted miss refused while the way beside its candidate was not
        established
      - not counted
+   * - ``c_sk_refused_spent``
+     - Admitted miss refused by a candidate way that is not established, at
+       an activity above 1, beside an established way, which takes the
+       candidate to an activity of 0
+     - not counted
    * - ``c_sk_replaced_established``
      - Admitted miss that replaced an established candidate way with an
        activity of 0 beside another established way
@@ -118,12 +123,21 @@ the condition holds, summed over every run.
      - Admitted miss into two ways at an activity of 0, neither established,
        whose candidate is way 0 or way 1 by the newest flag of way 0
      - 7,979, 4,885
-   * - ``c_sk_take_lowers_active``
-     - Header that takes a way that is not held and lowers the activity of the
-       active way beside it
+   * - ``c_sk_take_beside_active``
+     - Header that takes a way that is not held beside an active held way,
+       which starts the new slot at an activity of 1
+     - not counted
+   * - ``c_sk_take_capped``
+     - Header that takes a way that is not held beside a held way at an
+       activity above 1, which lowers that way to 1
      - not counted
    * - ``c_sk_claim_refused``
-     - Miss admitted only by the claim of its set and refused again
+     - Miss admitted only by the claim of its set and refused again beside a
+       way that is not established
+     - not counted
+   * - ``c_sk_claim_waits``
+     - Miss admitted only by the claim of its set whose candidate way is active
+       beside an established way, which writes nothing
      - not counted
    * - ``c_sk_claim_replaced``
      - Miss admitted only by the claim of its set that replaced the candidate

@@ -70,6 +70,7 @@ module shm_cover_sketch (
     input logic       i_uncounted_reported,
     input logic       i_scan_retire,
     input logic       i_refused,
+    input logic       i_claim_wait,
     input logic       i_claimed,
     input logic       i_claim_valid,
     input logic       i_replaced,
@@ -78,7 +79,8 @@ module shm_cover_sketch (
     input logic       i_way,
     input logic [1:0] i_held,
     input logic [1:0] i_established,
-    input logic [1:0] i_active
+    input logic [1:0] i_active,
+    input logic [1:0] i_above_one
 );
   default clocking @(posedge i_clk);
   endclocking
@@ -129,18 +131,25 @@ module shm_cover_sketch (
   cover property (i_refused && !i_established[i_way]);
   c_sk_refused_beside_open :
   cover property (i_refused && !i_established[!i_way]);
+  c_sk_refused_spent :
+  cover property (i_refused && !i_established[i_way] && i_established[!i_way] &&
+                  i_above_one[i_way]);
   c_sk_replaced_established :
   cover property (i_replaced && !i_active[i_way] && (&i_established));
   c_sk_tie_older_way0 :
   cover property (i_contest && (i_established == '0) && (i_active == '0) && !i_way);
   c_sk_tie_older_way1 :
   cover property (i_contest && (i_established == '0) && (i_active == '0) && i_way);
-  c_sk_take_lowers_active :
+  c_sk_take_beside_active :
   cover property (i_taken && i_held[!i_way] && i_active[!i_way]);
+  c_sk_take_capped :
+  cover property (i_taken && i_held[!i_way] && i_above_one[!i_way]);
 
   // claim of a refused source
   c_sk_claim_refused :
   cover property (i_refused && i_claimed);
+  c_sk_claim_waits :
+  cover property (i_claim_wait);
   c_sk_claim_replaced :
   cover property (i_replaced && i_claimed);
   c_sk_claim_taken :
@@ -281,6 +290,8 @@ bind shm_sketch shm_cover_sketch u_cover (
     .i_uncounted_reported(hdr_active && !i_s8.counted && reported_hit),
     .i_scan_retire       (scan_active && !s8_overdue_r && (|(expired & {row[1].reported, row[0].reported}))),
     .i_refused           (hdr_active && i_s8.counted && refused),
+    .i_claim_wait        (hdr_active && i_s8.counted && !hit_any && admitted && contested &&
+                          ranked.active[way] && !refused),
     .i_claimed           (!i_s8.hash.admit && admitted),
     .i_claim_valid       (claim.valid),
     .i_replaced          (hdr_active && i_s8.counted && tracked && !hit_any && contested),
@@ -289,7 +300,8 @@ bind shm_sketch shm_cover_sketch u_cover (
     .i_way               (way),
     .i_held              (held),
     .i_established       (ranked.established),
-    .i_active            (ranked.active)
+    .i_active            (ranked.active),
+    .i_above_one         ({row[1].activity > 1, row[0].activity > 1})
 );
 
 bind shm_bl shm_cover_bl u_cover (
