@@ -720,13 +720,14 @@ so a source cannot have more admitted destinations of distinct bits.
      - One case per window of 1 ms, at a threshold of 12 and, after a commit,
        14, where a way is established at 4 ones in both. Two holders take ways
        0 and 1 and count, and admitted misses of one or two newcomers follow.
-       A miss whose candidate is active is refused. Each refusal lowers the
-       activity of the candidate by one and leaves the other way alone, and
-       the first miss after the activity reaches 0 replaces the candidate, so
-       the way that the refusals spend is the one that is replaced. Beside an
-       established way, a way of 3 ones at an activity of 2 is refused twice. A
-       new bit of the candidate between the misses adds one refusal, and a
-       repeated bit adds none. With both ways established, new bits of either
+       A miss whose candidate is active is refused. A refusal takes a
+       candidate that is not established beside an established way to an
+       activity of 0, lowers any other candidate by one and leaves the other
+       way alone, and the first miss after the activity reaches 0 replaces the
+       candidate, so the way that the refusals spend is the one that is
+       replaced. Beside an established way, a way of 3 ones at an activity of
+       2 is refused once. A new bit of the candidate between the misses adds
+       one refusal, and a repeated bit adds none. With both ways established, new bits of either
        holder between the misses decide later choices, so that one case sees
        six refusals before way 0 is replaced. A way that sets its fourth bit
        after a refusal becomes established and is refused again. Between two
@@ -734,31 +735,39 @@ so a source cannot have more admitted destinations of distinct bits.
        When both are at an activity of 0, the way without the newest flag is
        replaced although it holds more ones, and the next miss replaces the
        other way. At any other equal activity the way with fewer ones is the
-       candidate, and way 0 when the counts are equal too. A take of a free way
-       and a replacement each lower the activity of the other way by one, so a
-       holder of 3 ones at an activity of 2 loses its way to the next miss
-       after two allocations beside it. At both thresholds a way of exactly 4
-       ones at an activity of 1 is established, so the miss chooses the other
-       way at an activity of 2 and is refused twice before it replaces it. A
-       way of 3 ones in the same place is not established, so the miss
-       replaces the less active way at once. The generator checks in the model
+       candidate, and way 0 when the counts are equal too. A replacement
+       lowers the activity of the other way by one, so a holder of 3 ones at an
+       activity of 2 loses its way to the next miss after two replacements
+       beside it. A take of a free way beside a holder of 3 ones at an activity
+       of 2 lowers it to 1 and gives the new slot an activity of 1. When the
+       new holder then sets a second bit, the next miss is refused by the old
+       holder and the miss after it replaces that holder. When it does not,
+       the new slot with fewer ones is refused once and then replaced. At both
+       thresholds a way of exactly 4 ones at an activity of 1 is established,
+       so the miss chooses the other way at an activity of 2, which is refused
+       once and goes to 0, and the next miss replaces it. A way of 3 ones in
+       the same place is not established, so the miss replaces the less active
+       way at once. The generator checks in the model
        the outcome of every miss, that every refusal writes the sketch, and
        sketch reads of all sources of the case.
    * - ``clear_way_limit``
      - full
-     - Seven scanners are refused by a full blacklist set at a threshold of 3,
-       four in way 0 and three in way 1, each beside a clear slot of one bit.
-       After a commit to a threshold of 12, where a way is established at 4
-       ones, the clear holders set 0 to 4 new bits. Admitted misses, each
-       followed by a header of the scanner (reason 6), choose the clear way and
-       replace it when its activity is 0. Each refusal lowers the activity of
-       the clear way by one, established or not, so a clear way of 2 ones is
-       refused once and one of 3 ones twice, and a clear holder with 4 new bits
-       is refused three times, because the activity stops at 3. A new bit after
-       the second miss adds one refusal, and a repeated bit after the first
-       adds none. A clear holder of 3 ones that sets its fourth bit after the
-       first refusal is refused twice more. Sketch reads of all sources find
-       the reported slots unchanged.
+     - Eight scanners are refused by a full blacklist set at a threshold of 3,
+       four in way 0 and four in way 1, each beside a clear slot of one bit.
+       A clear slot that takes its way after the scanner starts at an activity
+       of 1, and one that takes it before starts at 0. After a commit to a
+       threshold of 12, where a way is established at 4 ones, the clear
+       holders set 0 to 4 new bits. Admitted misses, each followed by a header
+       of the scanner (reason 6), choose the clear way and replace it when its
+       activity is 0, so a clear slot of one bit at 0 is replaced by the first
+       miss. A refusal takes a clear way that is not established to 0 and
+       lowers an established one by one, so clear ways of 1 to 3 ones are
+       refused once, and a clear holder with 4 new bits is refused three
+       times, because the activity stops at 3. A new bit after the second miss
+       adds one refusal, and a repeated bit after the first adds none. A clear
+       holder of 3 ones that sets its fourth bit after the first refusal is
+       established at an activity of 1 and is refused once more. Sketch reads
+       of all sources find the reported slots unchanged.
    * - ``weaker_way_forwarded``, ``weaker_way_forwarded_formal``
      - full, formal
      - One case per window of 1 ms at a threshold of 14, where a way is
@@ -794,8 +803,8 @@ so a source cannot have more admitted destinations of distinct bits.
        bitmap stays at an activity of 0 and is replaced by the next miss. A new
        source inserted with 2 bits beside an established way is replaced by the
        next miss. A new source inserted with 5 bits beside an active way of 3
-       ones that is not established leaves that activity of 2 alone, so two
-       misses are refused before the next replaces the active way. An insert writes a clear newest
+       ones that is not established leaves that activity of 2 alone, so one
+       miss is refused, which takes that way to 0, and the next replaces it. An insert writes a clear newest
        flag, so a new source of one bit inserted into way 0 beside a new slot
        of one bit, and a hit insert of the newest slot of one bit with its own
        bitmap, are both replaced by the next miss, which would otherwise
@@ -856,14 +865,14 @@ so a source cannot have more admitted destinations of distinct bits.
        scanner of that set sends 60 destinations of distinct bits, one every
        second cycle, and only its 1st, 9th and 17th are admitted. Behind every
        third scanner header one benign source in turn sends a revisit. The
-       first admitted miss is refused by way 0, and the claim admits the
-       scanner's 2nd to 4th headers. The 2nd and 3rd are refused as well, and
-       with the activity spent the 4th replaces way 0, so the scanner is
-       counted from its 4th header. It crosses at its 46th counted header with
-       the drop action and one insert record, and the later headers are
-       listed. A sketch read after the scanner's 11th header finds its 8 bits
-       in way 0, no slot of the source of 9 ones and the established source in
-       way 1.
+       first admitted miss is refused by way 0, which is not established
+       beside an established way, so the refusal takes its activity of 3 to 0.
+       The claim admits the scanner's 2nd header, which replaces way 0, so the
+       scanner is counted from its 2nd header. It crosses at its 46th counted
+       header with the drop action and one insert record, and the later
+       headers are listed. A sketch read after the scanner's 11th header finds
+       its 10 bits in way 0, no slot of the source of 9 ones and the
+       established source in way 1.
    * - ``free_way_keeps_counting_scanner``
      - full
      - At a threshold of 46, where a way is established at 15 ones, three
@@ -874,8 +883,10 @@ so a source cannot have more admitted destinations of distinct bits.
        source then takes the free way 1 with an admitted destination, and a
        second benign source makes an admitted miss. None of the later
        destinations of the scanner is admitted until its 85th. The take of way
-       1 lowers the activity of the scanner's way to 2, so the second benign
-       miss replaces way 1 and lowers the scanner's way to 1. The scanner is
+       1 lowers the activity of the scanner's way to 1 and gives the new slot
+       an activity of 1. The second benign miss chooses way 1, which has fewer
+       ones at equal activity, and is refused, which lowers way 1 to 0 and
+       leaves the scanner's way alone. The scanner is
        counted from its 12th header on, crosses at its 57th with the drop
        action and one insert record, and its later headers are listed. Sketch
        reads of the three sources are taken after the scanner's 18th header,
@@ -884,16 +895,16 @@ so a source cannot have more admitted destinations of distinct bits.
      - full
      - At a threshold of 46, an established scanner holds way 0 of a sketch
        set with 31 ones and an activity of 3, and a benign source holds way 1
-       with 3 ones, an activity of 2 and the newest flag. In the same window a
+       with 3 ones, an activity of 3 and the newest flag. In the same window a
        second scanner of the set sends 120 destinations of distinct bits, one
        every second cycle. Its 37th is its first admitted destination and its
        80th the next one. Among the headers in between, the established
        scanner sets new bits until it crosses and frees way 0. The first
        admitted miss of the second scanner is refused by the benign way, which
-       goes to an activity of 1, and the claim admits the next two headers.
-       The first of them is refused as well and the second replaces the
-       benign way, so the second scanner is counted from its 39th header and
-       crosses at its 84th. Each scanner crosses once with the drop action and
+       is not established beside an established way and goes to an activity
+       of 0. The claim admits the next header, which replaces the benign way,
+       so the second scanner is counted from its 38th header and crosses at
+       its 83rd. Each scanner crosses once with the drop action and
        one insert record, and its later headers are listed. Sketch reads of
        the three sources are taken before the second scanner, after its first
        admitted miss, after the crossing of the established scanner and at

@@ -2734,21 +2734,35 @@ class SetSlots:
             if self.count(way) >= self.threshold:
                 return self.crossing(way)
             return RSN_COUNTED, new
-        if not src.admitted(dst) and not self.claimed(src):
+        admitted = src.admitted(dst)
+        if not admitted and not self.claimed(src):
             return RSN_UNTRACKED, False
         way, refused = self.choice()
         if way is None:
             return RSN_UNTRACKED, False
+        free = self.ways[way] is None
+        other = self.ways[1 - way]
         if refused:
-            self.ways[way]["activity"] -= 1
+            if not admitted and self.established(1 - way):
+                return RSN_UNTRACKED, False
+            if self.established(1 - way) and not self.established(way):
+                self.ways[way]["activity"] = 0
+            else:
+                self.ways[way]["activity"] -= 1
             self.claim = self.tag(src)
             return RSN_UNTRACKED, True
-        other = self.ways[1 - way]
+
+        # take or replacement
+        start = 0
         if other is not None:
-            other["activity"] = max(0, other["activity"] - 1)
+            if free:
+                other["activity"] = min(other["activity"], 1)
+                start = other["activity"]
+            else:
+                other["activity"] = max(0, other["activity"] - 1)
             other["newest"] = False
         self.claim = None
-        self.ways[way] = {"src": src, "bitmap": bit, "activity": 0, "newest": True, "reported": False,
+        self.ways[way] = {"src": src, "bitmap": bit, "activity": start, "newest": True, "reported": False,
                           "dsts": [dst]}
         if self.count(way) >= self.threshold:
             return self.crossing(way)
@@ -2987,8 +3001,9 @@ def weaker_way_scanner(b, threshold=20, benign_ones=4, benign_every=16):
 def weaker_way_limit(b, thresholds=(12, 14), cycles_per_ms=400):
     b.note("admitted misses into two held clear ways, one case per window: the way chosen by establishment,"
            " activity, the newest flag between two inactive ways and ones-count, refusals while it is active,"
-           " each lowering its activity by one, and the established level of a third of the threshold at 12"
-           " and at 14")
+           " each lowering its activity to 0 when it is not established beside an established way and by one"
+           " otherwise, a take of a free way leaving the other way at 1 with the new slot level with it, and"
+           " the established level of a third of the threshold at 12 and at 14")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
     b.configure(threshold=thresholds[0], window_ms=1, mode=mode_word(action=2))
@@ -2997,22 +3012,22 @@ def weaker_way_limit(b, thresholds=(12, 14), cycles_per_ms=400):
     first = [(0, 1), (1, 1)]
     misses = [(2, 1)] * 6
     cases = [
-        (0, first + [(1, 2), (0, 5)] + misses[:3], "T0T1RRT1"),
-        (0, first + [(1, 2), (0, 5), (2, 1), (1, 0)] + misses[:2], "T0T1RRT1"),
+        (0, first + [(1, 2), (0, 5)] + misses[:2], "T0T1RT1"),
+        (0, first + [(1, 2), (0, 5), (2, 1), (1, 0)] + misses[:1], "T0T1RT1"),
         (0, first + [(1, 1), (0, 5), (2, 1), (1, 1)] + misses[:2], "T0T1RRT1"),
         (0, first + [(0, 6), (1, 4), (2, 1), (1, 1)] + misses[:4], "T0T1RRRRT1"),
         (0, first + [(0, 5), (2, 1), (2, 4), (0, 1), (3, 1), (0, 2)] + [(3, 1)] * 3, "T0T1T1RRRT1"),
-        (0, first + [(0, 5), (2, 1), (2, 2), (3, 1), (2, 1)] + [(3, 1)] * 3, "T0T1T1RRRT1"),
+        (0, first + [(0, 5), (2, 1), (2, 2), (3, 1), (2, 1)] + [(3, 1)] * 2, "T0T1T1RRT1"),
         (0, first + [(0, 4), (1, 4)] + misses[:4], "T0T1RRRT0"),
         (0, first + [(0, 4), (1, 3)] + misses[:4], "T0T1RRRT1"),
         (0, first + [(0, 2), (1, 2)] + misses[:3], "T0T1RRT0"),
         (0, first + [(0, 2), (2, 1), (3, 1), (2, 1)], "T0T1T1T1T0"),
         (0, first + [(0, 2), (2, 1), (2, 1), (3, 1), (3, 1)], "T0T1T1RT1"),
-        (0, [(0, 3), (1, 2)] + misses[:2], "T0T1RT1"),
-        (0, [(0, 3), (1, 1), (2, 1), (3, 1)], "T0T1T1T0"),
-        (0, first + [(0, 3), (2, 1), (3, 1), (3, 2)] + misses[:3], "T0T1T1T1RRT1"),
+        (0, [(0, 3), (1, 2)] + misses[:2], "T0T1RT0"),
+        (0, [(0, 3), (1, 1), (2, 1), (3, 1)], "T0T1RT1"),
+        (0, first + [(0, 3), (2, 1), (3, 1), (3, 2)] + misses[:2], "T0T1T1T1RT1"),
         (0, first + [(0, 2), (2, 1), (3, 1), (3, 2)] + misses[:1], "T0T1T1T1T0"),
-        (1, first + [(0, 3), (2, 1), (3, 1), (3, 2)] + misses[:3], "T0T1T1T1RRT1"),
+        (1, first + [(0, 3), (2, 1), (3, 1), (3, 2)] + misses[:2], "T0T1T1T1RT1"),
         (1, first + [(0, 2), (2, 1), (3, 1), (3, 2)] + misses[:1], "T0T1T1T1T0"),
         (1, first + [(0, 5), (1, 4), (2, 1), (1, 1), (2, 1), (0, 1), (2, 1), (1, 1)] + misses[:4],
          "T0T1RRRRRRT0"),
@@ -3051,15 +3066,17 @@ def weaker_way_limit(b, thresholds=(12, 14), cycles_per_ms=400):
 
 def clear_way_limit(b, low=3, threshold=12):
     b.note("a reported slot beside a clear way, where admitted misses choose the clear way, are refused while"
-           " its activity is above 0, each lowering it by one, and replace it at 0")
+           " its activity is above 0, each taking it to 0 when it is not established and lowering it by one"
+           " when it is, and replace it at 0")
     b.time(0, TIME_BASE_NS, 3)
     b.ready(0, 1, 1)
     b.configure(threshold=low, mode=mode_word(action=3))
     b.keep_items = True
     # reported way, ones of the clear way, a header of the clear holder after some misses, and the outcome
     # of every miss
-    cases = [(0, 1, None, "T1"), (1, 2, None, "RT0"), (0, 3, None, "RRT1"), (1, 5, None, "RRRT0"),
-             (0, 4, ("new", 2), "RRRRT1"), (1, 4, ("repeat", 1), "RRRT0"), (0, 3, ("new", 1), "RRRT1")]
+    cases = [(1, 1, None, "T0"), (0, 1, None, "RT1"), (1, 2, None, "RT0"), (0, 3, None, "RT1"),
+             (1, 5, None, "RRRT0"), (0, 4, ("new", 2), "RRRRT1"), (1, 4, ("repeat", 1), "RRRT0"),
+             (0, 3, ("new", 1), "RRT1")]
     reporters, fillers = reported_group(b, len(cases))
     groups = [one_set(b, src, 2) for src in reporters]
     keys = {src.key() for group in groups for src in group} | {src.key() for src in fillers}
@@ -3213,7 +3230,7 @@ def sw_insert_weaker_way(b, low=3, threshold=12):
         ([(0, 1), (1, 1), (1, 2), (0, 5), (4, 1)], "T0T1R", 1, None, 1, "T1"),
         ([(0, 1), (1, 1), (1, 3), (0, 2)], "T0T1", 0, 6, 0, "T0"),
         ([(0, 1), (1, 1), (1, 5)], "T0T1", 3, 2, 0, "T0"),
-        ([(0, 1), (1, 1), (1, 2)], "T0T1", 3, 5, 0, "RRT1"),
+        ([(0, 1), (1, 1), (1, 2)], "T0T1", 3, 5, 0, "RT1"),
         ([(0, 1), (1, 1)], "T0T1", 3, 1, 0, "T0"),
         ([(0, 1), (1, 1), (2, 1)], "T0T1T0", 2, None, 0, "T0"),
     ]
@@ -3463,7 +3480,7 @@ def stale_activity_refusal(b, threshold=46, ones=(9, 16), destinations=60, admit
                            revisit_ms=3, cycles_per_ms=100):
     b.note("a benign source of 9 ones that set its bits early in a window and since then only revisits"
            " them, beside an established benign source, gives way to a late scanner of sparse admitted"
-           " destinations at the third header that the claim of its first admitted miss admits, and the"
+           " destinations at the first header that the claim of its first admitted miss admits, and the"
            " scanner is blocked")
     b.time(0, TIME_BASE_NS, 1_000_000 // cycles_per_ms)
     b.ready(0, 1, 1)
@@ -3513,8 +3530,8 @@ def stale_activity_refusal(b, threshold=46, ones=(9, 16), destinations=60, admit
 
     def check(result):
         b.check(not [end for end in result.trace["window_end"] if end > b.done], "window end during the test")
-        # the first admitted miss and the two headers that its claim admits spend the stale activity of 3
-        first = scanner_verdicts(b, result, sent, threshold, (admitted[0] + SetSlots.ACTIVITY_MAX,), "scanner")
+        # the refused first admitted miss takes the stale activity of 3 to 0, so the next header replaces it
+        first = scanner_verdicts(b, result, sent, threshold, (admitted[0] + 1,), "scanner")
         scanner_slot(b, result, middle, scanner, dsts[first:pause + 1], "after the second admitted miss")
         found = {src.key(): slot_found(result, cycles) for src, cycles, _ in middle}
         b.check(found[stale.key()] is None, "after the second admitted miss: the stale source keeps its way")
@@ -3630,7 +3647,7 @@ def refusal_keeps_refused_scanner(b, threshold=46, destinations=120, admitted=(3
     steps = [(0, 1), (0, ones[0] - 1), (1, 1), (0, ones[1]), (1, benign_ones - 1)]
     cycle, seen = play(slots, hdrs, b.done + 10, group, steps)
     b.check(seen == "T0T1" and slots.count(0) == sum(ones) and slots.activity(0) == 3 and slots.established(0)
-            and slots.count(1) == benign_ones and slots.activity(1) == benign_ones - 1
+            and slots.count(1) == benign_ones and slots.activity(1) == min(SetSlots.ACTIVITY_MAX, benign_ones)
             and not slots.established(1) and slots.ways[1]["newest"], "set before the scanner")
     early, at = read_slots(b, slots, group, cycle + 10)
 
