@@ -196,8 +196,10 @@ else the way with the lower activity. At equal activity it is way 1 when the
 newest flag of way 0 is set and way 0 when it is clear if neither way is
 established and both activities are 0, and otherwise the way with fewer
 ones (way 0 on a tie). A
-miss whose candidate is active is refused and untracked. Any other miss
-replaces the candidate. A software sketch insert
+miss that only the claim admits (its admission bits are not zero) and whose
+candidate is active beside an established way is untracked with no write.
+Any other miss whose candidate is active is refused and untracked, and the
+rest replace the candidate. A software sketch insert
 that misses takes the lowest way that is not held, or else the way with
 fewer ones, reported or not and whatever its activity. Software sketch ops,
 sketch scans and initialization items are predicted as well. Overdue is
@@ -214,18 +216,21 @@ invalid claim is not compared, because a cleared claim is told by its valid
 bit alone, and a set whose only change would be that tag need not be
 written. A header that
 takes or replaces a way clears the newest flag of the other way and the
-claim, and lowers the activity of the other way by one when it is above 0,
-whether that way is held or not. The other way and the claim change in this
-way also when the header crosses and frees its slot. The slot that such
-a header writes has an activity of 0 and the newest flag set. A software
+claim. A take of a free way lowers the activity of the other way to 1 when
+it is above 1, whether that way is held or not, and a replacement lowers it
+by one when it is above 0. The other way and the claim change in this way
+also when the header crosses and frees its slot. The slot that such a header
+writes has the newest flag set and an activity of 0, except that a take of a
+free way beside a held way whose activity is then 1 writes an activity of 1. A software
 insert, on a hit or a miss, writes an activity of 0 and the newest flag
 clear and leaves the other way alone. A hit that sets a new bit writes its
 activity plus one, up to 3, also when it crosses and its insert is refused,
 and keeps its newest flag. A refused crossing without a new bit and a
 restamp leave the activity unchanged, and a hit whose bit is already set and
 that does not cross writes nothing. A refused miss writes the row with the
-candidate's activity lowered by one and the claim set valid with the low 4
-bits of its fingerprint as the tag, and nothing else changed. Hits, software
+claim set valid with the low 4 bits of its fingerprint as the tag and the
+candidate's activity set to 0 when the candidate is not established and the
+other way is, or lowered by one otherwise, and nothing else changed. Hits, software
 sketch ops and scans leave the claim alone. A slot freed by a crossing or a retry,
 deleted or retired keeps every field but the valid bit, which is cleared.
 Initialization writes zero rows and an invalid claim.

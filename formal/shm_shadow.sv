@@ -125,6 +125,7 @@ module shm_shadow
   logic                                   admitted;
   logic                                   candidate;
   logic                                   refused;
+  logic                                   waits;
   logic                                   sw_victim;
   logic                                   target;
   logic                                   sw_target;
@@ -192,6 +193,7 @@ module shm_shadow
       candidate = held_count[1] < held_count[0];
     end
     refused = (&held) && active[candidate];
+    waits = refused && !i_s8.hash.admit && established[!candidate];
     target = (|hit) ? hit_way : candidate;
     sw_target = (|hit) ? hit_way : sw_victim;
   end
@@ -251,11 +253,13 @@ module shm_shadow
       end else if ((|hit) || (admitted && !(&held_reported) && !refused)) begin
         o_sk_outcome = crossing ? SK_CROSSING : SK_COUNTED;
         o_sk_insert_req = crossing;
-        // a take of a free way and a replacement spend one step of the other way, held or not, and
-        // clear the claim
+        // a take of a free way leaves the other way at most 1, held or not, and a replacement spends
+        // one step of it. both clear the claim
         if (!(|hit)) begin
           rule_row[!target].newest = 1'b0;
-          if (o_sk_row[!target].activity != '0) begin
+          if (!(&held)) begin
+            rule_row[!target].activity = SK_ACTIVITY_W'(o_sk_row[!target].activity != '0);
+          end else if (o_sk_row[!target].activity != '0) begin
             rule_row[!target].activity = o_sk_row[!target].activity - 1'b1;
           end
           rule_claim = '0;
@@ -266,13 +270,22 @@ module shm_shadow
         end else if (!(|hit) || new_bit || crossing) begin
           rule_row[target] = new_slot;
           rule_row[target].reported = crossing;
+          // a new slot beside an active holder starts level with it
+          if (!(|hit) && !(&held)) begin
+            rule_row[target].activity = SK_ACTIVITY_W'(active[!target]);
+          end
           rule_write = !(|hit);
         end
       end else begin
         o_sk_outcome = SK_UNTRACKED;
-        // a refused miss spends one step of the candidate and leaves its tag in the claim
-        if (admitted && !(&held_reported)) begin
-          rule_row[candidate].activity = o_sk_row[candidate].activity - 1'b1;
+        // a refused miss spends the candidate and leaves its tag in the claim. a miss that only the
+        // claim admits waits beside an established way and writes nothing
+        if (admitted && !(&held_reported) && !waits) begin
+          if (established[!candidate] && !established[candidate]) begin
+            rule_row[candidate].activity = '0;
+          end else begin
+            rule_row[candidate].activity = o_sk_row[candidate].activity - 1'b1;
+          end
           rule_claim.valid = 1'b1;
           rule_claim.tag = i_s8.hash.fp[SK_CLAIM_BITS-1:0];
           rule_write = 1'b1;
