@@ -65,12 +65,14 @@ module shm_syn_cfg
 
   // register port
   logic                                                  write_req;
+  /* verilator lint_off UNUSEDSIGNAL */  // the slave only passes these through
   logic         [   CFG_ADDR_W-1:0]                      write_addr;
-  logic         [   CFG_DATA_W-1:0]                      wdata;
+  logic         [   CFG_DATA_W-1:0]                      write_data;
   logic         [   CFG_STRB_W-1:0]                      write_strb;
+  logic         [   CFG_ADDR_W-1:0]                      read_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  write_error;
   logic                                                  read_req;
-  logic         [   CFG_ADDR_W-1:0]                      read_addr;
   logic         [   CFG_DATA_W-1:0]                      read_data;
   logic                                                  read_error;
   logic                                                  write_sticky;
@@ -146,7 +148,7 @@ module shm_syn_cfg
       .o_s_axi_rresp  (o_s_axi_cfg_rresp),
       .o_wr_req       (write_req),
       .o_wr_addr      (write_addr),
-      .o_wr_data      (wdata),
+      .o_wr_data      (write_data),
       .o_wr_strb      (write_strb),
       .i_wr_error     (write_error),
       .o_rd_req       (read_req),
@@ -156,19 +158,22 @@ module shm_syn_cfg
   );
 
   // registers and decode
+  // The addresses, write data and strobes are taken from the port, where the slave passes them
+  // through unchanged, so that the read path from the port back to the slave crosses one
+  // boundary between layout units less.
   shm_syn_cfg_regs u_regs (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_write_req      (write_req),
-      .i_write_addr     (write_addr),
-      .i_write_data     (wdata),
-      .i_write_strb     (write_strb),
+      .i_write_addr     (i_s_axi_cfg_awaddr),
+      .i_write_data     (i_s_axi_cfg_wdata),
+      .i_write_strb     (i_s_axi_cfg_wstrb),
       .o_write_error    (write_error),
       .o_write_sticky   (write_sticky),
       .o_write_ctrl     (write_ctrl),
       .o_write_op_cmd   (write_op_cmd),
       .o_write_commit   (write_commit),
-      .i_read_addr      (read_addr),
+      .i_read_addr      (i_s_axi_cfg_araddr),
       .o_read_data      (read_data),
       .o_read_error     (read_error),
       .o_shadow         (shadow),
@@ -252,7 +257,7 @@ module shm_syn_cfg
       .i_write_ctrl        (write_ctrl),
       .i_write_sticky      (write_sticky),
       .i_write_op_cmd      (write_op_cmd),
-      .i_write_data        (wdata),
+      .i_write_data        (i_s_axi_cfg_wdata),
       .i_shadow_services   (shadow.service),
       .i_shadow_key        (shadow_key),
       .i_op_next           (op_next),

@@ -222,7 +222,7 @@ Features of the proxy:
 | `make syn-formal` | The proxy's proofs at its formal size, every group |
 | `make syn-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the proxy at full size (not in CI) |
 | `make syn-pnr-paths`, `make syn-pnr-paths-sip`, `make syn-pnr-paths-cfg` | The budgets of the proxy's paths between units, from a synthesis with its units kept apart, at the layout size, and of the paths between the runs of its SipHash engine and between the units of its configuration unit (not in CI) |
-| `make syn-pnr UNIT=<unit>`, `make syn-pnr-check`, `make syn-pnr-cells` | The proxy's units through the same flow, config and SDC at full size (flow table at the layout size), the report check of all ten units, and cell counts (not in CI) |
+| `make syn-pnr UNIT=<unit>`, `make syn-pnr-check`, `make syn-pnr-cells` | The proxy's units through the same flow, config and SDC at full size (flow table at the layout size), the report check of all fifteen units, and cell counts (not in CI) |
 | `make syn-mutants` |
 
 The scenarios (`dv/tests/cases/syn`), the unit testbenches of the SipHash
@@ -519,10 +519,11 @@ and corner are in `doc/synthesis.rst`.
   bound is passed, and one in the last such cycles before a reset in
   mid-scenario is not reported. At the formal size every set is visited in
   every cycle and the report is on time.
-- The proxy's `shm_syn_cfg` (94,461 cells, of which 44,175 in
-  `shm_bank_commit` and 21,753 in `shm_syn_cfg_regs`) and `shm_syn_flow`
-  (97,318 at the layout size) are too large for a detailed route within
-  10 GB and are not laid out, so `make syn-pnr-check` fails on them.
+- The proxy's `shm_syn_flow` (97,318 cells at the layout size) is too
+  large for a detailed route within 10 GB and is not laid out, so `make
+  syn-pnr-check` fails on it. `shm_syn_cfg` is laid out as its six parts
+  (239 to 23,200 cells), whose layouts are listed in the synthesis
+  document.
   `shm_evt` and `shm_syn_class` fit but have not been laid out for the
   proxy, for lack of a free layout slot. The four runs of the SipHash engine
   (14,786 to 27,867 cells) fit but have not been laid out yet.
