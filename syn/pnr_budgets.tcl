@@ -175,14 +175,7 @@ proc shm_port_budgets {block unit} {
     }
     syn/shm_axil_slave {
       return {
-        in  i_rd_data                2400
-        in  i_rd_error               2250
-        in  i_wr_error               2340
-        out o_rd_addr                1850
-        out o_wr_addr                2040
-        out o_wr_data                1980
         out o_wr_req                 1700
-        out o_wr_strb                1840
       }
     }
     syn/shm_evt {
@@ -231,7 +224,7 @@ proc shm_port_budgets {block unit} {
     syn/shm_syn_cfg_bank_high {
       return {
         in  i_apply_ok               2040
-        in  i_stage                  2090
+        in  i_stage                  1990
         out o_apply                     0
         out o_bank                   2590
       }
@@ -239,7 +232,7 @@ proc shm_port_budgets {block unit} {
     syn/shm_syn_cfg_bank_low {
       return {
         in  i_apply_ok               2040
-        in  i_stage                  2090
+        in  i_stage                  1990
         out o_apply                     0
         out o_bank                   2590
         out o_pending                2030
@@ -262,14 +255,9 @@ proc shm_port_budgets {block unit} {
         in  i_bank_inflight          1330
         in  i_commit_pending          920
         in  i_evt_lost               1390
-        in  i_op_next                1860
         in  i_sw_taken               2180
         in  i_time_step              1880
-        in  i_write_commit           2090
-        in  i_write_ctrl             2210
-        in  i_write_data              970
-        in  i_write_op_cmd           2240
-        in  i_write_sticky           2340
+        in  i_write_commit           1990
         out o_apply_ok                910
         out o_grace_start            1020
         out o_op_busy                2160
@@ -284,19 +272,8 @@ proc shm_port_budgets {block unit} {
         in  i_commit_pending          920
         in  i_init_done               670
         in  i_op_busy                 790
-        in  i_read_addr              1100
-        in  i_write_addr              910
-        in  i_write_data              970
         in  i_write_req              1250
-        in  i_write_strb             1110
-        out o_op_next                1090
-        out o_read_data               550
-        out o_read_error              700
-        out o_write_commit            860
-        out o_write_ctrl              740
-        out o_write_error             610
-        out o_write_op_cmd            710
-        out o_write_sticky            610
+        out o_write_commit            960
       }
     }
     syn/shm_syn_class {
