@@ -2637,18 +2637,24 @@ and a part output on it that also drives another part only has to meet the
 default. The other crossings share what is left, and the largest common
 margin is 0.63.
 
-The commit stage is decoded in ``shm_syn_cfg_regs``, so the path from a
-register write to the staging registers of the commit halves crosses one
-boundary between parts. The two halves each have an ``o_apply`` that
-drives nothing, because ``shm_syn_cfg_ctrl`` forms the apply itself. Its
-path from ``i_apply_ok`` has no end inside ``shm_syn_cfg``, so the paths
-tool gives it no budget, and it has a budget of 0 set by hand, which times
-it to the end of the cycle.
+The slave passes the addresses, the write data and the strobes through
+unchanged, so ``shm_syn_cfg_regs`` and ``shm_syn_cfg_ctrl`` take them from
+the ports of ``shm_syn_cfg``. A register read then runs from the port
+through the read multiplexer of ``shm_syn_cfg_regs`` into the slave's read
+data register, crosses one boundary between parts and keeps the defaults
+of both. The commit stage is decoded in
+``shm_syn_cfg_regs``, so the path from a register write to the staging
+registers of the commit halves also crosses one boundary.
 
-The table lists every crossing that has a budget, with the columns of the
-scan detector's table. Every other crossing between the parts leaves a
-register of the driving part and has a slack of at least 2,043 ps before
-placement.
+The two halves each have an ``o_apply`` that drives nothing, because
+``shm_syn_cfg_ctrl`` forms the apply itself. Its path from ``i_apply_ok``
+has no end inside ``shm_syn_cfg``, so the paths tool gives it no budget,
+and it has a budget of 0 set by hand, which times it to the end of the
+cycle.
+
+The table lists every crossing that has a budget on either side, with the
+columns of the scan detector's table. Every other crossing between the
+parts has a slack of at least 1,423.0 ps before placement.
 
 .. list-table::
    :header-rows: 1
@@ -2693,22 +2699,14 @@ placement.
      - 1,227.2
      - 910
      - 2,040
-   * - ``shm_axil_slave`` ``o_wr_addr``
-     - ``shm_syn_cfg_regs`` ``i_write_addr``
-     - 639.1
-     - 0.0
-     - 1,075.4
-     - 1,235.5
-     - 2,040
-     - 910
    * - ``shm_syn_cfg_regs`` ``o_write_commit``
      - ``shm_syn_cfg_ctrl`` ``i_write_commit``
-     - 1,290.7
+     - 1,266.1
      - 0.0
      - 423.8
-     - 1,235.5
-     - 860
-     - 2,090
+     - 1,260.0
+     - 960
+     - 1,990
    * - ``shm_syn_cfg_bank_high`` ``o_bank``
      - ``shm_syn_cfg_ctrl`` ``i_bank_slot_sec``
      - 101.3
@@ -2717,70 +2715,22 @@ placement.
      - 1,302.8
      - 2,590
      - default
-   * - ``shm_axil_slave`` ``o_wr_data``
-     - ``shm_syn_cfg_regs`` ``i_write_data``
-     - 639.9
-     - 0.0
-     - 994.1
-     - 1,327.8
-     - 1,980
-     - 970
    * - ``shm_syn_cfg_regs`` ``o_write_commit``
      - ``shm_syn_cfg_bank_low`` ``i_stage``
-     - 1,290.7
+     - 1,266.1
      - 0.0
      - 289.6
-     - 1,369.7
-     - 860
-     - 2,090
+     - 1,394.2
+     - 960
+     - 1,990
    * - ``shm_syn_cfg_regs`` ``o_write_commit``
      - ``shm_syn_cfg_bank_high`` ``i_stage``
-     - 1,290.7
+     - 1,266.1
      - 0.0
      - 276.3
-     - 1,383.1
-     - 860
-     - 2,090
-   * - ``shm_syn_cfg_regs`` ``o_write_op_cmd``
-     - ``shm_syn_cfg_ctrl`` ``i_write_op_cmd``
-     - 1,302.0
-     - 0.0
-     - 249.5
-     - 1,398.5
-     - 710
-     - 2,240
-   * - ``shm_syn_cfg_regs`` ``o_write_ctrl``
-     - ``shm_syn_cfg_ctrl`` ``i_write_ctrl``
-     - 1,278.4
-     - 0.0
-     - 257.1
-     - 1,414.4
-     - 740
-     - 2,210
-   * - ``shm_axil_slave`` ``o_rd_addr``
-     - ``shm_syn_cfg_regs`` ``i_read_addr``
-     - 630.7
-     - 0.0
-     - 819.7
-     - 1,502.1
-     - 1,850
-     - 1,100
-   * - ``shm_syn_cfg_regs`` ``o_read_data``
-     - ``shm_axil_slave`` ``i_rd_data``
-     - 1,359.4
-     - 0.0
-     - 95.2
-     - 1,502.1
-     - 550
-     - 2,400
-   * - ``shm_axil_slave`` ``o_wr_strb``
-     - ``shm_syn_cfg_regs`` ``i_write_strb``
-     - 624.6
-     - 0.0
-     - 798.8
-     - 1,526.6
-     - 1,840
-     - 1,110
+     - 1,407.6
+     - 960
+     - 1,990
    * - ``shm_axil_slave`` ``o_wr_req``
      - ``shm_syn_cfg_regs`` ``i_write_req``
      - 707.7
@@ -2789,30 +2739,6 @@ placement.
      - 1,541.0
      - 1,700
      - 1,250
-   * - ``shm_syn_cfg_regs`` ``o_write_sticky``
-     - ``shm_syn_cfg_ctrl`` ``i_write_sticky``
-     - 1,278.8
-     - 0.0
-     - 101.0
-     - 1,570.2
-     - 610
-     - 2,340
-   * - ``shm_syn_cfg_regs`` ``o_read_error``
-     - ``shm_axil_slave`` ``i_rd_error``
-     - 1,232.7
-     - 0.0
-     - 164.2
-     - 1,572.8
-     - 700
-     - 2,250
-   * - ``shm_syn_cfg_regs`` ``o_write_error``
-     - ``shm_axil_slave`` ``i_wr_error``
-     - 1,271.7
-     - 0.0
-     - 89.6
-     - 1,588.7
-     - 610
-     - 2,340
    * - ``shm_syn_cfg_bank_low`` ``o_pending``
      - ``shm_syn_cfg_ctrl`` ``i_commit_pending``
      - 113.9
@@ -2825,18 +2751,10 @@ placement.
      - ``shm_syn_cfg_regs`` ``i_op_busy``
      - 94.0
      - 0.0
-     - 867.8
-     - 1,988.1
+     - 867.9
+     - 1,988.0
      - 2,160
      - 790
-   * - ``shm_axil_slave`` ``o_wr_data``
-     - ``shm_syn_cfg_ctrl`` ``i_write_data``
-     - 638.7
-     - 0.0
-     - 255.4
-     - 2,062.0
-     - 1,980
-     - 970
    * - ``shm_syn_cfg_bank_low`` ``o_pending``
      - ``shm_syn_cfg_regs`` ``i_commit_pending``
      - 100.6
@@ -2845,14 +2763,6 @@ placement.
      - 2,135.4
      - 2,030
      - 920
-   * - ``shm_syn_cfg_regs`` ``o_op_next``
-     - ``shm_syn_cfg_ctrl`` ``i_op_next``
-     - 673.0
-     - 0.0
-     - 96.6
-     - 2,182.0
-     - 1,090
-     - 1,860
    * - ``shm_syn_cfg_bank_high`` ``o_bank``
      - ``shm_syn_cfg_ctrl`` ``i_bank_services``
      - 101.3
