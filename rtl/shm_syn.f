@@ -16,6 +16,8 @@ rtl/shm_syn_sip_rounds.sv
 rtl/shm_syn_sip.sv
 rtl/shm_syn_decide.sv
 rtl/shm_syn_flow_commit.sv
+rtl/shm_syn_flow_table.sv
+rtl/shm_syn_flow_pipe.sv
 rtl/shm_syn_flow.sv
 rtl/shm_syn_age.sv
 rtl/shm_syn_cfg_regs.sv

@@ -499,6 +499,16 @@ package shm_syn_pkg;
     return !diff[MS_BITS-1] && (diff != '0);
   endfunction
 
+  // a refresh is due once less than seven eighths of the timeout remains
+  function automatic logic [TIMEOUT_W-1:0] refresh_limit(logic [TIMEOUT_W-1:0] timeout);
+    return timeout - (timeout >> 3);
+  endfunction
+
+  function automatic logic remaining_below(logic [MS_BITS-1:0] remaining,
+                                           logic [TIMEOUT_W-1:0] limit);
+    return remaining < MS_BITS'(limit);
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */  // only the valid and expiry fields decide
   function automatic logic entry_live(flow_entry_t entry, logic [MS_BITS-1:0] now);
     return entry.valid && expiry_live(entry.expiry, now);

@@ -55,6 +55,8 @@ SYN_UNITS = {
     "rtl/shm_syn_sip.sv": "top:syn",
     "rtl/shm_syn_decide.sv": "top:syn",
     "rtl/shm_syn_flow_commit.sv": "top:syn",
+    "rtl/shm_syn_flow_table.sv": "top:syn",
+    "rtl/shm_syn_flow_pipe.sv": "top:syn",
     "rtl/shm_syn_flow.sv": "top:syn",
     "rtl/shm_syn_age.sv": "top:syn",
     "rtl/shm_syn_top.sv": "top:syn",

@@ -462,7 +462,7 @@ bind shm_syn_top shm_syn_phase_props #(
     .i_occupancy     (occupancy),
     .i_s19_valid     (u_flow.s19_valid_r),
     .i_s19_info      (u_flow.i_info),
-    .i_s19_parity    (u_flow.s19_ctx_r.slot[0]),
+    .i_s19_parity    (u_flow.u_pipe.s19_ctx_r.slot[0]),
     .i_mac           (mac[shm_syn_pkg::MAC_BITS-1:0]),
     .i_commit_valid  (u_flow.s20_valid_r),
     .i_commit_ctx    (u_flow.s20_ctx_r),

@@ -8,7 +8,7 @@ timeout 1200
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D SHM_SYN_SIZE_FORMAL -D SYN_PHASE_CHECKS=5'b01000 -D CUT_CONFIG -D CUT_TIME -D CUT_CLASS --top shm_syn_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv fakeregfile_64x64.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_axil_slave.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_evt.sv shm_bank_commit.sv shm_syn_pkg.sv shm_syn_class.sv shm_syn_sip_rounds.sv shm_syn_sip.sv shm_syn_decide.sv shm_syn_flow_commit.sv shm_syn_flow.sv shm_syn_age.sv shm_syn_cfg_regs.sv shm_syn_cfg_ctrl.sv shm_syn_cfg_count.sv shm_syn_cfg.sv shm_syn_top.sv shm_syn_shadow.sv shm_syn_formal.sv shm_syn_phase_props.sv
+read_slang -D SYNTHESIS -D SHM_SYN_SIZE_FORMAL -D SYN_PHASE_CHECKS=5'b01000 -D CUT_CONFIG -D CUT_TIME -D CUT_CLASS --top shm_syn_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv fakeregfile_64x64.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_axil_slave.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_evt.sv shm_bank_commit.sv shm_syn_pkg.sv shm_syn_class.sv shm_syn_sip_rounds.sv shm_syn_sip.sv shm_syn_decide.sv shm_syn_flow_commit.sv shm_syn_flow_table.sv shm_syn_flow_pipe.sv shm_syn_flow.sv shm_syn_age.sv shm_syn_cfg_regs.sv shm_syn_cfg_ctrl.sv shm_syn_cfg_count.sv shm_syn_cfg.sv shm_syn_top.sv shm_syn_shadow.sv shm_syn_formal.sv shm_syn_phase_props.sv
 cutpoint w:u_dut.flow_hash w:u_dut.mac
 cutpoint w:u_dut.u_class.s3_info_r w:u_dut.u_class.s3_msg_r w:u_dut.u_class.s3_tuple_r
 cutpoint w:u_dut.banks w:u_dut.active_bank w:u_dut.key w:u_dut.slot_sec w:u_dut.grace_ms w:u_dut.grace_start
@@ -40,6 +40,8 @@ setundef -anyseq
 ../../rtl/shm_syn_sip.sv
 ../../rtl/shm_syn_decide.sv
 ../../rtl/shm_syn_flow_commit.sv
+../../rtl/shm_syn_flow_table.sv
+../../rtl/shm_syn_flow_pipe.sv
 ../../rtl/shm_syn_flow.sv
 ../../rtl/shm_syn_age.sv
 ../../rtl/shm_syn_cfg_regs.sv

@@ -8,7 +8,7 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D SHM_SYN_SIZE_FORMAL -D CHECK_FORWARD -D CHECK_FORWARD_WAYS -D CHECK_EXPIRY -D WARM_START -D CUT_CONFIG -D CUT_FLOW -D NARROW_DATA --top shm_syn_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv fakeregfile_64x64.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_axil_slave.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_evt.sv shm_bank_commit.sv shm_syn_pkg.sv shm_syn_class.sv shm_syn_sip_rounds.sv shm_syn_sip.sv shm_syn_decide.sv shm_syn_flow_commit.sv shm_syn_flow.sv shm_syn_age.sv shm_syn_cfg_regs.sv shm_syn_cfg_ctrl.sv shm_syn_cfg_count.sv shm_syn_cfg.sv shm_syn_top.sv shm_syn_shadow.sv shm_syn_formal.sv
+read_slang -D SYNTHESIS -D SHM_SYN_SIZE_FORMAL -D CHECK_FORWARD -D CHECK_FORWARD_WAYS -D CHECK_EXPIRY -D WARM_START -D CUT_CONFIG -D CUT_FLOW -D NARROW_DATA --top shm_syn_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv fakeregfile_64x64.sv shm_fifo.sv shm_ram_1rw.sv shm_rf_1r1w.sv shm_ram_1r1w.sv shm_axil_slave.sv shm_time_base.sv shm_scan_sched.sv shm_sweep.sv shm_verdict_out.sv shm_evt.sv shm_bank_commit.sv shm_syn_pkg.sv shm_syn_class.sv shm_syn_sip_rounds.sv shm_syn_sip.sv shm_syn_decide.sv shm_syn_flow_commit.sv shm_syn_flow_table.sv shm_syn_flow_pipe.sv shm_syn_flow.sv shm_syn_age.sv shm_syn_cfg_regs.sv shm_syn_cfg_ctrl.sv shm_syn_cfg_count.sv shm_syn_cfg.sv shm_syn_top.sv shm_syn_shadow.sv shm_syn_formal.sv
 cutpoint w:u_dut.u_flow.i_valid w:u_dut.u_flow.i_ctx w:u_dut.u_flow.i_lookup w:u_dut.u_flow.i_flow_hash w:u_dut.u_flow.i_info
 cutpoint w:u_dut.u_flow.i_mac w:u_dut.u_flow.i_handshake_ms w:u_dut.u_flow.i_idle_ms w:u_dut.u_flow.i_close_ms
 cutpoint w:u_dut.banks w:u_dut.active_bank w:u_dut.key w:u_dut.slot_sec w:u_dut.grace_ms w:u_dut.grace_start
@@ -38,6 +38,8 @@ prep -top shm_syn_formal
 ../../rtl/shm_syn_sip.sv
 ../../rtl/shm_syn_decide.sv
 ../../rtl/shm_syn_flow_commit.sv
+../../rtl/shm_syn_flow_table.sv
+../../rtl/shm_syn_flow_pipe.sv
 ../../rtl/shm_syn_flow.sv
 ../../rtl/shm_syn_age.sv
 ../../rtl/shm_syn_cfg_regs.sv

@@ -492,17 +492,24 @@ bind shm_syn_flow shm_syn_cover_commit u_cover_commit (
     .i_hit             (u_commit.hit)
 );
 
+// the stage registers of the four sub-tables, highest first
 bind shm_syn_flow shm_syn_cover_flow u_cover_flow (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_s18_reads    (s18_reads_r),
+    .i_s18_reads    ({g_subtable[3].u_table.s18_reads_r, g_subtable[2].u_table.s18_reads_r,
+                     g_subtable[1].u_table.s18_reads_r, g_subtable[0].u_table.s18_reads_r}),
     .i_s19_reads    (s19_reads_r),
-    .i_s18_set      (s18_set_r),
-    .i_s19_set      (s19_set_r),
-    .i_s21_wr       (s21_wr_r),
+    .i_s18_set      ({g_subtable[3].u_table.s18_set_r, g_subtable[2].u_table.s18_set_r,
+                     g_subtable[1].u_table.s18_set_r, g_subtable[0].u_table.s18_set_r}),
+    .i_s19_set      ({g_subtable[3].u_table.s19_set_r, g_subtable[2].u_table.s19_set_r,
+                     g_subtable[1].u_table.s19_set_r, g_subtable[0].u_table.s19_set_r}),
+    .i_s21_wr       ({g_subtable[3].u_table.s21_wr_r, g_subtable[2].u_table.s21_wr_r,
+                     g_subtable[1].u_table.s21_wr_r, g_subtable[0].u_table.s21_wr_r}),
     .i_s21_set      (s21_set_r),
-    .i_s22_wr       (s22_wr_r),
-    .i_s22_set      (s22_set_r),
+    .i_s22_wr       ({g_subtable[3].u_table.s22_wr_r, g_subtable[2].u_table.s22_wr_r,
+                     g_subtable[1].u_table.s22_wr_r, g_subtable[0].u_table.s22_wr_r}),
+    .i_s22_set      ({g_subtable[3].u_table.s22_set_r, g_subtable[2].u_table.s22_set_r,
+                     g_subtable[1].u_table.s22_set_r, g_subtable[0].u_table.s22_set_r}),
     .i_s20_forward  (s20_forward),
     .i_s20_hit_ahead(u_commit.hit_ahead)
 );
