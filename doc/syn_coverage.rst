@@ -94,7 +94,9 @@ into ``shm_syn_flow``, ``shm_syn_top``, ``shm_syn_age``, ``shm_syn_cfg_ctrl``
 and ``shm_syn_cfg_regs``. The commit stage (``shm_syn_flow_commit`` and
 ``shm_syn_decide``) has no clock of its own, so its points are bound into
 ``shm_syn_flow`` and read the commit stage through ``u_commit`` and
-``u_commit.u_decide``. A hit is a cycle in which the condition holds, summed
+``u_commit.u_decide``. The forwarding points are bound into
+``shm_syn_flow`` too and read the stage registers of its four
+``shm_syn_flow_table`` instances. A hit is a cycle in which the condition holds, summed
 over every run. The state table points count headers that reach the table,
 so spoofed and unprotected headers are left out of them but counted by the
 action and reason points. The hits of a state table row are given in the

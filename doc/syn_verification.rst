@@ -996,10 +996,10 @@ known failures. ``make syn-unit`` builds and runs them alone and fails on a
      - ``shm_syn_sip`` with its four ``shm_syn_sip_rounds``
      - full (the engine's ports do not depend on the size)
    * - ``syn_flow_full``
-     - ``shm_syn_flow`` with ``shm_syn_decide``
+     - ``shm_syn_flow`` with its sub-tables, pipe and commit stage
      - full
    * - ``syn_flow_formal``
-     - ``shm_syn_flow`` with ``shm_syn_decide``
+     - ``shm_syn_flow`` with its sub-tables, pipe and commit stage
      - formal
 
 SipHash engine
@@ -1178,6 +1178,11 @@ follows its line into ``shm_syn_sip_rounds``, which now holds the rounds.
 The five rows of ``shm_syn_cfg`` (S01, S02, S16, S17 and S18) likewise
 follow their lines into ``shm_syn_cfg_count``, which now holds the
 counters.
+Four of the five rows of ``shm_syn_flow`` follow their lines into the units
+of the flow table: S11 (the read enable) into ``shm_syn_flow_table``, and
+S12, S25 and S26 (the refused flag and the two reset values) into
+``shm_syn_flow_pipe``. S24 stays in the fingerprint function of
+``shm_syn_flow``.
 
 Every row names ``top:syn`` as its test. ``make syn-mutants``
 (``dv/mutants/run.py --block syn``) copies the committed tree once per row

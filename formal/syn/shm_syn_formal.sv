@@ -221,13 +221,13 @@ module shm_syn_formal
     !u_dut.u_flow.i_valid || (u_dut.u_flow.i_ctx.kind != ITEM_INIT));
 
   assign flow_info = u_dut.u_flow.i_info;
-  assign flow_kind = u_dut.u_flow.s19_ctx_r.kind;
+  assign flow_kind = u_dut.u_flow.u_pipe.s19_ctx_r.kind;
   assign flow_in_row = flow_info.row inside {ROW_IN_SYN, ROW_IN_ACK, ROW_IN_RST, ROW_IN_OTHER};
   assign flow_out_row = flow_info.row inside {ROW_OUT_SYNACK, ROW_OUT_RST, ROW_OUT_OTHER};
 
   assume property (@(posedge i_clk)
     !(u_dut.u_flow.s19_valid_r && (flow_kind == ITEM_HDR)) ||
-    ((flow_info.lookup == u_dut.u_flow.s19_lookup_r) &&
+    ((flow_info.lookup == u_dut.u_flow.u_pipe.s19_lookup_r) &&
      (flow_info.lookup == (flow_info.row != ROW_NONE)) &&
      !(flow_info.spoofed && flow_info.lookup) &&
      (flow_info.outbound == flow_out_row) &&
@@ -242,7 +242,7 @@ module shm_syn_formal
 
   assume property (@(posedge i_clk)
     !(u_dut.u_flow.s19_valid_r && (flow_kind == ITEM_SW)) ||
-    (flow_info.lookup && u_dut.u_flow.s19_lookup_r && !flow_info.mac_needed &&
+    (flow_info.lookup && u_dut.u_flow.u_pipe.s19_lookup_r && !flow_info.mac_needed &&
      !flow_info.spoofed && !flow_info.outbound && (flow_info.row == ROW_IN_SYN) &&
      (flow_info.mode == MODE_BYPASS) && !flow_info.learning &&
      (flow_info.sw_op inside {OP_INSERT, OP_DELETE, OP_READ})));
