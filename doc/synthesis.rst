@@ -2788,6 +2788,535 @@ parts has a slack of at least 1,423.0 ps before placement.
      - 2,630
      - 320
 
+Flow table
+^^^^^^^^^^
+
+``shm_syn_flow`` is laid out as its four units (see Layout below), and
+``make syn-pnr-paths-flow`` derives the budgets between them in the same
+way, from the flow's synthesis of ``shm_syn_flow`` at the layout size into
+``build/syn_pnr/paths_flow``. That run lowers the size threshold to 1,000,
+because the ram wrapper falls below the usual one, and ``shm_syn_decide``
+is then kept as a module within the commit stage. The units are named by
+their layout aliases. The four instances of ``shm_syn_flow_table`` and of
+``shm_syn_flow_ram`` are one unit each in the solution, so each port takes
+one budget that suits every instance, and the report gives the worst
+instance of each crossing. The largest common margin is 0.28.
+
+The commit stage has no register, so every path through it crosses two
+units within one cycle: from the S20 registers of the sub-tables and the
+pipe, through the commit stage, into the S21 registers of both. Its inputs
+arrive by 410 ps to 1,360 ps, and its outputs leave 190 ps to 800 ps for the
+receiving unit. The other budgeted crossings are the matched value of each
+sub-table into the offset and cookie compares of the pipe, the S19 stage
+figures between them, and the read set and enables into the ram. The ports
+of ``shm_syn_flow`` keep the budgets that ``make syn-pnr-paths`` gives them
+at the block level, on the unit ports that now carry them: ``i_idle_ms``
+(580 ps) and ``i_close_ms`` (560 ps) on ``shm_syn_flow_table`` and
+``shm_syn_flow_pipe``, and ``i_handshake_ms`` (660 ps), ``o_rec_valid``
+(2,170 ps) and ``o_rec_tuple`` (1,730 ps) on ``shm_syn_flow_pipe``. Every
+other port of the block keeps the defaults. The table lists every crossing
+between the units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Before (ps)
+     - Glue (ps)
+     - After (ps)
+     - Slack (ps)
+     - Output budget (ps)
+     - Input budget (ps)
+   * - ``shm_syn_flow_commit`` ``o_rec_valid``
+     - ``shm_syn_flow_pipe`` ``i_rec_valid``
+     - 1,826.2
+     - 0.0
+     - 366.0
+     - 757.8
+     - 550
+     - 2,400
+   * - ``shm_syn_flow_table`` ``o_s20_forward``
+     - ``shm_syn_flow_commit`` ``i_forward``
+     - 335.5
+     - 0.0
+     - 1,876.3
+     - 757.8
+     - 2,440
+     - 510
+   * - ``shm_syn_flow_commit`` ``o_rec``
+     - ``shm_syn_flow_pipe`` ``i_rec``
+     - 2,116.2
+     - 0.0
+     - 80.5
+     - 758.3
+     - 190
+     - 2,760
+   * - ``shm_syn_flow_commit`` ``o_write``
+     - ``shm_syn_flow_table`` ``i_write``
+     - 1,929.7
+     - 0.0
+     - 252.4
+     - 767.9
+     - 410
+     - 2,540
+   * - ``shm_syn_flow_commit`` ``o_sw_resp``
+     - ``shm_syn_flow_pipe`` ``i_sw_resp``
+     - 2,095.2
+     - 0.0
+     - 79.0
+     - 787.4
+     - 200
+     - 2,750
+   * - ``shm_syn_flow_commit`` ``o_row``
+     - ``shm_syn_flow_table`` ``i_row``
+     - 2,021.7
+     - 0.0
+     - 76.5
+     - 852.0
+     - 250
+     - 2,700
+   * - ``shm_syn_flow_commit`` ``o_fresh``
+     - ``shm_syn_flow_table`` ``i_fresh``
+     - 1,987.6
+     - 0.0
+     - 77.9
+     - 887.0
+     - 270
+     - 2,680
+   * - ``shm_syn_flow_commit`` ``o_own``
+     - ``shm_syn_flow_table`` ``i_own``
+     - 1,952.2
+     - 0.0
+     - 88.5
+     - 914.9
+     - 300
+     - 2,650
+   * - ``shm_syn_flow_table`` ``o_s19_value``
+     - ``shm_syn_flow_pipe`` ``i_s19_value``
+     - 1,149.5
+     - 0.0
+     - 831.5
+     - 979.3
+     - 1,280
+     - 1,670
+   * - ``shm_syn_flow_commit`` ``o_rec_tuple``
+     - ``shm_syn_flow_pipe`` ``i_rec_tuple``
+     - 1,885.5
+     - 0.0
+     - 74.9
+     - 1,001.9
+     - 330
+     - 2,620
+   * - ``shm_syn_flow_table`` ``o_wr_row``
+     - ``shm_syn_flow_commit`` ``i_fwd_row``
+     - 124.2
+     - 0.0
+     - 1,795.7
+     - 1,046.6
+     - 2,520
+     - 430
+   * - ``shm_syn_flow_pipe`` ``o_s20_fwd_live_close``
+     - ``shm_syn_flow_commit`` ``i_fwd_live_close``
+     - 94.5
+     - 0.0
+     - 1,793.9
+     - 1,061.6
+     - 2,540
+     - 410
+   * - ``shm_syn_flow_pipe`` ``o_s20_fwd_live_handshake``
+     - ``shm_syn_flow_commit`` ``i_fwd_live_handshake``
+     - 93.0
+     - 0.0
+     - 1,774.5
+     - 1,082.5
+     - 2,530
+     - 420
+   * - ``shm_syn_flow_pipe`` ``o_s20_fwd_live_idle``
+     - ``shm_syn_flow_commit`` ``i_fwd_live_idle``
+     - 91.1
+     - 0.0
+     - 1,775.8
+     - 1,083.2
+     - 2,530
+     - 420
+   * - ``shm_syn_flow_table`` ``o_s20_row``
+     - ``shm_syn_flow_commit`` ``i_row``
+     - 103.0
+     - 0.0
+     - 1,756.0
+     - 1,104.1
+     - 2,510
+     - 440
+   * - ``shm_syn_flow_table`` ``o_s21_fresh``
+     - ``shm_syn_flow_commit`` ``i_fwd_fresh``
+     - 104.4
+     - 0.0
+     - 1,719.4
+     - 1,126.2
+     - 2,480
+     - 470
+   * - ``shm_syn_flow_table`` ``o_s21_own``
+     - ``shm_syn_flow_commit`` ``i_fwd_own``
+     - 103.3
+     - 0.0
+     - 1,718.9
+     - 1,129.0
+     - 2,480
+     - 470
+   * - ``shm_syn_flow_table`` ``o_s20_live``
+     - ``shm_syn_flow_commit`` ``i_live``
+     - 101.6
+     - 0.0
+     - 1,722.3
+     - 1,135.9
+     - 2,490
+     - 460
+   * - ``shm_syn_flow_commit`` ``o_occupancy_inc``
+     - ``shm_syn_flow_pipe`` ``i_occupancy_inc``
+     - 1,734.9
+     - 0.0
+     - 59.7
+     - 1,155.4
+     - 420
+     - 2,530
+   * - ``shm_syn_flow_table`` ``o_s20_fp_equal``
+     - ``shm_syn_flow_commit`` ``i_fwd_fp_equal``
+     - 104.3
+     - 0.0
+     - 1,700.2
+     - 1,155.8
+     - 2,470
+     - 480
+   * - ``shm_syn_flow_table`` ``o_s20_reads``
+     - ``shm_syn_flow_commit`` ``i_reads``
+     - 100.6
+     - 0.0
+     - 1,699.1
+     - 1,161.1
+     - 2,480
+     - 470
+   * - ``shm_syn_flow_table`` ``o_s20_match``
+     - ``shm_syn_flow_commit`` ``i_match``
+     - 90.0
+     - 0.0
+     - 1,697.5
+     - 1,162.5
+     - 2,480
+     - 470
+   * - ``shm_syn_flow_commit`` ``o_occupancy_dec``
+     - ``shm_syn_flow_pipe`` ``i_occupancy_dec``
+     - 1,611.2
+     - 0.0
+     - 54.8
+     - 1,285.6
+     - 490
+     - 2,460
+   * - ``shm_syn_flow_commit`` ``o_decision``
+     - ``shm_syn_flow_pipe`` ``i_decision``
+     - 1,505.5
+     - 0.0
+     - 70.9
+     - 1,377.0
+     - 570
+     - 2,380
+   * - ``shm_syn_flow_pipe`` ``o_s20_fwd_refresh_idle``
+     - ``shm_syn_flow_commit`` ``i_fwd_refresh_idle``
+     - 95.9
+     - 0.0
+     - 1,384.0
+     - 1,470.1
+     - 2,280
+     - 670
+   * - ``shm_syn_flow_pipe`` ``o_s20_fwd_refresh_close``
+     - ``shm_syn_flow_commit`` ``i_fwd_refresh_close``
+     - 96.2
+     - 0.0
+     - 1,362.7
+     - 1,491.1
+     - 2,270
+     - 680
+   * - ``shm_syn_flow_pipe`` ``o_s19_hash``
+     - ``shm_syn_flow_table`` ``i_s19_fp``
+     - 126.3
+     - 0.0
+     - 1,325.0
+     - 1,504.8
+     - 2,280
+     - 670
+   * - ``shm_syn_flow_table`` ``o_s20_refresh``
+     - ``shm_syn_flow_commit`` ``i_refresh``
+     - 90.6
+     - 0.0
+     - 1,328.0
+     - 1,532.0
+     - 2,250
+     - 700
+   * - ``shm_syn_flow_table`` ``o_rd_set``
+     - ``shm_syn_flow_ram`` ``i_rd_addr``
+     - 781.7
+     - 0.0
+     - 595.8
+     - 1,573.6
+     - 1,410
+     - 1,540
+   * - ``shm_syn_flow_pipe`` ``o_s20_ctx``
+     - ``shm_syn_flow_commit`` ``i_ctx``
+     - 97.8
+     - 0.0
+     - 1,258.7
+     - 1,593.5
+     - 2,200
+     - 750
+   * - ``shm_syn_flow_pipe`` ``o_s20_valid``
+     - ``shm_syn_flow_commit`` ``i_valid``
+     - 110.8
+     - 0.0
+     - 1,238.3
+     - 1,600.9
+     - 2,180
+     - 770
+   * - ``shm_syn_flow_commit`` ``o_overflow``
+     - ``shm_syn_flow_pipe`` ``i_overflow``
+     - 1,201.7
+     - 0.0
+     - 131.2
+     - 1,617.0
+     - 800
+     - 2,150
+   * - ``shm_syn_flow_pipe`` ``o_s20_info``
+     - ``shm_syn_flow_commit`` ``i_info``
+     - 105.8
+     - 0.0
+     - 1,216.1
+     - 1,628.1
+     - 2,170
+     - 780
+   * - ``shm_syn_flow_pipe`` ``o_s20_cookie_ok``
+     - ``shm_syn_flow_commit`` ``i_cookie_ok``
+     - 130.4
+     - 0.0
+     - 1,163.2
+     - 1,656.4
+     - 2,120
+     - 830
+   * - ``shm_syn_flow_commit`` ``o_refused``
+     - ``shm_syn_flow_pipe`` ``i_refused``
+     - 1,140.9
+     - 0.0
+     - 70.6
+     - 1,738.4
+     - 800
+     - 2,150
+   * - ``shm_syn_flow_pipe`` ``o_s20_cookie_same``
+     - ``shm_syn_flow_commit`` ``i_cookie_same``
+     - 89.4
+     - 0.0
+     - 1,117.4
+     - 1,743.1
+     - 2,120
+     - 830
+   * - ``shm_syn_flow_pipe`` ``o_s19_ms``
+     - ``shm_syn_flow_table`` ``i_s19_ms``
+     - 151.6
+     - 0.0
+     - 1,058.2
+     - 1,756.9
+     - default
+     - default
+   * - ``shm_syn_flow_pipe`` ``o_s20_fwd_cookie_same``
+     - ``shm_syn_flow_commit`` ``i_fwd_cookie_same``
+     - 89.9
+     - 0.0
+     - 1,087.3
+     - 1,772.9
+     - 2,100
+     - 850
+   * - ``shm_syn_flow_table`` ``o_rd_en``
+     - ``shm_syn_flow_ram`` ``i_rd_en``
+     - 788.3
+     - 0.0
+     - 273.6
+     - 1,888.1
+     - default
+     - default
+   * - ``shm_syn_flow_pipe`` ``o_s20_overflow_seen``
+     - ``shm_syn_flow_commit`` ``i_overflow_seen``
+     - 349.9
+     - 0.0
+     - 682.9
+     - 1,917.2
+     - 1,680
+     - 1,270
+   * - ``shm_syn_flow_table`` ``o_s19_reads``
+     - ``shm_syn_flow_pipe`` ``i_s19_reads``
+     - 110.0
+     - 0.0
+     - 626.1
+     - 2,215.5
+     - 1,810
+     - 1,140
+   * - ``shm_syn_flow_pipe`` ``o_s19_reads_any``
+     - ``shm_syn_flow_table`` ``i_s19_reads_any``
+     - 371.3
+     - 0.0
+     - 309.5
+     - 2,269.2
+     - 1,390
+     - 1,560
+   * - ``shm_syn_flow_table`` ``o_wr_en``
+     - ``shm_syn_flow_ram`` ``i_wr_en``
+     - 328.3
+     - 0.0
+     - 332.6
+     - 2,289.1
+     - 1,480
+     - 1,470
+   * - ``shm_syn_flow_pipe`` ``o_s20_offset``
+     - ``shm_syn_flow_commit`` ``i_offset``
+     - 89.7
+     - 0.0
+     - 466.3
+     - 2,394.0
+     - 1,720
+     - 1,230
+   * - ``shm_syn_flow_pipe`` ``o_s20_fwd_offset``
+     - ``shm_syn_flow_commit`` ``i_fwd_offset``
+     - 101.7
+     - 0.0
+     - 436.1
+     - 2,424.2
+     - 1,690
+     - 1,260
+   * - ``shm_syn_flow_ram`` ``o_rd_data``
+     - ``shm_syn_flow_table`` ``i_rd_row``
+     - 326.6
+     - 0.0
+     - 135.5
+     - 2,487.9
+     - default
+     - default
+   * - ``shm_syn_flow_pipe`` ``o_s20_hash``
+     - ``shm_syn_flow_table`` ``i_s20_fp``
+     - 125.7
+     - 0.0
+     - 336.2
+     - 2,488.1
+     - 1,600
+     - 1,350
+   * - ``shm_syn_flow_table`` ``o_wr_set``
+     - ``shm_syn_flow_ram`` ``i_wr_addr``
+     - 112.6
+     - 0.0
+     - 350.0
+     - 2,492.3
+     - default
+     - default
+   * - ``shm_syn_flow_pipe`` ``o_s20_expiry_handshake``
+     - ``shm_syn_flow_commit`` ``i_expiry_handshake``
+     - 108.4
+     - 0.0
+     - 340.9
+     - 2,514.1
+     - 1,630
+     - 1,320
+   * - ``shm_syn_flow_table`` ``o_s20_set``
+     - ``shm_syn_flow_commit`` ``i_set``
+     - 110.4
+     - 0.0
+     - 317.3
+     - 2,530.2
+     - 1,620
+     - 1,330
+   * - ``shm_syn_flow_pipe`` ``o_s20_expiry_idle``
+     - ``shm_syn_flow_commit`` ``i_expiry_idle``
+     - 109.3
+     - 0.0
+     - 311.0
+     - 2,536.1
+     - 1,610
+     - 1,340
+   * - ``shm_syn_flow_commit`` ``o_sw_done``
+     - ``shm_syn_flow_pipe`` ``i_sw_done``
+     - 232.3
+     - 0.0
+     - 183.0
+     - 2,538.3
+     - default
+     - default
+   * - ``shm_syn_flow_pipe`` ``o_s20_hash``
+     - ``shm_syn_flow_commit`` ``i_fp``
+     - 129.4
+     - 0.0
+     - 291.3
+     - 2,550.4
+     - 1,600
+     - 1,350
+   * - ``shm_syn_flow_pipe`` ``o_s20_expiry_close``
+     - ``shm_syn_flow_commit`` ``i_expiry_close``
+     - 109.4
+     - 0.0
+     - 280.8
+     - 2,560.7
+     - 1,590
+     - 1,360
+   * - ``shm_syn_flow_pipe`` ``o_s20_reset_value``
+     - ``shm_syn_flow_commit`` ``i_reset_value``
+     - 89.9
+     - 0.0
+     - 265.6
+     - 2,594.8
+     - default
+     - default
+   * - ``shm_syn_flow_pipe`` ``o_s20_valid``
+     - ``shm_syn_flow_table`` ``i_s20_valid``
+     - 98.1
+     - 0.0
+     - 254.6
+     - 2,597.2
+     - 2,180
+     - 770
+   * - ``shm_syn_flow_pipe`` ``o_s20_fwd_reset_value``
+     - ``shm_syn_flow_commit`` ``i_fwd_reset_value``
+     - 89.9
+     - 0.0
+     - 235.4
+     - 2,624.9
+     - default
+     - default
+   * - ``shm_syn_flow_pipe`` ``o_s18_valid``
+     - ``shm_syn_flow_table`` ``i_s18_valid``
+     - 137.5
+     - 0.0
+     - 102.6
+     - 2,709.8
+     - default
+     - default
+   * - ``shm_syn_flow_pipe`` ``o_s19_valid``
+     - ``shm_syn_flow_table`` ``i_s19_valid``
+     - 134.9
+     - 0.0
+     - 100.8
+     - 2,714.3
+     - default
+     - default
+   * - ``shm_syn_flow_pipe`` ``o_s20_syn_cookie``
+     - ``shm_syn_flow_commit`` ``i_syn_cookie``
+     - 100.6
+     - 0.0
+     - 135.6
+     - 2,724.4
+     - default
+     - default
+   * - ``shm_syn_flow_table`` ``o_wr_row``
+     - ``shm_syn_flow_ram`` ``i_wr_data``
+     - 130.3
+     - 0.0
+     - 50.0
+     - 2,769.7
+     - 2,520
+     - 430
+
 Layout
 ~~~~~~
 
@@ -2799,6 +3328,10 @@ the fourteen units that fit one layout are laid out in turn. ``make
 syn-pnr-check`` judges the reports of all fifteen units of the table below
 with ``syn/pnr_check.py`` on the pass criteria of the other blocks, so
 ``shm_syn_flow``, which is not laid out, fails it. ``make syn-pnr-check UNIT=<unit>``
+every unit of the table below is laid out in turn. ``make
+syn-pnr-check`` judges the reports of all of them
+with ``syn/pnr_check.py`` on the pass criteria of the other blocks, so a
+unit that is not laid out fails it. ``make syn-pnr-check UNIT=<unit>``
 judges one unit, and ``make syn-pnr-cells`` runs only the
 synthesis step of the flow, for the whole block and for each unit, or for
 the one unit that ``UNIT`` names, into ``build/syn_pnr/cells``. The counts
@@ -2806,10 +3339,10 @@ are kept apart from the layouts because the flow writes the constraints,
 budgets included, at its synthesis step, and a layout that reused an older
 synthesis would be made against older budgets.
 
-The config reads ``rtl/shm_syn.f`` at full size. ``shm_syn_flow``,
-``shm_syn_flow_commit`` and ``shm_syn_top`` are read with
-``SHM_SYN_SIZE_LAYOUT`` (256 sets per sub-table) instead, because the flow
-table does not fit one layout at full size. The event FIFO ``shm_evt`` is
+The config reads ``rtl/shm_syn.f`` at full size. ``shm_syn_top`` and the
+units of the flow table are read with ``SHM_SYN_SIZE_LAYOUT`` (256 sets per
+sub-table) instead, because the flow table does not fit its layouts at full
+size. The event FIFO ``shm_evt`` is
 laid out with the parameters that ``shm_syn_top`` gives it, its entries in
 32 ``fakeregfile_64x64``, and on a die of its own for the proxy. The macro
 placer of the flow places those macros.
@@ -2859,6 +3392,9 @@ alias.
 
 ``shm_syn_cfg`` holds only the wiring between six parts, and each part is
 laid out as a unit of its own:
+The flow table is laid out as four units, and ``shm_syn_flow`` holds only
+the wiring between them, the set and fingerprint fields that each
+sub-table takes from the hash, and its checks.
 
 .. list-table::
    :header-rows: 1
@@ -2895,6 +3431,40 @@ ones that ``shm_syn_cfg`` uses. The assertion ``a_halves_agree`` checks this
 in simulation, and ``p_halves_agree`` proves it in the ``syn_commit`` group.
 The config maps both aliases to ``shm_bank_commit`` with the width and reset
 value of their half from ``shm_syn_pkg``.
+     - Instances
+     - Contents
+   * - ``shm_syn_flow_table``
+     - ``g_subtable[0]`` to ``[3]``, ``u_table``
+     - the read enable and set of one sub-table at S17, the forwarding of
+       S18 and S19 against its S21 and S22 write registers, the S19 figures
+       of its four ways, its S20 row and figures, and its S21 and S22 write
+       registers
+   * - ``shm_syn_flow_ram``
+     - ``g_subtable[0]`` to ``[3]``, ``u_ram``
+     - ``shm_ram_1r1w`` of one sub-table: two copies of its rows in four
+       ``fakeram7_256x256`` and the live bits of the copies in flops
+   * - ``shm_syn_flow_commit``
+     - ``u_commit``
+     - the commit stage with ``shm_syn_decide``, which has no clock
+   * - ``shm_syn_flow_pipe``
+     - ``u_pipe``
+     - the valid, context and hash registers of S18 to S20, the S20 figures
+       of the item (expiry sums, offset, reset values and cookie compares),
+       the overflow flag and the S21 results
+
+The four sub-tables are identical. Each takes its index on the port
+``i_index``, which ``shm_syn_flow`` ties to a constant, so one layout of
+``shm_syn_flow_table`` stands for all four instances and one layout of
+``shm_syn_flow_ram`` for the four rams. The config maps the alias
+``shm_syn_flow_ram`` to ``shm_ram_1r1w`` with the depth and row width of the
+flow table. The macros are kept out of the sub-table logic because a unit
+with macros routes far more slowly. Most boundaries between the units leave
+a register: the S20 registers of the sub-tables and the pipe feed the commit
+stage, and the stage registers of the pipe feed the sub-tables. The read
+set into the ram, the matched value of each sub-table into the offset and
+cookie compares of the pipe at S19, and both sides of the commit stage
+cross within one cycle and take budgets (see Flow table under Paths
+between units).
 
 A unit is laid out only where its detailed route stays within 10 GB, which
 rules out units above about 30,000 cells. The detailed routes of the scan
@@ -3002,8 +3572,33 @@ macros, except where the synthesis of ``make syn-pnr-paths`` is named.
        23,618 in ``shm_syn_flow_commit``)
      - 16 ``fakeram7_256x256``
      - 56,369
+     - no, too large at any size
+   * - ``shm_syn_flow_commit`` at the layout size
+     - 27,702 in the synthesis of ``make syn-pnr-paths-flow``, of which 992
+       in ``shm_syn_decide``
      - none
-     - no, too large at the layout size
+     - 2,684
+     - 240 × 240
+     - yes
+   * - ``shm_syn_flow_pipe`` at the layout size
+     - 13,343 in the synthesis of ``make syn-pnr-paths-flow``
+     - none
+     - 2,120
+     - 150 × 150
+     - yes
+   * - ``shm_syn_flow_table`` at the layout size
+     - 11,360 to 11,769 per instance in the synthesis of ``make
+       syn-pnr-paths-flow``
+     - none
+     - 1,680 to 1,730
+     - 85 × 85
+     - yes, once for the four instances
+   * - ``shm_syn_flow_ram`` at the layout size
+     - 2,900 per instance in the synthesis of ``make syn-pnr-paths-flow``
+     - 4 ``fakeram7_256x256``
+     - 11,336, of which 328 standard cells
+     - 120 × 200
+     - yes, once for the four instances
 
 The layout size changes only the number of sets, and ``shm_syn_flow`` still
 comes to 97,318 cells at that size. The formal size is not a layout size.
@@ -3011,6 +3606,12 @@ The SipHash runs and the parts of ``shm_syn_cfg`` do not depend on the size
 profile. The counts of the parts come from the synthesis of ``make
 syn-pnr-paths-cfg``, 85,255 cells in all, where ``shm_syn_cfg`` itself has
 no cell. As one unit, ``shm_syn_cfg`` came to 94,461 cells. The synthesis of ``make
+The four units of the flow table come to 98,860 cells in the synthesis of
+``make syn-pnr-paths-flow``, where ``shm_syn_flow`` itself has two tie
+cells, and to 97,318 in that of ``make syn-pnr-paths``, which keeps the
+flow table as one unit. The layout size changes only the number of sets. The formal size is not a layout size.
+The SipHash runs do not depend on the size profile, and ``shm_syn_cfg``
+keeps 83,515 cells at the layout size. The synthesis of ``make
 syn-pnr-paths`` counts the whole block at the layout size as 340,843 cells.
 
 The dies of the SipHash runs leave about a third of the core to the cells
@@ -3119,3 +3720,11 @@ The timing of the proxy's glue, of ``shm_syn_flow``, of the SipHash runs,
 of the parts of ``shm_syn_cfg`` and of the paths between units is known only
 before placement, from ``make syn-synth``, ``make syn-pnr-paths``, ``make
 syn-pnr-paths-sip`` and ``make syn-pnr-paths-cfg``.
+   * - ``shm_syn_cfg``
+     - not laid out, because it is more than twice the size whose
+       detailed route fits in 10 GB, at full size and at the layout size
+
+The timing of the proxy's glue, of its two large units, of the SipHash
+runs and of the paths between units is known only before placement, from
+``make syn-synth``, ``make syn-pnr-paths`` and ``make
+syn-pnr-paths-sip``.

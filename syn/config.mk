@@ -24,6 +24,10 @@ UNIT_MODULE_shm_syn_cfg_bank_high = shm_bank_commit
 UNIT_PARAMS_shm_syn_cfg_bank_low  = WIDTH shm_syn_pkg::COMMIT_LOW_W RESET shm_syn_pkg::COMMIT_LOW_RESET
 UNIT_PARAMS_shm_syn_cfg_bank_high = WIDTH shm_syn_pkg::COMMIT_HIGH_W RESET shm_syn_pkg::COMMIT_HIGH_RESET
 
+# The four sub-table rams of the flow table are identical instances, so one alias stands for all.
+UNIT_MODULE_shm_syn_flow_ram = shm_ram_1r1w
+UNIT_PARAMS_shm_syn_flow_ram = DEPTH shm_syn_pkg::SETS WIDTH shm_syn_pkg::ROW_W LIVE_IN_FLOPS 1
+
 export PLATFORM = asap7
 export DESIGN_NAME = $(or $(UNIT_MODULE_$(UNIT)),$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)
@@ -32,6 +36,7 @@ export DESIGN_NICKNAME = $(UNIT)
 # The scan detector is laid out at its layout size. The meter is laid out at full size, and so is
 # the proxy apart from the units that hold its flow table, which do not fit one layout at full size.
 SYN_LAYOUT_SIZE_UNITS = shm_syn_flow shm_syn_flow_commit shm_syn_top
+SYN_LAYOUT_SIZE_UNITS += shm_syn_flow_table shm_syn_flow_pipe shm_syn_flow_ram
 
 ifeq ($(BLOCK),vol)
 SHM_FILE_LIST = rtl/shm_vol.f
@@ -123,6 +128,15 @@ DIE_shm_syn_cfg_count     = 90 90
 DIE_shm_syn_cfg_bank_low  = 190 190
 DIE_shm_syn_cfg_bank_high = 190 190
 
+# flow table units at the layout size
+# The commit stage (9,116 port bits) and the pipe (5,830) take the die that their pins
+# need, at about 0.1 um of edge per pin. The ram unit has its four macros in two rows, as the
+# other macro units do.
+DIE_shm_syn_flow_commit = 240 240
+DIE_shm_syn_flow_table  = 85 85
+DIE_shm_syn_flow_pipe   = 150 150
+DIE_shm_syn_flow_ram    = 120 200
+
 SHM_DIE := $(or $(DIE_$(BLOCK)_$(UNIT)),$(DIE_$(UNIT)))
 export DIE_AREA = 0 0 $(SHM_DIE)
 export CORE_AREA = 2 2 $(foreach size,$(SHM_DIE),$(shell echo $$(( $(size) - 2 ))))
@@ -138,6 +152,11 @@ export POST_CTS_TCL = $(SHM_ROOT)/syn/pnr_cts_repair.tcl
 endif
 
 ifneq ($(filter $(UNIT),shm_sketch shm_bl shm_vol_cms shm_vol_pol),)
+export MACRO_PLACEMENT_TCL = $(SHM_ROOT)/syn/pnr_macros.tcl
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+endif
+
+ifeq ($(UNIT),shm_syn_flow_ram)
 export MACRO_PLACEMENT_TCL = $(SHM_ROOT)/syn/pnr_macros.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 endif

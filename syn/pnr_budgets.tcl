@@ -9,6 +9,8 @@
 # and i_mode_flip with its figures kept, so that the other budgets stay those the layouts were
 # measured with. make syn-pnr-paths-sip gives no budget to the runs of the proxy's SipHash
 # engine, so they have no entry.
+# The units of the proxy's flow table take their entries from make syn-pnr-paths-flow, and the
+# ports that carry a port of shm_syn_flow keep that port's figure from make syn-pnr-paths.
 # i_s8_insert_req of shm/shm_cfg replaces the store flag pair and was set by hand to shm/shm_bl's.
 # The parts of the proxy's configuration unit take their entries from make syn-pnr-paths-cfg,
 # which holds the ports of the parts on the nets of the ports of syn/shm_syn_cfg at that entry's
@@ -290,6 +292,128 @@ proc shm_port_budgets {block unit} {
         in  i_idle_ms                 580
         out o_rec_tuple              1730
         out o_rec_valid              2170
+      }
+    }
+    syn/shm_syn_flow_commit {
+      return {
+        in  i_cookie_ok               830
+        in  i_cookie_same             830
+        in  i_ctx                     750
+        in  i_expiry_close           1360
+        in  i_expiry_handshake       1320
+        in  i_expiry_idle            1340
+        in  i_forward                 510
+        in  i_fp                     1350
+        in  i_fwd_cookie_same         850
+        in  i_fwd_fp_equal            480
+        in  i_fwd_fresh               470
+        in  i_fwd_live_close          410
+        in  i_fwd_live_handshake      420
+        in  i_fwd_live_idle           420
+        in  i_fwd_offset             1260
+        in  i_fwd_own                 470
+        in  i_fwd_refresh_close       680
+        in  i_fwd_refresh_idle        670
+        in  i_fwd_row                 430
+        in  i_info                    780
+        in  i_live                    460
+        in  i_match                   470
+        in  i_offset                 1230
+        in  i_overflow_seen          1270
+        in  i_reads                   470
+        in  i_refresh                 700
+        in  i_row                     440
+        in  i_set                    1330
+        in  i_valid                   770
+        out o_decision                570
+        out o_fresh                   270
+        out o_occupancy_dec           490
+        out o_occupancy_inc           420
+        out o_overflow                800
+        out o_own                     300
+        out o_rec                     190
+        out o_rec_tuple               330
+        out o_rec_valid               550
+        out o_refused                 800
+        out o_row                     250
+        out o_sw_resp                 200
+        out o_write                   410
+      }
+    }
+    syn/shm_syn_flow_pipe {
+      return {
+        in  i_close_ms                560
+        in  i_decision               2380
+        in  i_handshake_ms            660
+        in  i_idle_ms                 580
+        in  i_occupancy_dec          2460
+        in  i_occupancy_inc          2530
+        in  i_overflow               2150
+        in  i_rec                    2760
+        in  i_rec_tuple              2620
+        in  i_rec_valid              2400
+        in  i_refused                2150
+        in  i_s19_reads              1140
+        in  i_s19_value              1670
+        in  i_sw_resp                2750
+        out o_rec_tuple              1730
+        out o_rec_valid              2170
+        out o_s19_hash               2280
+        out o_s19_reads_any          1390
+        out o_s20_cookie_ok          2120
+        out o_s20_cookie_same        2120
+        out o_s20_ctx                2200
+        out o_s20_expiry_close       1590
+        out o_s20_expiry_handshake   1630
+        out o_s20_expiry_idle        1610
+        out o_s20_fwd_cookie_same    2100
+        out o_s20_fwd_live_close     2540
+        out o_s20_fwd_live_handshake 2530
+        out o_s20_fwd_live_idle      2530
+        out o_s20_fwd_offset         1690
+        out o_s20_fwd_refresh_close  2270
+        out o_s20_fwd_refresh_idle   2280
+        out o_s20_hash               1600
+        out o_s20_info               2170
+        out o_s20_offset             1720
+        out o_s20_overflow_seen      1680
+        out o_s20_valid              2180
+      }
+    }
+    syn/shm_syn_flow_ram {
+      return {
+        in  i_rd_addr                1540
+        in  i_wr_data                 430
+        in  i_wr_en                  1470
+      }
+    }
+    syn/shm_syn_flow_table {
+      return {
+        in  i_close_ms                560
+        in  i_fresh                  2680
+        in  i_idle_ms                 580
+        in  i_own                    2650
+        in  i_row                    2700
+        in  i_s19_fp                  670
+        in  i_s19_reads_any          1560
+        in  i_s20_fp                 1350
+        in  i_s20_valid               770
+        in  i_write                  2540
+        out o_rd_set                 1410
+        out o_s19_reads              1810
+        out o_s19_value              1280
+        out o_s20_forward            2440
+        out o_s20_fp_equal           2470
+        out o_s20_live               2490
+        out o_s20_match              2480
+        out o_s20_reads              2480
+        out o_s20_refresh            2250
+        out o_s20_row                2510
+        out o_s20_set                1620
+        out o_s21_fresh              2480
+        out o_s21_own                2480
+        out o_wr_en                  1480
+        out o_wr_row                 2520
       }
     }
     default {

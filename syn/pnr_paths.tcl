@@ -48,10 +48,34 @@ foreach unit $::env(SHM_PATHS_UNITS) {
   }
 }
 
+# Units laid out under an alias go by it. Instances that share an alias are laid out once, so
+# each port of theirs is one node of the budgets, which must suit every instance.
+array set alias {}
+set alias_names {}
+if {[info exists ::env(SHM_PATHS_ALIASES)]} {
+  foreach unit $::env(SHM_PATHS_UNITS) name $::env(SHM_PATHS_ALIASES) {
+    if {$name ne ""} {
+      set alias($unit) $name
+      lappend alias_names $name
+    }
+  }
+}
+
+proc node {unit} {
+  global alias
+  return [expr {[info exists alias($unit)] ? $alias($unit) : $unit}]
+}
+
+# a node name is the unit, a dot and the port, and a unit name may hold dots itself
+proc split_port {name} {
+  regexp {^(.*)\.([^.]+)$} $name -> unit port
+  return [list $unit $port]
+}
+
 proc owner {name} {
   global units
   foreach unit $units {
-    if {[string match "$unit/*" $name]} {
+    if {[string first "$unit/" $name] == 0} {
       return $unit
     }
   }
@@ -69,7 +93,9 @@ proc port_of {pin unit} {
   set net [get_nets -of_objects $pin]
   for {set depth 0} {$depth < 8} {incr depth} {
     set name [get_full_name $net]
-    if {[regexp "^$unit/(\[^/\]+)\$" $name -> local]
+    set prefix "$unit/"
+    set local [string range $name [string length $prefix] end]
+    if {[string first $prefix $name] == 0 && [string first / $local] < 0
         && [llength [get_pins -quiet "$unit/$local"]] == 1} {
       return [bus $local]
     }
@@ -149,10 +175,10 @@ proc record {path_end} {
       set entry [expr {$k == 0 ? ($from_chip ? "chip" : "launch") : [lindex $parts_seen end 2]}]
       set exit [expr {$k == $count - 1 ? ($to_chip ? "chip" : "capture") : ""}]
     } else {
-      set entry [expr {$k == 0 ? "launch" : "$owner.[port_of $entry_pin $owner]"}]
-      set exit [expr {$k == $count - 1 ? "capture" : "$owner.[port_of $exit_pin $owner]"}]
+      set entry [expr {$k == 0 ? "launch" : "[node $owner].[port_of $entry_pin $owner]"}]
+      set exit [expr {$k == $count - 1 ? "capture" : "[node $owner].[port_of $exit_pin $owner]"}]
     }
-    lappend parts_seen [list $owner $entry $exit [expr {$arrival - $previous}]]
+    lappend parts_seen [list [node $owner] $entry $exit [expr {$arrival - $previous}]]
     set previous $arrival
   }
   # glue between two units ends at the next unit's port
@@ -197,8 +223,10 @@ proc record {path_end} {
     }
     set exit [expr {$driver eq "top" ? 0.0 : [lindex $parts $i 3]}]
     set entry [expr {$receiver eq "top" ? $exit : [lindex $parts [expr {$j - 1}] 3]}]
-    set from [expr {$driver eq "top" ? "top" : "$driver.[port_of [lindex $parts $i 2] $driver]"}]
-    set to [expr {$receiver eq "top" ? "top" : "$receiver.[port_of [lindex $parts $j 1] $receiver]"}]
+    set from [expr {$driver eq "top" ? "top" :
+      "[node $driver].[port_of [lindex $parts $i 2] $driver]"}]
+    set to [expr {$receiver eq "top" ? "top" :
+      "[node $receiver].[port_of [lindex $parts $j 1] $receiver]"}]
     set key [list $from $to]
     keep before $key $exit
     keep glue $key [expr {$entry - $exit}]
@@ -301,7 +329,7 @@ while {$grown} {
 set clockless {}
 foreach unit $units {
   if {[llength [get_pins -quiet $unit/i_clk]] == 0} {
-    lappend clockless $unit
+    lappend clockless [node $unit]
   }
 }
 
@@ -359,7 +387,7 @@ foreach unit $units {
 # assumes a path that arrives by then.
 proc anchor_value {node} {
   global period unit_skew
-  lassign [split $node .] unit name
+  lassign [split_port $node] unit name
   return [expr {[string match o_* $name] ? $period - $unit_skew - 600 : 600}]
 }
 
@@ -474,7 +502,7 @@ foreach port $budget_ports {
     set earliest [expr {-$backward($port)}]
     set arrival [expr {round(($earliest + $latest($port)) / 20.0) * 10}]
   }
-  lassign [split $port .] unit name
+  lassign [split_port $port] unit name
   if {[string match o_* $name]} {
     set budget([list $unit out $name]) [expr {$period - $unit_skew - $arrival}]
   } else {
@@ -494,8 +522,8 @@ foreach key [array names before] {
 foreach row [lsort -real -index 0 $rows] {
   lassign $row slack key
   lassign $key from to
-  set out_key [list [lindex [split $from .] 0] out [lindex [split $from .] 1]]
-  set in_key [list [lindex [split $to .] 0] in [lindex [split $to .] 1]]
+  set out_key [list [lindex [split_port $from] 0] out [lindex [split_port $from] 1]]
+  set in_key [list [lindex [split_port $to] 0] in [lindex [split_port $to] 1]]
   set output [expr {[info exists budget($out_key)] ? [format %.0f $budget($out_key)] : "-"}]
   set input [expr {[info exists budget($in_key)] ? [format %.0f $budget($in_key)] : "-"}]
   puts $report [format "%-34s %-34s %7.1f %7.1f %7.1f %7.1f %7s %7s" $from $to $before($key) \
@@ -508,19 +536,11 @@ close $report
 
 # budgets per unit, as entries of the switch in syn/pnr_budgets.tcl, under the unit's alias
 # where it has one and otherwise under its module
-array set alias {}
-if {[info exists ::env(SHM_PATHS_ALIASES)]} {
-  foreach unit $::env(SHM_PATHS_UNITS) name $::env(SHM_PATHS_ALIASES) {
-    if {$name ne ""} {
-      set alias($unit) $name
-    }
-  }
-}
 array set entries {}
 foreach key [lsort [array names budget]] {
   lassign $key unit direction port
-  if {[info exists alias($unit)]} {
-    set module $alias($unit)
+  if {$unit in $alias_names} {
+    set module $unit
   } else {
     set module [regsub {\$.*} [get_property [get_cells $unit] ref_name] {}]
   }

@@ -18,14 +18,23 @@ SYN_CFG_PNR_UNITS     := shm_axil_slave shm_syn_cfg_regs shm_syn_cfg_ctrl shm_sy
 SYN_CFG_PNR_NAMED     := u_regs.o_write_commit u_bank_low.i_stage u_bank_high.i_stage u_ctrl.o_apply_ok \
                          u_bank_low.i_apply_ok u_bank_high.i_apply_ok
 
+# the flow table is laid out as its pipe, its commit stage, one sub-table and one ram, because
+# the four sub-tables and their rams are identical instances
+SYN_FLOW_PNR_INSTANCES := u_pipe u_commit $(foreach t,0 1 2 3,g_subtable[$(t)].u_table) \
+                          $(foreach t,0 1 2 3,g_subtable[$(t)].u_ram)
+SYN_FLOW_PNR_ALIASES   := shm_syn_flow_pipe shm_syn_flow_commit $(foreach t,0 1 2 3,shm_syn_flow_table) \
+                          $(foreach t,0 1 2 3,shm_syn_flow_ram)
+SYN_FLOW_PNR_UNITS     := shm_syn_flow_commit shm_syn_flow_table shm_syn_flow_pipe shm_syn_flow_ram
+SYN_FLOW_PNR_NAMED     :=
+
 SYN_PNR_UNITS     := shm_syn_decide shm_syn_age shm_evt shm_syn_class $(SYN_SIP_PNR_UNITS) \
-                     $(SYN_CFG_PNR_UNITS) shm_syn_flow
+                     $(SYN_CFG_PNR_UNITS) $(SYN_FLOW_PNR_UNITS)
 SYN_PNR_OUT       := $(abspath $(BUILD))/syn_pnr
 SYN_PNR_INSTANCES := u_class u_sip u_flow u_evt u_age u_cfg
 SYN_PNR_NAMED     :=
 SYN_PNR_LIST       = $(or $(UNIT),$(SYN_PNR_UNITS))
 
-.PHONY: syn-synth syn-pnr syn-pnr-check syn-pnr-cells syn-pnr-paths syn-pnr-paths-sip syn-pnr-paths-cfg
+.PHONY: syn-synth syn-pnr syn-pnr-check syn-pnr-cells syn-pnr-paths syn-pnr-paths-sip syn-pnr-paths-cfg syn-pnr-paths-flow
 
 syn-synth:
 	rm -rf $(SYN_SYN_OUT)
@@ -58,3 +67,8 @@ syn-pnr-paths-sip:
 syn-pnr-paths-cfg:
 	rm -rf $(SYN_PNR_OUT)/paths_cfg
 	$(call pnr_paths,syn,$(SYN_PNR_OUT)/paths_cfg,shm_syn_cfg,$(SYN_CFG_PNR_NAMED),$(SYN_CFG_PNR_INSTANCES),$(SYN_CFG_PNR_UNITS),syn/shm_syn_cfg,10)
+
+# the ram wrapper is a unit here but falls below the usual size threshold
+syn-pnr-paths-flow:
+	rm -rf $(SYN_PNR_OUT)/paths_flow
+	$(call pnr_paths,syn,$(SYN_PNR_OUT)/paths_flow,shm_syn_flow,$(SYN_FLOW_PNR_NAMED),$(SYN_FLOW_PNR_INSTANCES),$(SYN_FLOW_PNR_ALIASES),,1000)

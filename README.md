@@ -221,8 +221,8 @@ Features of the proxy:
 | Mutants | all killed, at most two waived | of 30 rows (15 control, 15 data), 30 killed and none waived. S14 left the table because it does not build, and S31 was drawn in its place | `make syn-coverage` | The proxy's line, branch and cover-point coverage over every proxy scenario and unit run, passing only at 100% with every cover point hit |
 | `make syn-formal` | The proxy's proofs at its formal size, every group |
 | `make syn-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the proxy at full size (not in CI) |
-| `make syn-pnr-paths`, `make syn-pnr-paths-sip`, `make syn-pnr-paths-cfg` | The budgets of the proxy's paths between units, from a synthesis with its units kept apart, at the layout size, and of the paths between the runs of its SipHash engine and between the units of its configuration unit (not in CI) |
-| `make syn-pnr UNIT=<unit>`, `make syn-pnr-check`, `make syn-pnr-cells` | The proxy's units through the same flow, config and SDC at full size (flow table at the layout size), the report check of all fifteen units, and cell counts (not in CI) |
+| `make syn-pnr-paths`, `make syn-pnr-paths-sip`, `make syn-pnr-paths-cfg`, `make syn-pnr-paths-flow` | The budgets of the proxy's paths between units, from a synthesis with its units kept apart, at the layout size, and of the paths between the runs of its SipHash engine, between the parts of its configuration unit and between the units of its flow table (not in CI) |
+| `make syn-pnr UNIT=<unit>`, `make syn-pnr-check`, `make syn-pnr-cells` | The proxy's units through the same flow, config and SDC at full size (flow table at the layout size), the report check of all eighteen units, and cell counts (not in CI) |
 | `make syn-mutants` |
 
 The scenarios (`dv/tests/cases/syn`), the unit testbenches of the SipHash
@@ -361,6 +361,9 @@ instance of one module that is laid out under an alias of its own, and its
 configuration unit `shm_syn_cfg` as its six units (the AXI4-Lite slave, the
 registers, the control, the counters and the two halves of the bank commit,
 which are laid out under aliases). The
+proxy's flow table is laid out as four units (pipe, commit stage, sub-table
+and sub-table ram), and one layout of the sub-table and one of its ram stand
+for their four identical instances. The
 constraint, the budget of every path between units and the figures per unit
 and corner are in `doc/synthesis.rst`.
 
