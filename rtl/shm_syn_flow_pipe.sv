@@ -225,6 +225,7 @@ module shm_syn_flow_pipe
   logic s21_valid_r;
   decision_t s21_decision_r;
   record_t [RECS_PER_ITEM-1:0] s21_rec_r;
+  record_t [RECS_PER_ITEM-1:0] rec_held_r;
   logic [RECS_PER_ITEM-1:0] s21_rec_valid_r;
   logic [RECS_PER_ITEM-1:0] s21_rec_tuple_r;
   logic s21_sw_done_r;
@@ -261,9 +262,15 @@ module shm_syn_flow_pipe
     if (s20_hdr) begin
       s21_decision_r <= i_decision;
     end
-    if (s20_valid_r && (|i_rec_valid)) begin
+    // The records load with every item, because the record valid of the commit stage arrives too
+    // late to enable every record flop. The last records are held in a copy for the cycles after
+    // an item without records.
+    if (s20_valid_r) begin
       s21_rec_r <= i_rec;
       s21_rec_tuple_r <= i_rec_tuple;
+    end
+    if (|s21_rec_valid_r) begin
+      rec_held_r <= s21_rec_r;
     end
     if (s20_valid_r && i_sw_done) begin
       s21_sw_resp_r <= i_sw_resp;
@@ -275,7 +282,7 @@ module shm_syn_flow_pipe
 
   assign o_valid = s21_valid_r;
   assign o_decision = s21_decision_r;
-  assign o_rec = s21_rec_r;
+  assign o_rec = (|s21_rec_valid_r) ? s21_rec_r : rec_held_r;
   assign o_rec_valid = s21_rec_valid_r;
   assign o_rec_tuple = s21_rec_tuple_r & s21_rec_valid_r;
   assign o_sw_done = s21_sw_done_r;
