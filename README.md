@@ -300,8 +300,10 @@ minutes on 2 cores, and the stages do not keep 2 cores busy throughout.
 | `make formal` | SymbiYosys at the formal size, every group |
 | `make mutants` | The 30 one-line faults of the mutant table |
 | `make accuracy` | Detection accuracy and sketch writes on the accuracy trace, its stress variant and the late variant of both, every seed (model) |
-| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, full size (not in CI) |
-| `make pnr` | OpenROAD flow on ASAP7 at both corners, unit by unit at the layout size, and the report check (not in CI) |
+| `make synth` | `make scan-synth`, `make vol-synth` and `make syn-synth` in turn, failing if any fails (not in CI) |
+| `make scan-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the scan detector at full size (not in CI) |
+| `make pnr` | OpenROAD flow on ASAP7 at both corners, every unit of the three blocks in turn (see Layout), and the report checks of all three (not in CI) |
+| `make pnr UNIT=<unit>`, `make scan-pnr`, `make pnr-check` | One unit, or every unit, of the scan detector at the layout size and its report check (not in CI) |
 | `make pnr-paths`, `make vol-pnr-paths` | The budgets of the paths between units, from a synthesis of each block with its units kept apart (not in CI) |
 | `make vol-pnr`, `make vol-pnr-cells` | The meter's units at full size through the same flow, config and SDC, and their cell counts (not in CI) |
 | `make gls` | Layout-size netlist: one top-level scenario in Verilator and the reset check from X in Icarus Verilog 13 (not in CI, about 16 minutes) |
@@ -346,26 +348,42 @@ last 20% of the trace, after most benign sources of a set have stopped.
 
 ## Layout
 
-At the layout size (2,048 sketch sets, 256 blacklist sets) the scan
-detector's units come to far more cells than one layout can hold on a 24 GB
-machine, so `make pnr` lays the design out unit by unit from one config and
-SDC, and `make vol-pnr` does the same for the meter's units at full size.
+Every block comes to more than 40,000 cells, so `make pnr` lays each one out
+unit by unit, from one config (`syn/config.mk`) and one SDC (`syn/pnr.sdc`),
+with the stock OpenROAD flow on ASAP7 at the WC and BC corners. It lays out
+the 7 units of the scan detector at the layout size (2,048 sketch sets, 256
+blacklist sets) into `build/pnr`, the 8 units of the meter at full size into
+`build/vol_pnr` and the 18 units of the proxy into `build/syn_pnr`, at full
+size apart from the 4 units of the flow table, which take the proxy's layout
+size. It then checks every unit's reports with `syn/pnr_check.py` and fails
+when any unit of any block misses. The units run one after another, because
+the detailed routes of `shm_sketch`, `shm_bl`, `shm_vol_cms` and
+`shm_vol_pol` each need most of a 24 GB machine, and the whole run takes many
+hours on 8 cores. `make pnr UNIT=<unit>` lays out one unit of the scan
+detector, `make vol-pnr UNIT=<unit>` and `make syn-pnr UNIT=<unit>` one unit
+of the other blocks, and `make pnr-check`, `make vol-pnr-check` and `make
+syn-pnr-check` check the reports alone.
+
+Three units of the proxy are too large for one detailed route and are laid
+out as their parts. The SipHash engine is laid out as its four runs of
+rounds, each an instance of one module laid out under an alias of its own.
+The configuration unit `shm_syn_cfg` is laid out as its six parts (the
+AXI4-Lite slave, the registers, the control, the counters and the two halves
+of the bank commit, which take aliases). The flow table is laid out as four
+units (pipe, commit stage, sub-table and sub-table RAM), and one layout of
+the sub-table and one of its RAM stand for their four identical instances.
+The meter's event FIFO is the same module with the same parameters as the
+scan detector's.
+
 Every port delay of a clocked unit refers to one of the unit's own register
 clock pins, so the boundary follows the unit's clock tree, with 50 ps of skew
 to its neighbours. Paths that cross units within one cycle have budgets at
-the unit ports (`syn/pnr_budgets.tcl`, from `make pnr-paths` and `make
-vol-pnr-paths`) that add up to the period less the skew, so the two unit
-layouts time such a path together. The top-level glue is not laid out. The
-proxy's SipHash engine is laid out as its four runs of rounds, each an
-instance of one module that is laid out under an alias of its own, and its
-configuration unit `shm_syn_cfg` as its six units (the AXI4-Lite slave, the
-registers, the control, the counters and the two halves of the bank commit,
-which are laid out under aliases). The
-proxy's flow table is laid out as four units (pipe, commit stage, sub-table
-and sub-table ram), and one layout of the sub-table and one of its ram stand
-for their four identical instances. The
-constraint, the budget of every path between units and the figures per unit
-and corner are in `doc/synthesis.rst`.
+the unit ports (`syn/pnr_budgets.tcl`, from the `pnr-paths` targets) that add
+up to the period less the skew, so the two unit layouts time such a path
+together. The top-level glue of each block, and the wiring modules that hold
+the parts of a split unit, are not laid out. The constraint, the budget of
+every path between units and the figures per unit and corner are in
+`doc/synthesis.rst`.
 
 ## Known issues
 
