@@ -281,31 +281,55 @@ no part in it, who read the requirements, the plan and the specification,
 worked cases through it and replayed a sequential model of the Sketch
 section on the accuracy trace and its stress, late and late stress variants.
 The table keeps the failing cases of those reviews, each with the part of
-the present rule that fixes it. RR-09 to RR-13 come from the review of the
-rule before the newest flag, on seeds 1 to 1,000 of every variant and on
-cases worked by hand, and RR-14 and RR-15 from the review of the present
-rule, on seeds 1 to 2,000 of every variant with a sequential model written
-from the specification alone, and from the scenario work. Both models agree with ``dv/model`` on every
-scanner and write of seeds 1 to 20 of every variant.
+the present rule that fixes it, or None. RR-09 to RR-13 come from the review
+of the rule before the newest flag, on seeds 1 to 1,000 of every variant and
+on cases worked by hand, and RR-14 to RR-16 from the review of the rule
+before the claim, on seeds 1 to 2,000 of every variant with a sequential
+model written from the specification alone, and from the scenario work. Both
+models agree with ``dv/model`` on every scanner and write of seeds 1 to 20 of
+every variant.
 
-RR-17 to RR-24 come from the review of a rule with a claim per set, which
-differs from the present rule in four ways. A take lowers the activity of the
-other way by one instead of clearing it. Every admitted miss whose candidate
-is active is refused, and every refusal lowers the candidate's activity by
-one. A refusal also writes a claim, a valid bit and the low 4 bits of the
-refused header's fingerprint, and a later miss of the set with that tag is
-admitted until the next allocation by a header clears the claim. The rule was
-chosen on seeds 1 to 2,000, so the review replayed it and the present rule
-with a sequential model on seeds 2,001 to 4,000 of every variant, none of
-which took part in the choice, and worked one-set sequences through both
-rules. On 14 of those traces under the rule with the claim and 11 under the
-present rule, the sequential model gives the same figures as ``dv/model``
-with the same rule: every missed scanner with its own-slot figures, the
-benign and extra sources blocked, the occupancy and the writes per benign
-header to 12 digits. Every case of the S8 decision is defined under the rule
-with the claim, for software sketch ops, scan ops, initialization, crossings,
-reported retries and claim matches alike. The review ran no RTL, testbench,
-synthesis or layout.
+RR-17 to RR-24 come from the review of the claim rule, which differs from the
+rule before the claim in four ways. A take lowers the activity of the other
+way by one instead of clearing it. Every admitted miss whose candidate is
+active is refused, and every refusal lowers the candidate's activity by one.
+A refusal also writes a claim, a valid bit and the low 4 bits of the refused
+header's fingerprint, and a later miss of the set with that tag is admitted
+until the next allocation by a header clears the claim. The claim rule was
+chosen on seeds 1 to 2,000, so the review replayed it and the rule before the
+claim with a sequential model on seeds 2,001 to 4,000 of every variant, none
+of which took part in the choice, and worked one-set sequences through both
+rules. On 14 of those traces under the claim rule and 11 under the rule
+before the claim, the sequential model gives the same figures as
+``dv/model`` with the same rule: every missed scanner with its own-slot
+figures, the benign and extra sources blocked, the occupancy and the writes
+per benign header to 12 digits. Every case of the S8 decision is defined under
+the claim rule, for software sketch ops, scan ops, initialization, crossings,
+reported retries and claim matches alike.
+
+The present rule differs from the claim rule in four ways. A take of a free
+way lowers the activity of the other way to 1 when it is above 1 (the take's
+cap), and the new slot starts at an activity of 1 beside a held way that is
+then active (the level start). A refusal by a candidate that is not
+established beside an established way takes its activity to 0, and any other
+refusal lowers it by one. A header admitted only by the claim whose candidate
+is active beside an established way writes nothing and is untracked (the
+claim wait). The present rule was chosen from about 65 rules on seeds 1 to
+4,000 of every variant and checked on seeds 4,001 to 4,500, which were
+generated for that check. RR-25 to RR-30 come from its review, which replayed
+the present rule and both earlier rules with a sequential model on every trace
+of seeds 4,501 to 6,000 of every variant, none of which took part in the
+choice, and worked one-set sequences and cases built by hand through all
+three. The sequential model gives the same scanners blocked and writes as
+the earlier runs of each rule on 120 traces, and the same figures as
+``dv/model`` to 12 digits on stress seeds 4,521 and 5,012 and late stress
+seeds 4,553 and 5,681. The review also read the miss path of ``dv/model``
+against the Sketch section and found every case of the S8 decision defined.
+Neither of the last two reviews ran RTL, a testbench, synthesis or layout.
+``make accuracy`` runs ``dv/model`` with the present rule on every seed that
+misses by replacement under the present rule or the rule before the claim on
+seeds 2,001 to 6,000, and its figures are those of the verification
+document.
 
 .. list-table::
    :header-rows: 1
@@ -335,9 +359,9 @@ synthesis or layout.
        early in a window and stop then hold their set for the rest of it,
        and a scanner of that set that starts later is never tracked.
      - serious
-     - A way that is not established is replaced by any admitted miss
-       unless it is active beside an established way, and a refusal spends
-       the candidate's activity.
+     - A candidate at an activity of 0 is replaced by the next admitted
+       miss, and every refusal spends the candidate's activity, so a holder
+       that has stopped refuses three admitted misses at most.
      - ``make accuracy`` (late and late stress variants),
        ``late_scanner_locked_set``
    * - RR-02
@@ -359,9 +383,10 @@ synthesis or layout.
        late stress seeds 7, 25, 39, 48, 59, 76, 97, 147, 148, 161, 175, 179
        and 190).
      - serious
-     - There is no credit. A holder that is not established is replaced by
-       the first admitted miss unless it is active beside an established
-       way, so a late scanner takes a way at its first admitted destination.
+     - There is no credit. A holder that has stopped refuses at most as many
+       admitted misses as its activity, and the claim lets a refused scanner
+       try again at each of its headers instead of at its next admitted
+       destination.
      - ``make accuracy`` (those seeds), ``accuracy_late_stress_7``,
        ``weaker_way_scanner``
    * - RR-04
@@ -396,18 +421,20 @@ synthesis or layout.
        ones-count (trace seed 131, crossing at the 91st header instead of
        the 59th, still blocked).
      - minor
-     - None. Refusing every miss into two active ways missed on more
-       traces of every variant on the sequential model. The Sketch section
-       says that both ways are kept once one source is established.
-     - Not tested
+     - An admitted miss whose candidate is active is refused, also beside a
+       way that is not established, so two sources that both set new bits
+       keep both ways.
+     - ``weaker_way_limit``
    * - RR-08
      - A late scanner beside an established way and a holder whose activity
        is old is refused up to three times, each costing the gap to its next
        admitted destination (late seed 68, crossing at the 110th header
        instead of the 54th; on an independent late trace the scanner missed).
      - serious
-     - A refusal by a candidate that is not established takes all its
-       activity, so such a holder refuses one admitted miss at most.
+     - A refusal by a candidate that is not established beside an
+       established way takes all its activity, so such a holder refuses one
+       admitted miss at most, and the claim lets the scanner replace it at
+       its next header.
      - ``stale_activity_refusal``, ``make accuracy`` (late stress seeds 728
        and 942)
    * - RR-09
@@ -429,8 +456,12 @@ synthesis or layout.
        a benign holder at an activity of 3 is less active than it at the
        next admitted miss and is replaced (stress seeds 416 and 949).
      - serious
-     - A take clears the activity and the newest flag of the other way.
-     - ``make accuracy`` (stress seeds 416 and 949)
+     - The take's cap and the level start. A take lowers the activity of the
+       other way to 1 and clears its newest flag, and the new slot starts at
+       1 beside it, so the next admitted miss is refused instead of replacing
+       the new slot (RR-27).
+     - ``make accuracy`` (stress seeds 416 and 949),
+       ``free_way_keeps_counting_scanner``
    * - RR-11
      - A refusal lowered the activity of both ways. Two established scanners
        in one set lose their activity to a burst of three refused misses,
@@ -447,8 +478,10 @@ synthesis or layout.
        slot beside an established way refuses the scanner's next admitted
        miss (stress seed 409).
      - serious
-     - Neither was kept. An established candidate spends one step per
-       refusal, and a new slot starts at an activity of 0.
+     - An established candidate spends one step per refusal. A new slot
+       starts at 1 only after a take beside an active holder, and when it
+       refuses a scanner beside an established way it drops to 0, so the
+       claim lets the scanner replace it at its next header.
      - Sequential model, seeds 1 to 1,000
    * - RR-13
      - With the newest flag deciding every tie between ways that are not
@@ -472,10 +505,14 @@ synthesis or layout.
        below the established level or drain an established one one step per
        refusal (trace and stress seeds 1577 and 1656).
      - serious
-     - None. Of the rules tried on seeds 1 to 2,000, the present one misses
-       by replacement on the fewest traces. The README lists the misses
-       among the known issues.
-     - Sequential model, seeds 1,001 to 2,000
+     - Fixed on these seeds by the refusal of every admitted miss whose
+       candidate is active, also beside a way that is not established, which
+       keeps the second scanner's way, and by the claim, which lets a scanner
+       refused by a young benign way replace it at its next header. Beside an
+       established way the young scanner still loses its way to a refused
+       source's next header (RR-25).
+     - ``make accuracy`` (trace and stress seeds 1577 and 1656, late stress
+       seed 1230)
    * - RR-15
      - The sentence of the Sketch section on the newest flag claimed that a
        new slot outlasts the next admitted miss whenever the other way is
@@ -505,13 +542,14 @@ synthesis or layout.
        bitmap at one bit. Over 2,000 one-set sequences of two scanners with
        128 random destinations each, interleaved at random beside a way of 20
        ones, 66 of the 4,000 scanners miss by replacement, against 7 under the
-       present rule.
+       rule before the claim.
      - serious
-     - None yet. Such a set is rare on the accuracy trace. Of the stress
+     - None (RR-26). Such a set is rare on the accuracy trace. Of the stress
        traces of seeds 2,001 to 3,000, 140 hold two scanners in one set, and
        in 4 of them that set also holds a source that reaches 15 ones with a
-       slot of its own. No trace of seeds 2,001 to 4,000 misses by it.
-     - One-set sequences, not in the project
+       slot of its own.
+     - ``make accuracy`` (late stress seed 4,206, missed), one-set sequences,
+       not in the project
    * - RR-18
      - A take lowers the activity of the other way by one instead of clearing
        it. A scanner that takes a free way beside a stopped holder with an
@@ -520,12 +558,17 @@ synthesis or layout.
        breaks only a tie at 0. On late stress seed 2,979 a scanner takes the
        way at its 34th header, the admitted miss of a benign source replaces
        it 780 headers later, before its 35th, and its next admitted
-       destination is its 75th, from which it sets 41 ones. The present rule
-       clears the holder's activity on the take (RR-10) and blocks the
-       scanner.
+       destination is its 75th, from which it sets 41 ones. The rule before
+       the claim clears the holder's activity on the take (RR-10) and blocks
+       the scanner.
      - serious
-     - None yet.
-     - Sequential model, late stress seed 2,979
+     - The take's cap and the level start. The holder drops to 1 and the new
+       slot starts at 1, so the next admitted miss is refused instead of
+       replacing the new slot, and the scanner of late stress seed 2,979 is
+       blocked. The new slot is the candidate of that refusal and drops to 0,
+       so the refused source can still replace it at its next header (RR-27).
+     - Sequential model, late stress seed 2,979,
+       ``free_way_keeps_counting_scanner``
    * - RR-19
      - Every admitted miss whose candidate is active is refused, also beside
        a way that is not established, and the destination of a refused
@@ -533,12 +576,17 @@ synthesis or layout.
        admitted at its 70th header (47 ones with a slot of its own) is
        refused at its 70th and 71st headers by a young benign way at an
        activity of 2 beside a way of 12 ones, replaces it at its 72nd and ends
-       with 45 ones. The present rule does not refuse beside a way that is not
-       established and blocks the scanner. It misses the same scanner on
-       stress seed 2,059 by the case of RR-20.
+       with 45 ones. The rule before the claim does not refuse beside a way
+       that is not established and blocks the scanner. It misses the same
+       scanner on stress seed 2,059 by the case of RR-20.
      - serious
-     - None yet.
-     - Sequential model, late stress seed 2,059
+     - Partly. Beside an established way a refusal takes a candidate that is
+       not established to 0, so the claim lets the refused scanner replace it
+       at its next header. Beside a way that is not established each refusal
+       still takes one step, and late stress seed 2,059 and stress seed 5,012
+       miss by this case (RR-28).
+     - ``make accuracy`` (late stress seed 2,059 and stress seed 5,012,
+       missed), ``refusal_keeps_refused_scanner``
    * - RR-20
      - The case of RR-16 misses on fresh seeds. A holder that stopped at
        an activity of 3 keeps 2 after a replacement of the other way, so
@@ -551,13 +599,17 @@ synthesis or layout.
        scanner admitted at its first header is refused twice (RR-19),
        takes the way at its third and is replaced the same way before
        its fourth, and it sets 45 ones from its next admitted
-       destination, its 71st. Under the present rule trace seed 2,363
-       and stress seed 2,059 miss by this case.
+       destination, its 71st. Under the rule before the claim trace seed
+       2,363 and stress seed 2,059 miss by this case.
      - serious
-     - None yet. The rule with the claim blocks the scanners of trace seed
-       2,363 and stress seed 2,059, because it refuses the returning sources
-       while the new slot is active.
-     - Sequential model, late stress seeds 2,814 and 3,374
+     - Partly. Like the claim rule, the present rule refuses the returning
+       sources while the new slot is active, and it blocks the scanners of
+       trace seed 2,363, stress seed 2,059 and late stress seeds 2,814 and
+       3,374. A new slot made by a replacement still starts at 0 beside a
+       holder that keeps an activity of 1 or 2, and late stress seed 5,681
+       misses by this case under all three rules.
+     - ``make accuracy`` (trace seed 2,363, stress seed 2,059, late stress
+       seeds 2,814 and 5,681, the last missed), ``late_scanner_locked_set``
    * - RR-21
      - Two established scanners share a set at 85% occupancy. The one with
        35 ones sets no new bit for about 9,000 headers, three refused misses
@@ -569,9 +621,12 @@ synthesis or layout.
        admitted only because its source shares the tag of the source that
        holds the claim.
      - serious
-     - None yet. Activity saturates at 3, so a stopped established source
-       outlasts three admitted misses at most.
-     - Sequential model, stress seed 2,930
+     - None. Activity saturates at 3, so a stopped established source
+       outlasts three admitted misses at most. The claim wait keeps
+       claim-only headers from spending it, but the misses that drain it on
+       stress seed 2,930 are admitted by their own bits, and the seed still
+       misses.
+     - ``make accuracy`` (stress seed 2,930, missed)
    * - RR-22
      - The claim admits every miss of the source that was refused last,
        whether it is a scanner or not. A benign source that has lost its way
@@ -581,10 +636,14 @@ synthesis or layout.
        taken to an activity of 0 by four headers of one benign source that
        its own admission bits refuse, and the next admitted miss replaces it
        before its 67th header. Its last slot, taken at its 78th header, sets
-       43 ones. The present rule admits none of the four headers, and the
-       scanner crosses.
+       43 ones. The rule before the claim admits none of the four headers,
+       and the scanner crosses.
      - serious
-     - None yet.
+     - The claim wait. Beside an established way a header admitted only by
+       the claim leaves an active candidate alone, so a returning source
+       spends it only at its admitted headers, and the scanner of stress seed
+       3,668 is blocked. Beside a way that is not established a claim-only
+       header still refuses and spends one step (RR-28).
      - Sequential model, stress seed 3,668
    * - RR-23
      - The claim is matched by every source of its set with the same 4-bit
@@ -607,22 +666,206 @@ synthesis or layout.
        destinations as the mean lead, although a claim admits misses beyond
        the one destination in eight.
      - minor
-     - None yet.
+     - None.
+     - Reading
+   * - RR-25
+     - A candidate that is not established beside an established way drops
+       to 0 at its first refusal, whatever its activity. The refused source's
+       next header of any destination matches the claim, finds the candidate
+       inactive and replaces it. A counting way there keeps its place only
+       when it sets a new bit between two headers of the other source, so its
+       protection depends on header rates rather than on whether it is still
+       counting. With a stopped way of 17 ones, a scanner at 7 ones and an
+       activity of 3, then one admitted and one other header of a benign
+       source, the present rule misses the scanner, and both earlier rules
+       block it. In one-set mixes of 4,000 scanners beside a stopped way of 20
+       or 30 ones, with a benign neighbour that revisits few destinations,
+       the present rule misses 5 to 857 scanners per mix. That is more than
+       the claim rule in every mix, and more than the rule before the claim
+       when the neighbour sends about as often as the scanner (857 against
+       477 for 8 destinations in 128 headers).
+     - serious
+     - None. The Sketch section states the behaviour.
+     - One-set sequences, not in the project
+   * - RR-26
+     - The case of RR-17 misses under the present rule. Over three draws of
+       the same one-set sequences, the present rule misses 60, 61 and 41 of
+       4,000 scanners, the claim rule 55, 51 and 52 and the rule before the
+       claim 6, 2 and 2. On late stress seed 4,206 two late scanners share a
+       set with an established benign source of 16 ones that has stopped.
+       Each admitted miss of one scanner refuses the other, the refusal takes
+       the young holder to 0, and the claim lets the refused scanner replace
+       it at its next header. Neither reaches 46 ones, although the scanner
+       of index 24 would reach 85 with a slot of its own. The rule before the
+       claim blocks both.
+     - serious
+     - None. The only change found that blocks late stress seed 4,206, a
+       claim-only header that never allocates beside an established way,
+       misses late stress seed 1,230.
+     - ``make accuracy`` (late stress seed 4,206, missed)
+   * - RR-27
+     - The level start does not protect the new slot. At an equal activity
+       of 1 the newest flag is not read, and the way with fewer ones is the
+       candidate, which is the new slot of one bit whenever the holder has
+       more. The next admitted miss is refused by the new slot and takes it to
+       0, and the refused source replaces it at its next header, so the state
+       of RR-18 is only put off by one header. With a stopped holder of 5
+       ones, the scanner's take and then one admitted and one other header of
+       a benign source, the present rule and the claim rule miss the scanner
+       and the rule before the claim blocks it. With one scanner header
+       between the two benign headers the present rule blocks it. The
+       sentence of the Sketch section that a new slot is not replaced by the
+       next admitted miss before its holder has had a chance to count does
+       not hold once the start is level.
+     - moderate
+     - None. Four one-set mixes of 4,000 scanners beside a stopped holder of
+       5 or 10 ones gave no miss under the present rule.
+     - One-set sequences, not in the project
+   * - RR-28
+     - The claim wait applies only beside an established way. Beside a way
+       that is not established a claim-only header still refuses and spends
+       one step per header, as in RR-19 and RR-22. A set holds one claim, so
+       a second refusal in the set overwrites it, and the source refused first
+       then waits for its next admitted destination. On stress seed 5,012 a
+       scanner first admitted at its 64th header (48 ones with a slot of its
+       own) is refused by a young benign way beside another that is not
+       established. A benign source is refused 843 headers later and takes
+       the claim, the scanner is next admitted at its 73rd header and ends
+       with 44 ones. The rule before the claim misses it by the case of RR-20.
+     - moderate
+     - None.
+     - ``make accuracy`` (stress seed 5,012, missed)
+   * - RR-29
+     - The Sketch section says that after a take the two ways are level and
+       the next admitted miss is refused, which is not true of a claim-only
+       header beside an established holder, because that header waits. The
+       Sketch section still holds the text of RR-24. A claim also outlives a
+       crossing that frees the claimed way, and the claimant then takes the
+       freed way with any header within the window, which is a case of RR-23.
+     - minor
+     - None.
+     - Reading
+   * - RR-30
+     - The truth table of the S8 decision that came with the present rule
+       gives the refusal case without the condition that the two ways are not
+       both reported, and it is correct only when read in row order.
+     - minor
+     - None. The table is not part of the project, and the Sketch section
+       states the condition.
      - Reading
 
-The traces of seeds 2,001 to 4,000 that miss a scanner are counted below,
-2,000 traces per variant and rule. A trace misses by replacement when a missed
-scanner would reach 46 ones with a slot of its own from its first admitted
-destination, and by admission alone otherwise. The misses by admission alone
-are seeds 2,087 and 2,613 in every variant and under both rules. The rule with
-the claim blocks every scanner of trace seed 2,363 and stress seeds 2,059,
-3,142 and 3,397 and late stress seed 3,142, and it misses stress seed 3,668
-and late stress seeds 2,059, 2,979 and 3,374, which the present rule blocks.
-No benign or extra source is blocked on any trace, and the worst writes per
-benign header are on seed 3,098 in every row. On seeds 2,001 to 3,000 the rule
-with the claim refuses 397 misses per accuracy trace and 5,382 per stress
-trace, against 7 and 61, mostly in place of replacements, so the writes per
-benign header rise by about 0.001.
+The traces that miss a scanner by replacement are counted below for each
+rule, per variant (accuracy, late, stress and late stress). A trace misses by
+replacement when a missed scanner would reach 46 ones with a slot of its own
+from its first admitted destination, and by admission alone otherwise. The
+rule before the claim and the claim rule were chosen on seeds 1 to 2,000, and
+the present rule on seeds 1 to 4,000. Seeds 4,001 to 6,000 took part in no
+choice. Each range of 2,000 seeds holds 2,000 traces per variant, seeds 4,001
+to 4,500 hold 500 and seeds 4,501 to 6,000 hold 1,500.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Rule
+     - Accuracy
+     - Late
+     - Stress
+     - Late stress
+   * - 1 to 2,000
+     - Before the claim
+     - 2
+     - 0
+     - 2
+     - 1
+   * - 1 to 2,000
+     - Claim rule
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1 to 2,000
+     - Present
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 2,001 to 4,000
+     - Before the claim
+     - 1
+     - 0
+     - 4
+     - 2
+   * - 2,001 to 4,000
+     - Claim rule
+     - 0
+     - 0
+     - 2
+     - 4
+   * - 2,001 to 4,000
+     - Present
+     - 0
+     - 0
+     - 1
+     - 1
+   * - 4,001 to 4,500
+     - Before the claim
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 4,001 to 4,500
+     - Claim rule
+     - 0
+     - 0
+     - 1
+     - 1
+   * - 4,001 to 4,500
+     - Present
+     - 0
+     - 0
+     - 0
+     - 1
+   * - 4,501 to 6,000
+     - Before the claim
+     - 2
+     - 0
+     - 3
+     - 3
+   * - 4,501 to 6,000
+     - Claim rule
+     - 0
+     - 1
+     - 1
+     - 1
+   * - 4,501 to 6,000
+     - Present
+     - 0
+     - 0
+     - 1
+     - 1
+
+On the tuning seeds 1 to 4,000 the present rule misses by replacement on 2
+traces, against 12 for the rule before the claim and 6 for the claim rule. On
+the seeds 4,001 to 6,000 that took part in no choice it misses on 3 traces
+(stress seed 5,012, late stress seeds 4,206 and 5,681), against 8 and 5. On
+seeds 4,001 to 4,500 alone it misses one trace more than the rule before the
+claim. The counts are small, so they show a direction rather than a rate.
+
+The misses by admission alone are the same seeds under all three rules: 13
+per variant on seeds 1 to 2,000, seeds 2,087 and 2,613 on seeds 2,001 to
+4,000, seeds 4,001, 4,100, 4,406 and 4,409 on seeds 4,001 to 4,500, and seeds
+4,671 and 4,718 on seeds 4,501 to 6,000, except that both claim rules block
+the stress variant of seed 4,671. No benign or extra source is blocked on any
+of these traces under any rule. The figures of seeds 2,001 to 4,000 follow,
+2,000 traces per variant and rule, with the worst writes per benign header on
+seed 3,098 in every row. The claim rule blocks every scanner of trace seed
+2,363 and stress seeds 2,059, 3,142 and 3,397 and late stress seed 3,142, and
+it misses stress seed 3,668 and late stress seeds 2,059, 2,979 and 3,374,
+which the rule before the claim blocks. On seeds 2,001 to 3,000 the claim
+rule refuses 397 misses per accuracy trace and 5,382 per stress trace,
+against 7 and 61, mostly in place of replacements, so the writes per benign
+header rise by about 0.001.
 
 .. list-table::
    :header-rows: 1
@@ -635,60 +878,187 @@ benign header rise by about 0.001.
      - Worst writes per benign header
      - Most benign sources blocked
    * - Accuracy
-     - Present
+     - Before the claim
      - 3
      - 1 (2,363)
      - 2
      - 0.1196
      - 0
    * - Accuracy
-     - With the claim
+     - Claim rule
      - 2
      - 0
      - 2
      - 0.1205
      - 0
-   * - Late
+   * - Accuracy
      - Present
+     - 2
+     - 0
+     - 2
+     - 0.1207
+     - 0
+   * - Late
+     - Before the claim
      - 2
      - 0
      - 2
      - 0.1196
      - 0
    * - Late
-     - With the claim
+     - Claim rule
      - 2
      - 0
      - 2
      - 0.1205
      - 0
-   * - Stress
+   * - Late
      - Present
+     - 2
+     - 0
+     - 2
+     - 0.1207
+     - 0
+   * - Stress
+     - Before the claim
      - 6
      - 4 (2,059, 2,930, 3,142, 3,397)
      - 2
      - 0.1326
      - 0
    * - Stress
-     - With the claim
+     - Claim rule
      - 4
      - 2 (2,930, 3,668)
      - 2
      - 0.1339
      - 0
-   * - Late stress
+   * - Stress
      - Present
+     - 3
+     - 1 (2,930)
+     - 2
+     - 0.1341
+     - 0
+   * - Late stress
+     - Before the claim
      - 4
      - 2 (2,814, 3,142)
      - 2
      - 0.1327
      - 0
    * - Late stress
-     - With the claim
+     - Claim rule
      - 6
      - 4 (2,059, 2,814, 2,979, 3,374)
      - 2
      - 0.1339
+     - 0
+   * - Late stress
+     - Present
+     - 3
+     - 1 (2,059)
+     - 2
+     - 0.1341
+     - 0
+
+The figures of seeds 4,501 to 6,000 follow, 1,500 traces per variant and
+rule, with the worst writes per benign header on seed 5,317 in every row but
+the late variant under the claim rule (seed 4,629).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Rule
+     - Traces missing a scanner
+     - By replacement (seeds)
+     - By admission alone
+     - Worst writes per benign header
+     - Most benign sources blocked
+   * - Accuracy
+     - Before the claim
+     - 4
+     - 2 (5,643, 5,946)
+     - 2
+     - 0.1194
+     - 0
+   * - Accuracy
+     - Claim rule
+     - 2
+     - 0
+     - 2
+     - 0.1204
+     - 0
+   * - Accuracy
+     - Present
+     - 2
+     - 0
+     - 2
+     - 0.1207
+     - 0
+   * - Late
+     - Before the claim
+     - 2
+     - 0
+     - 2
+     - 0.1194
+     - 0
+   * - Late
+     - Claim rule
+     - 3
+     - 1 (5,295)
+     - 2
+     - 0.1203
+     - 0
+   * - Late
+     - Present
+     - 2
+     - 0
+     - 2
+     - 0.1207
+     - 0
+   * - Stress
+     - Before the claim
+     - 5
+     - 3 (5,012, 5,643, 5,946)
+     - 2
+     - 0.1323
+     - 0
+   * - Stress
+     - Claim rule
+     - 2
+     - 1 (5,012)
+     - 1
+     - 0.1332
+     - 0
+   * - Stress
+     - Present
+     - 2
+     - 1 (5,012)
+     - 1
+     - 0.1334
+     - 0
+   * - Late stress
+     - Before the claim
+     - 5
+     - 3 (5,333, 5,681, 5,930)
+     - 2
+     - 0.1323
+     - 0
+   * - Late stress
+     - Claim rule
+     - 3
+     - 1 (5,681)
+     - 2
+     - 0.1332
+     - 0
+   * - Late stress
+     - Present
+     - 3
+     - 1 (5,681)
+     - 2
+     - 0.1334
      - 0
 
 Volumetric meter
