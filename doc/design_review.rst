@@ -505,12 +505,12 @@ document.
        below the established level or drain an established one one step per
        refusal (trace and stress seeds 1577 and 1656).
      - serious
-     - Fixed on these seeds by the refusal of every admitted miss whose
-       candidate is active, also beside a way that is not established, which
-       keeps the second scanner's way, and by the claim, which lets a scanner
-       refused by a young benign way replace it at its next header. Beside an
-       established way the young scanner still loses its way to a refused
-       source's next header (RR-25).
+     - The refusal of every admitted miss whose candidate is active, also
+       beside a way that is not established, keeps the second scanner's way,
+       and the claim lets a scanner refused by a young benign way replace it
+       at its next header, so the scanners of these seeds are blocked. Beside
+       an established way a young scanner can still lose its way to a
+       refused source's next header (RR-25).
      - ``make accuracy`` (trace and stress seeds 1577 and 1656, late stress
        seed 1230)
    * - RR-15
@@ -695,9 +695,9 @@ document.
        set with an established benign source of 16 ones that has stopped.
        Each admitted miss of one scanner refuses the other, the refusal takes
        the young holder to 0, and the claim lets the refused scanner replace
-       it at its next header. Neither reaches 46 ones, although the scanner
-       of index 24 would reach 85 with a slot of its own. The rule before the
-       claim blocks both.
+       it at its next header. Scanner 198.207.104.9 is missed, although it
+       would reach 85 ones with a slot of its own. The rule before the claim
+       blocks both scanners.
      - serious
      - None. The only change found that blocks late stress seed 4,206, a
        claim-only header that never allocates beside an established way,
