@@ -947,23 +947,27 @@ variants (below) run on the seeds listed here.
    * - Variant
      - Seeds
    * - Trace
-     - 1 to 5, 26, 73, 426, 1577, 1656
+     - 1 to 5, 26, 73, 426, 1577, 1656, 2363, 5643, 5946
    * - Stress
-     - 1 to 5, 11, 12, 26, 58, 73, 346, 416, 426, 949, 1577, 1656
+     - 1 to 5, 11, 12, 26, 58, 73, 346, 416, 426, 949, 1577, 1656, 2059,
+       2930, 3142, 3397, 5012, 5643, 5946
    * - Late
      - 1 to 5, 13, 25, 26, 48, 73, 103, 110, 157, 198
    * - Late stress
      - 1 to 5, 7, 25, 26, 39, 48, 59, 73, 76, 97, 147, 148, 161, 175, 179,
-       190, 728, 942, 1230
+       190, 728, 942, 1230, 2059, 2814, 3142, 4206, 5333, 5681, 5930
 
 Seeds 26 and 73 are traces on which a scanner misses by admission alone
-(below). Each other seed beyond 1 to 5 is a trace on which a scanner's slot is
-contested in one of the ways that the replacement rule must handle: a new slot
-beside an older one when a source that lost its way returns, a holder whose
-activity is old beside an established way, two sources counting in one set,
-a set whose holders stopped before a late scanner arrives, or a scanner
-refused beside an established way long before its next admitted destination
-(design review, Replacement rule).
+(below). Each other seed from 6 to 2,000 is a trace on which a scanner's slot
+is contested in one of the ways that the replacement rule must handle: a new
+slot beside an older one when a source that lost its way returns, a holder
+whose activity is old beside an established way, two sources counting in one
+set, a set whose holders stopped before a late scanner arrives, or a scanner
+refused beside an established way long before its next admitted destination.
+The seeds above 2,000 are every trace of seeds 2,001 to 6,000 on which a
+sequential model of the Sketch section misses a scanner by replacement under
+the present rule or under the rule before the claim (design review,
+Replacement rule).
 
 * 14,000 distinct IPv4 sources drawn at random. The first 50 in a shuffled
   order are scanners.
@@ -1026,7 +1030,7 @@ Accuracy results
 ----------------
 
 ``make accuracy`` runs ``python3 dv/model/accuracy.py --stress --late`` on the
-model, every variant on each of its seeds, 63 runs in all. It fails when a
+model, every variant on each of its seeds, 80 runs in all. It fails when a
 target is missed on any seed. Occupancy is the share of the 16,384 sketch
 slots that are valid at the end.
 
@@ -1043,67 +1047,85 @@ slots that are valid at the end.
      - 1
      - 100%
      - 0
-     - 0.1119
+     - 0.1122
      - 27.1%
    * - Accuracy
      - 2
      - 100%
      - 0
-     - 0.1145
+     - 0.1146
      - 27.6%
    * - Accuracy
      - 3
      - 100%
      - 0
-     - 0.1159
+     - 0.1160
      - 27.8%
    * - Accuracy
      - 4
      - 100%
      - 0
-     - 0.1149
+     - 0.1152
      - 27.1%
    * - Accuracy
      - 5
      - 100%
      - 0
-     - 0.1162
+     - 0.1163
      - 27.7%
    * - Accuracy
      - 26
      - 98%
      - 0
-     - 0.1164
+     - 0.1166
      - 27.2%
    * - Accuracy
      - 73
      - 98%
      - 0
-     - 0.1133
+     - 0.1136
      - 27.0%
    * - Accuracy
      - 426
      - 100%
      - 0
      - 0.1166
-     - 27.5%
+     - 27.4%
    * - Accuracy
      - 1577
      - 100%
      - 0
-     - 0.1123
+     - 0.1122
      - 27.0%
    * - Accuracy
      - 1656
      - 100%
      - 0
-     - 0.1131
+     - 0.1132
      - 27.1%
+   * - Accuracy
+     - 2363
+     - 100%
+     - 0
+     - 0.1144
+     - 27.1%
+   * - Accuracy
+     - 5643
+     - 100%
+     - 0
+     - 0.1123
+     - 27.2%
+   * - Accuracy
+     - 5946
+     - 100%
+     - 0
+     - 0.1161
+     - 27.4%
    * - Stress
      - 1
      - 100%
      - 0
-     - 0.1248
+     - 0.1253
      - 86.0%
    * - Stress
      - 2
@@ -1115,37 +1137,37 @@ slots that are valid at the end.
      - 3
      - 100%
      - 0
-     - 0.1293
+     - 0.1292
      - 85.5%
    * - Stress
      - 4
      - 100%
      - 0
-     - 0.1276
+     - 0.1280
      - 86.0%
    * - Stress
      - 5
      - 100%
      - 0
-     - 0.1307
+     - 0.1308
      - 86.1%
    * - Stress
      - 11
      - 100%
      - 0
-     - 0.1267
+     - 0.1271
      - 85.1%
    * - Stress
      - 12
      - 100%
      - 0
-     - 0.1291
+     - 0.1288
      - 85.4%
    * - Stress
      - 26
      - 98%
      - 0
-     - 0.1281
+     - 0.1284
      - 85.1%
    * - Stress
      - 58
@@ -1157,73 +1179,115 @@ slots that are valid at the end.
      - 73
      - 98%
      - 0
-     - 0.1253
+     - 0.1260
      - 85.5%
    * - Stress
      - 346
      - 100%
      - 0
-     - 0.1281
+     - 0.1284
      - 85.8%
    * - Stress
      - 416
      - 100%
      - 0
-     - 0.1272
+     - 0.1275
      - 85.6%
    * - Stress
      - 426
      - 100%
      - 0
-     - 0.1284
+     - 0.1293
      - 85.3%
    * - Stress
      - 949
      - 100%
      - 0
-     - 0.1278
+     - 0.1285
      - 85.3%
    * - Stress
      - 1577
      - 100%
      - 0
-     - 0.1254
+     - 0.1257
      - 85.8%
    * - Stress
      - 1656
      - 100%
      - 0
-     - 0.1261
+     - 0.1265
      - 85.5%
+   * - Stress
+     - 2059
+     - 100%
+     - 0
+     - 0.1263
+     - 85.6%
+   * - Stress
+     - 2930
+     - 98%
+     - 0
+     - 0.1281
+     - 85.8%
+   * - Stress
+     - 3142
+     - 100%
+     - 0
+     - 0.1256
+     - 85.7%
+   * - Stress
+     - 3397
+     - 100%
+     - 0
+     - 0.1270
+     - 85.5%
+   * - Stress
+     - 5012
+     - 98%
+     - 0
+     - 0.1248
+     - 85.1%
+   * - Stress
+     - 5643
+     - 100%
+     - 0
+     - 0.1261
+     - 85.6%
+   * - Stress
+     - 5946
+     - 100%
+     - 0
+     - 0.1295
+     - 85.6%
    * - Late
      - 1
      - 100%
      - 0
-     - 0.1118
+     - 0.1121
      - 27.1%
    * - Late
      - 2
      - 100%
      - 0
-     - 0.1145
+     - 0.1146
      - 27.6%
    * - Late
      - 3
      - 100%
      - 0
-     - 0.1158
+     - 0.1159
      - 27.7%
    * - Late
      - 4
      - 100%
      - 0
-     - 0.1149
+     - 0.1152
      - 27.1%
    * - Late
      - 5
      - 100%
      - 0
-     - 0.1162
+     - 0.1163
      - 27.7%
    * - Late
      - 13
@@ -1235,31 +1299,31 @@ slots that are valid at the end.
      - 25
      - 100%
      - 0
-     - 0.1165
+     - 0.1167
      - 27.5%
    * - Late
      - 26
      - 98%
      - 0
-     - 0.1164
+     - 0.1166
      - 27.2%
    * - Late
      - 48
      - 100%
      - 0
-     - 0.1144
+     - 0.1147
      - 27.4%
    * - Late
      - 73
      - 98%
      - 0
-     - 0.1131
+     - 0.1134
      - 27.0%
    * - Late
      - 103
      - 100%
      - 0
-     - 0.1156
+     - 0.1157
      - 27.3%
    * - Late
      - 110
@@ -1283,7 +1347,7 @@ slots that are valid at the end.
      - 1
      - 100%
      - 0
-     - 0.1248
+     - 0.1253
      - 85.8%
    * - Late stress
      - 2
@@ -1295,49 +1359,49 @@ slots that are valid at the end.
      - 3
      - 100%
      - 0
-     - 0.1291
+     - 0.1292
      - 85.4%
    * - Late stress
      - 4
      - 100%
      - 0
-     - 0.1276
+     - 0.1280
      - 85.9%
    * - Late stress
      - 5
      - 100%
      - 0
-     - 0.1307
+     - 0.1309
      - 86.0%
    * - Late stress
      - 7
      - 100%
      - 0
-     - 0.1257
+     - 0.1263
      - 85.8%
    * - Late stress
      - 25
      - 100%
      - 0
-     - 0.1290
+     - 0.1296
      - 85.9%
    * - Late stress
      - 26
      - 98%
      - 0
-     - 0.1281
+     - 0.1284
      - 85.0%
    * - Late stress
      - 39
      - 100%
      - 0
-     - 0.1231
+     - 0.1235
      - 85.2%
    * - Late stress
      - 48
      - 100%
      - 0
-     - 0.1276
+     - 0.1281
      - 85.4%
    * - Late stress
      - 59
@@ -1349,13 +1413,13 @@ slots that are valid at the end.
      - 73
      - 98%
      - 0
-     - 0.1251
+     - 0.1259
      - 85.4%
    * - Late stress
      - 76
      - 100%
      - 0
-     - 0.1290
+     - 0.1296
      - 85.7%
    * - Late stress
      - 97
@@ -1367,75 +1431,166 @@ slots that are valid at the end.
      - 147
      - 100%
      - 0
-     - 0.1259
+     - 0.1264
      - 85.5%
    * - Late stress
      - 148
      - 100%
      - 0
-     - 0.1260
+     - 0.1267
      - 85.7%
    * - Late stress
      - 161
      - 100%
      - 0
-     - 0.1272
+     - 0.1277
      - 85.1%
    * - Late stress
      - 175
      - 100%
      - 0
-     - 0.1223
+     - 0.1230
      - 85.5%
    * - Late stress
      - 179
      - 100%
      - 0
-     - 0.1297
+     - 0.1300
      - 85.6%
    * - Late stress
      - 190
      - 100%
      - 0
-     - 0.1330
+     - 0.1338
      - 85.8%
    * - Late stress
      - 728
      - 100%
      - 0
-     - 0.1291
+     - 0.1295
      - 85.7%
    * - Late stress
      - 942
      - 100%
      - 0
-     - 0.1265
+     - 0.1270
      - 85.3%
    * - Late stress
      - 1230
      - 100%
      - 0
-     - 0.1269
+     - 0.1270
      - 85.6%
+   * - Late stress
+     - 2059
+     - 98%
+     - 0
+     - 0.1263
+     - 85.5%
+   * - Late stress
+     - 2814
+     - 100%
+     - 0
+     - 0.1275
+     - 85.7%
+   * - Late stress
+     - 3142
+     - 100%
+     - 0
+     - 0.1256
+     - 85.6%
+   * - Late stress
+     - 4206
+     - 98%
+     - 0
+     - 0.1252
+     - 85.6%
+   * - Late stress
+     - 5333
+     - 100%
+     - 0
+     - 0.1273
+     - 85.6%
+   * - Late stress
+     - 5681
+     - 98%
+     - 0
+     - 0.1309
+     - 85.1%
+   * - Late stress
+     - 5930
+     - 100%
+     - 0
+     - 0.1290
+     - 85.0%
 
-Every variant meets the benign and sketch-write targets on every seed, and
-the scanner target on every seed but 26 and 73. On these two seeds 49 of the
-50 scanners are blocked in each of the four variants, so ``make accuracy``
-fails. Both misses are by admission alone. The missed scanner of seed 26
-(22.181.254.25) is first admitted at its 75th destination, so even a slot
-that nothing replaced from there would end with 45 ones against the
-threshold of 46. The missed scanner of seed 73 (45.40.41.40) is first
-admitted at its 77th destination and would end with 44 ones. The stress and
-late variants keep the destinations of every scanner in their order, so the
-same scanner misses in every variant of the seed.
+Every variant meets the benign and sketch-write targets on every seed. The
+scanner target is met on every seed but seeds 26 and 73 of every variant,
+stress seeds 2930 and 5012 and late stress seeds 2059, 4206 and 5681, on each
+of which 49 of the 50 scanners are blocked, so ``make accuracy`` fails. The
+misses of seeds 26 and 73 are by admission alone. The missed scanner of seed
+26 (22.181.254.25) is first admitted at its 75th destination, so even a slot
+that nothing replaced from there would end with 45 ones against the threshold
+of 46. The missed scanner of seed 73 (45.40.41.40) is first admitted at its
+77th destination and would end with 44 ones. The stress and late variants keep
+the destinations of every scanner in their order, so the same scanner misses
+in every variant of the seed.
 
-The worst figures are 98% of the scanners blocked (seeds 26 and 73), no
-benign source blocked, and 0.1172 sketch writes per benign header on the
-trace and its late variant (late variant, seed 157) and 0.1330 on the stress
-variants (late stress variant, seed 190). No extra source of a stress variant
-is blocked either. Counted over every benign header of the stress variants,
-the extra ones included, the writes are 0.2023 to 0.2084 per header, because
-an extra source sends to each destination once and repeats none.
+The other five misses are caused by the replacement rule, each in a case of
+the design review (Replacement rule) that the present rule does not fix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Seed
+     - Missed scanner
+     - First admitted destination
+     - Ones with a slot of its own
+     - Cause
+   * - Stress
+     - 2930
+     - 114.37.158.173
+     - 19
+     - 68
+     - Established, it pauses at 35 ones, is drained by refused misses of
+       returning benign sources and is replaced (RR-21).
+   * - Stress
+     - 5012
+     - 96.225.193.141
+     - 64
+     - 48
+     - Refused beside two young ways, it loses the claim to a second refusal
+       in the set and is next admitted at its 73rd destination (RR-28).
+   * - Late stress
+     - 2059
+     - 135.247.92.48
+     - 70
+     - 47
+     - Refused twice beside two young ways that are not established, it
+       loses two headers against a margin of one (RR-19).
+   * - Late stress
+     - 4206
+     - 198.207.104.9
+     - 1
+     - 85
+     - Two late scanners beside an established source that has stopped
+       replace each other through the claim (RR-26).
+   * - Late stress
+     - 5681
+     - 71.205.109.250
+     - 26
+     - 73
+     - A returning benign source replaces its new slot before its next
+       header (RR-20).
+
+The worst figures are 98% of the scanners blocked, no benign source blocked,
+and 0.1166 sketch writes per benign header on the trace (seeds 26 and 426),
+0.1172 on the late variant (seed 157), 0.1308 on the stress variant (seed 5)
+and 0.1338 on the late stress variant (seed 190). No extra source of a stress
+variant is blocked either. Counted over every benign header of the stress
+variants, the extra ones included, the writes are 0.2038 to 0.2104 per header,
+because an extra source sends to each destination once and repeats none.
 
 The RTL ran the trace of seed 1 (``accuracy_1``), the stress variant of seeds
 11 and 346 (``accuracy_stress_11``, ``accuracy_stress_346``) and the late
