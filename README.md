@@ -49,7 +49,9 @@ The specification is in `doc/specification.rst`, the ports and registers in
 - Two-way sketch with epoch stamps (lazy window reset), forwarding at every
   distance and the popcount outside the loop stage. Every counted miss is
   admitted one time in eight, per source and destination, and a sweep of
-  consecutive destinations is admitted within its first 31.
+  consecutive destinations is admitted within its first 31. A miss is also
+  admitted when it matches the claim that the last refused source of its set
+  left there, so a refused source tries again at its next header.
 - Four-way blacklist with a pending-insert bypass, refresh, replacement of
   expired entries, overflow records, and a lookup under the other prefix mode
   so that a key-mode change releases nobody early. A source whose insert is
@@ -330,9 +332,9 @@ above.
 | --- | --- | --- | --- |
 | Verdict latency | fixed, at most 14 cycles | 11 cycles for every header | `make test` (scenario checks and the `fixed_latency` assertion) |
 | Upstream stall | none over 200,000 headers with verdict ready high | none | `make test` (`latency_200k`) |
-| Scanners blocked | at least 99% | missed: 100% on every seed of every variant but seeds 26 and 73, where every variant blocks 98% (49 of 50), each miss by admission alone | `make accuracy` |
+| Scanners blocked | at least 99% | missed: 98% (49 of 50) on seeds 26 and 73 of every variant, by admission alone, and on stress seeds 2930 and 5012 and late stress seeds 2059, 4206 and 5681, by replacement, and 100% on every other seed | `make accuracy` |
 | Benign sources blocked | at most 0.1% | 0% on every seed of every variant | `make accuracy` |
-| Sketch writes per benign header | at most 0.15 | 0.1112 to 0.1155 (late variant 0.1111 to 0.1160, stress variant 0.1216 to 0.1264, late stress variant 0.1186 to 0.1296) | `make accuracy` |
+| Sketch writes per benign header | at most 0.15 | 0.1122 to 0.1166 (late variant 0.1121 to 0.1172, stress variant 0.1248 to 0.1308, late stress variant 0.1230 to 0.1338) | `make accuracy` |
 | Sketch occupancy at the end of the trace | about 85% | 27.0% to 27.8%, the same with the late variant (stress variant 85.1% to 86.1%, late stress variant 85.0% to 86.0%) | `make accuracy` |
 | Line and branch coverage | 90% | 99.4% of 316 line points and 332 branch points (the missed four are the elaboration-time check of the third of the threshold), all 51 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
@@ -449,34 +451,36 @@ every path between units and the figures per unit and corner are in
   27% of the sketch slots valid at its end, not the 85% the requirement
   describes, because admission leaves most benign sources untracked. The
   stress variant of `make accuracy` reaches 85.1% to 86.1%.
-- `make accuracy` misses the detection target on seeds 26 and 73, where
-  every variant blocks 49 of the 50 scanners, so it fails. Both misses come
-  from admission alone. The missed scanners are first admitted at their 75th
-  and 77th destination, and even a slot that nothing replaced would reach
-  only 45 and 44 ones against the threshold of 46. `make accuracy` prints the
-  exact rate of such misses, 7.4e-5 per scanner, so 3.7e-3 of traces of 50
-  scanners miss the target. Two changes were tried on a sequential model of
-  the Sketch section. Admitting a miss into a set with a way that is not held
-  at one in four raises the sketch writes to 0.169 per benign header (one in
-  one, to 0.228), against the target of 0.15, and still misses. A threshold
-  conversion with a lead of 16 destinations instead of the mean of 7 gives a
-  threshold of 40, misses no scanner on seeds 1 to 200 of any variant and
-  lowers the rate to 1.1e-3 of traces, but it also blocks half of the sources
-  of about 55 distinct destinations at a setting of 64, and no conversion
-  takes the rate below about 3e-4. The conversion and the admission rate are
-  kept, so the target stays missed at that rate.
-- The replacement rule keeps a young scanner only while it counts faster than
-  admitted misses arrive in its set (design review RR-07 and RR-14). On a
-  sequential model of the Sketch section, which agrees with the model of
-  `dv/model` on every scanner and write of seeds 1 to 20 of every variant,
-  no trace of seeds 1 to 1,000 of any variant misses by replacement, but
-  five traces of seeds 1,001 to 2,000 do: trace and stress seeds 1577 and
-  1656 and late stress seed 1230, each blocking 49 of 50 scanners. In each,
-  benign sources that lost their way keep returning to the set of a young
-  scanner, beside an established way or a second scanner. The rule before
-  the present one missed by replacement on 16 traces of seeds 1 to 2,000 and
-  blocked every scanner of trace seed 1577. These seeds are not in `make
-  accuracy`, and no rule tried missed on fewer traces.
+- `make accuracy` fails because it misses the detection target on seeds 26
+  and 73 by admission alone and on five seeds by the replacement rule (next
+  item). On seeds 26 and 73 every variant blocks 49 of the 50 scanners. The
+  missed scanners are first admitted at their 75th and 77th destination, and
+  even a slot that nothing replaced would reach only 45 and 44 ones against
+  the threshold of 46. `make accuracy` prints the exact rate of such misses,
+  7.4e-5 per scanner, so 3.7e-3 of traces of 50 scanners miss the target.
+  Two changes were tried on a sequential model of the Sketch section.
+  Admitting a miss into a set with a way that is not held at one in four
+  raises the sketch writes to 0.169 per benign header (one in one, to 0.228),
+  against the target of 0.15, and still misses. A threshold conversion with a
+  lead of 16 destinations instead of the mean of 7 gives a threshold of 40,
+  misses no scanner on seeds 1 to 200 of any variant and lowers the rate to
+  1.1e-3 of traces, but it also blocks half of the sources of about 55
+  distinct destinations at a setting of 64, and no conversion takes the rate
+  below about 3e-4. The conversion and the admission rate are kept, so the
+  target stays missed at that rate.
+- The replacement rule misses one scanner by replacement on stress seeds
+  2930 and 5012 and late stress seeds 2059, 4206 and 5681, which `make
+  accuracy` lists. On stress seed 2930 refused misses of returning benign
+  sources drain an established scanner that has paused (design review
+  RR-21), and on the other four the scanner loses its first headers or its
+  new slot to refusals beside ways that are not established, to a claim
+  overwritten by a second refusal, to a returning source or to a second late
+  scanner that takes turns with it through the claim (RR-19, RR-20, RR-26 and
+  RR-28). The present rule was chosen from about 65 rules on seeds 1 to
+  4,000 of every variant, where a sequential model of the Sketch section
+  misses by replacement on 2 of the 16,000 traces, against 12 for the rule
+  before the claim. On seeds 4,001 to 6,000, which took part in no choice, it misses on
+  3 of 8,000 traces against 8, so the gain rests on few traces.
 - An established source that stops sending keeps its way for the rest of the
   window, and the admitted misses of its set then take turns in the other way
   (design review RR-04). This is not tested.
