@@ -316,7 +316,7 @@ refusal lowers it by one. A header admitted only by the claim whose candidate
 is active beside an established way writes nothing and is untracked (the
 claim wait). The present rule was chosen from about 65 rules on seeds 1 to
 4,000 of every variant and checked on seeds 4,001 to 4,500, which were
-generated for that check. RR-25 to RR-30 come from its review, which replayed
+generated for that check. RR-25 to RR-29 come from its review, which replayed
 the present rule and both earlier rules with a sequential model on every trace
 of seeds 4,501 to 6,000 of every variant, none of which took part in the
 choice, and worked one-set sequences and cases built by hand through all
@@ -666,7 +666,9 @@ document.
        destinations as the mean lead, although a claim admits misses beyond
        the one destination in eight.
      - minor
-     - None.
+     - The Sketch section no longer calls the rate fixed, and it says that
+       the lead of 7 counts admission bits alone and that a claim can admit
+       a source earlier.
      - Reading
    * - RR-25
      - A candidate that is not established beside an established way drops
@@ -718,7 +720,8 @@ document.
        next admitted miss before its holder has had a chance to count does
        not hold once the start is level.
      - moderate
-     - None. Four one-set mixes of 4,000 scanners beside a stopped holder of
+     - None. The Sketch section now states the case and limits the
+       sentence to a new slot at 0. Four one-set mixes of 4,000 scanners beside a stopped holder of
        5 or 10 ones gave no miss under the present rule.
      - One-set sequences, not in the project
    * - RR-28
@@ -743,15 +746,8 @@ document.
        crossing that frees the claimed way, and the claimant then takes the
        freed way with any header within the window, which is a case of RR-23.
      - minor
-     - None.
-     - Reading
-   * - RR-30
-     - The truth table of the S8 decision that came with the present rule
-       gives the refusal case without the condition that the two ways are not
-       both reported, and it is correct only when read in row order.
-     - minor
-     - None. The table is not part of the project, and the Sketch section
-       states the condition.
+     - The Sketch section names the claim wait and no longer calls the rate
+       of admission fixed. The claim that outlives a crossing is unchanged.
      - Reading
 
 The traces that miss a scanner by replacement are counted below for each

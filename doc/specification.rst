@@ -133,8 +133,7 @@ header's bitmap bit with the fingerprint of its salted key, so each source is
 admitted on its own one destination in eight. Every aligned block of 16
 consecutive addresses or ports holds exactly two admitted destinations of a
 source, so a sweep of consecutive destinations is admitted within its first
-31, whatever its alignment. The rate is fixed. A counted header that misses is
-also admitted when it matches the claim of its set, which it does when the
+31, whatever its alignment. A counted header that misses is also admitted when it matches the claim of its set, which it does when the
 claim is valid and its tag equals the low 4 bits of the header's fingerprint.
 A header that matches the claim and whose admission bits are not zero is
 admitted only by the claim.
@@ -192,12 +191,16 @@ replacement lowers the activity of the way it keeps by one, so a holder keeps
 its way while it sets new bits faster than admitted misses arrive in its set.
 A take of a free way leaves the other way at an activity of at most 1, and a
 new slot beside an active holder starts at 1, so the two are level and the
-next admitted miss of the set is refused rather than replacing either of them.
+next admitted miss of the set is refused rather than replacing either of them,
+unless it is admitted only by the claim beside an established way, when it
+waits. At that equal activity the new slot, with fewer ones, is the candidate,
+so a refused source that holds the claim replaces it at its next header unless
+the new slot has set a bit in between.
 The newest flag marks the way of the set's last allocation by a header.
 Between two ways that are not established and both at an activity of 0, the
-older one is the candidate, so a new slot is not replaced by the next admitted
-miss before its holder has had a chance to count, unless the older way is more
-active or established. Between two equally active ways otherwise, the one
+older one is the candidate, so a new slot at 0 is not replaced by the next
+admitted miss before its holder has had a chance to count, unless the older
+way is more active or established. Between two equally active ways otherwise, the one
 further from the threshold is the candidate.
 
 An admitted miss whose candidate is active is refused, so two sources
@@ -230,7 +233,9 @@ flag and the claim take part in no other decision, and a hit never reads them.
 Admission delays the start of counting, so software converts a threshold of
 D distinct destinations into a ones-count threshold for 128-bit bitmaps as
 T = max(1, floor(128 x (1 - (127/128)^(D - 7)) + 0.5)), where 7 is the mean
-number of destinations a source sends before its first admitted one. A
+number of destinations a source sends before its first admitted one by its
+admission bits. A claim can admit a source earlier, so such a source can
+cross earlier than the formula suggests. A
 source with D distinct destinations, each sent once, reaches a ones-count of
 about T. Admission is a fixed function of the salted key and the counted
 field, so a destination refused once is refused on every revisit while the
