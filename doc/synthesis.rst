@@ -1813,18 +1813,18 @@ the reference pin less the median latency of the unit's flops at WC
      - 3.2
      - +3.0
    * - ``shm_cfg``
-     - first
+     - first on its present RTL, at 3eab00f
      - pass
-     - 12,144
-     - 1,542
-     - +144.1 / 0
-     - +59.0 / 0
-     - +328.3 / 0
-     - +12.8 / 0
+     - 12,298
+     - 1,571
+     - +110.8 / 0
+     - +53.7 / 0
+     - +333.6 / 0
+     - +15.1 / 0
      - 0
      - 0
-     - 5.1
-     - +7.9
+     - 5.2
+     - −1.9
    * - ``shm_key``
      - first
      - pass
@@ -1855,8 +1855,8 @@ the reference pin less the median latency of the unit's flops at WC
 The worst setup path of ``shm_age`` at WC and its worst hold path at BC are
 both the feed-through from ``i_hdr_accept`` to ``o_scan_wait``. The worst
 setup path of ``shm_cfg`` runs from ``i_window_end`` into the window-salt
-bank registers, and its worst hold path at BC from such a register to
-``o_wsalt``. ``shm_key`` and ``shm_hash`` are timed port to port.
+bank registers, and its worst hold path at BC from ``i_hdr_accept`` into a
+counter. ``shm_key`` and ``shm_hash`` are timed port to port.
 
 The meter's units are measured by ``make vol-pnr UNIT=<unit>`` at full size,
 in the same form and from the same commit, except ``shm_vol_cfg``, which was
@@ -3324,10 +3324,6 @@ Layout
 OpenROAD flow scripts on ASAP7 at 3,000 ps, from ``syn/config.mk`` with
 ``BLOCK=syn`` and from ``syn/pnr.sdc`` with the budgets of
 ``syn/pnr_budgets.tcl``, into ``build/syn_pnr/<unit>``. Without ``UNIT``,
-the fourteen units that fit one layout are laid out in turn. ``make
-syn-pnr-check`` judges the reports of all fifteen units of the table below
-with ``syn/pnr_check.py`` on the pass criteria of the other blocks, so
-``shm_syn_flow``, which is not laid out, fails it. ``make syn-pnr-check UNIT=<unit>``
 every unit of the table below is laid out in turn. ``make
 syn-pnr-check`` judges the reports of all of them
 with ``syn/pnr_check.py`` on the pass criteria of the other blocks, so a
@@ -3392,9 +3388,6 @@ alias.
 
 ``shm_syn_cfg`` holds only the wiring between six parts, and each part is
 laid out as a unit of its own:
-The flow table is laid out as four units, and ``shm_syn_flow`` holds only
-the wiring between them, the set and fingerprint fields that each
-sub-table takes from the hash, and its checks.
 
 .. list-table::
    :header-rows: 1
@@ -3431,6 +3424,15 @@ ones that ``shm_syn_cfg`` uses. The assertion ``a_halves_agree`` checks this
 in simulation, and ``p_halves_agree`` proves it in the ``syn_commit`` group.
 The config maps both aliases to ``shm_bank_commit`` with the width and reset
 value of their half from ``shm_syn_pkg``.
+
+The flow table is laid out as four units, and ``shm_syn_flow`` holds only
+the wiring between them, the set and fingerprint fields that each
+sub-table takes from the hash, and its checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
      - Instances
      - Contents
    * - ``shm_syn_flow_table``
@@ -3567,12 +3569,6 @@ macros, except where the synthesis of ``make syn-pnr-paths`` is named.
      - 3,458
      - 190 × 190
      - yes
-   * - ``shm_syn_flow`` at the layout size
-     - 97,318 in the synthesis of ``make syn-pnr-paths`` (73,676, and
-       23,618 in ``shm_syn_flow_commit``)
-     - 16 ``fakeram7_256x256``
-     - 56,369
-     - no, too large at any size
    * - ``shm_syn_flow_commit`` at the layout size
      - 27,702 in the synthesis of ``make syn-pnr-paths-flow``, of which 992
        in ``shm_syn_decide``
@@ -3600,19 +3596,17 @@ macros, except where the synthesis of ``make syn-pnr-paths`` is named.
      - 120 × 200
      - yes, once for the four instances
 
-The layout size changes only the number of sets, and ``shm_syn_flow`` still
-comes to 97,318 cells at that size. The formal size is not a layout size.
-The SipHash runs and the parts of ``shm_syn_cfg`` do not depend on the size
-profile. The counts of the parts come from the synthesis of ``make
-syn-pnr-paths-cfg``, 85,255 cells in all, where ``shm_syn_cfg`` itself has
-no cell. As one unit, ``shm_syn_cfg`` came to 94,461 cells. The synthesis of ``make
-The four units of the flow table come to 98,860 cells in the synthesis of
-``make syn-pnr-paths-flow``, where ``shm_syn_flow`` itself has two tie
-cells, and to 97,318 in that of ``make syn-pnr-paths``, which keeps the
-flow table as one unit. The layout size changes only the number of sets. The formal size is not a layout size.
-The SipHash runs do not depend on the size profile, and ``shm_syn_cfg``
-keeps 83,515 cells at the layout size. The synthesis of ``make
-syn-pnr-paths`` counts the whole block at the layout size as 340,843 cells.
+The layout size changes only the number of sets, so the flow table still
+comes to 97,318 cells at that size as one unit, with 16 ``fakeram7_256x256``,
+in the synthesis of ``make syn-pnr-paths``. Its four units come to 98,860
+cells in the synthesis of ``make syn-pnr-paths-flow``, where
+``shm_syn_flow`` itself has two tie cells. The formal size is not a layout
+size. The SipHash runs and the parts of ``shm_syn_cfg`` do not depend on the
+size profile. The counts of the parts of ``shm_syn_cfg`` come from the
+synthesis of ``make syn-pnr-paths-cfg``, 85,255 cells in all, where
+``shm_syn_cfg`` itself has no cell. As one unit, ``shm_syn_cfg`` came to
+94,461 cells. The synthesis of ``make syn-pnr-paths`` counts the whole block
+at the layout size as 340,843 cells.
 
 The dies of the SipHash runs leave about a third of the core to the cells
 of their synthesis. The four runs come to 80,590 cells alone and to 81,532
@@ -3693,38 +3687,42 @@ uncertainty). Its worst hold path at BC runs from ``i_evt_count`` to
 Known misses
 ^^^^^^^^^^^^
 
-The units below have not passed a layout.
+The units below have no passing layout on their present RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - State
-   * - ``shm_evt``, ``shm_syn_class``
-     - not laid out, because the layout slots went to the units whose
-       earlier figures had to be measured again with the clock uncertainty
-   * - ``shm_syn_sip_first``, ``shm_syn_sip_second``,
-       ``shm_syn_sip_flow``, ``shm_syn_sip_mac``
-     - not laid out yet, because the engine was split into these units
-       after the last layouts
-   * - ``shm_axil_slave``, ``shm_syn_cfg_regs``, ``shm_syn_cfg_ctrl``,
-       ``shm_syn_cfg_count``, ``shm_syn_cfg_bank_low``,
-       ``shm_syn_cfg_bank_high``
-     - not laid out yet, because ``shm_syn_cfg`` was split into these units
-       after the last layouts
-   * - ``shm_syn_flow``
-     - not laid out, because it is more than twice the size whose detailed
-       route fits in 10 GB, at full size and at the layout size
+   * - ``shm_syn_class``
+     - its detailed route was ended by the kernel's out-of-memory killer
+       after 3 hours, in its fourth iteration with 840 violations left, at
+       13.9 GB, while other layouts shared the machine. Setup at WC after
+       global route was +216.7 ps
+   * - ``shm_syn_sip_mac``
+     - its detailed route was ended by the out-of-memory killer at 9.7 GB in
+       its first iteration. Setup at WC after global route was +451.9 ps
+   * - ``shm_syn_sip_flow``
+     - reached detailed route and was stopped to leave the machine's memory
+       to ``shm_bl`` and ``shm_sketch``. Setup at WC after global route was
+       +758.1 ps
+   * - ``shm_axil_slave``, ``shm_syn_cfg_regs``, ``shm_syn_cfg_bank_low``,
+       ``shm_syn_flow_commit``
+     - reached global route or detailed route and were stopped for the same
+       reason. Setup at WC after global route was +280.7 ps, +36.5 ps,
+       +29.6 ps and +19.8 ps
+   * - ``shm_syn_flow_table``
+     - missed setup at WC by 12.9 ps after global route, from ``i_row``
+       (the read data of the RAM unit, whose budget leaves 200 ps before the
+       S18 register) into ``o_wr_row``, and was stopped in detailed route
+       for memory
+   * - ``shm_evt``, ``shm_syn_sip_first``, ``shm_syn_sip_second``,
+       ``shm_syn_cfg_ctrl``, ``shm_syn_cfg_count``, ``shm_syn_cfg_bank_high``,
+       ``shm_syn_flow_pipe``, ``shm_syn_flow_ram``
+     - not laid out on their present RTL. Their runs were not started, or
+       were stopped before global route, for memory
 
-The timing of the proxy's glue, of ``shm_syn_flow``, of the SipHash runs,
-of the parts of ``shm_syn_cfg`` and of the paths between units is known only
-before placement, from ``make syn-synth``, ``make syn-pnr-paths``, ``make
-syn-pnr-paths-sip`` and ``make syn-pnr-paths-cfg``.
-   * - ``shm_syn_cfg``
-     - not laid out, because it is more than twice the size whose
-       detailed route fits in 10 GB, at full size and at the layout size
-
-The timing of the proxy's glue, of its two large units, of the SipHash
-runs and of the paths between units is known only before placement, from
-``make syn-synth``, ``make syn-pnr-paths`` and ``make
-syn-pnr-paths-sip``.
+The timing of the proxy's glue, of the units above and of the paths between
+units is known only before placement, from ``make syn-synth``, ``make
+syn-pnr-paths``, ``make syn-pnr-paths-sip``, ``make syn-pnr-paths-cfg`` and
+``make syn-pnr-paths-flow``.
