@@ -144,13 +144,14 @@ export PLACE_DENSITY ?= 0.60
 
 # The bank outputs of the meter's configuration unit and the register outputs of the proxy's
 # configuration parts need more hold buffers than the default limit. The pass-throughs of the
-# proxy's slave need about four delay cells each, which come to more than its own cells.
+# proxy's slave need about four delay cells each, so it takes the highest limit that the flow
+# accepts, as many new buffers as it has cells.
 SHM_HOLD_HEAVY_UNITS = shm_vol_cfg shm_syn_cfg_regs shm_syn_cfg_ctrl shm_syn_cfg_count \
   shm_syn_cfg_bank_low shm_syn_cfg_bank_high shm_axil_slave
 ifneq ($(filter $(UNIT),$(SHM_HOLD_HEAVY_UNITS)),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SHM_ROOT)/syn/pnr_cts_repair.tcl
-export SHM_HOLD_BUFFER_PERCENT = $(if $(filter $(UNIT),shm_axil_slave),300,50)
+export SHM_HOLD_BUFFER_PERCENT = $(if $(filter $(UNIT),shm_axil_slave),100,50)
 endif
 
 ifneq ($(filter $(UNIT),shm_sketch shm_bl shm_vol_cms shm_vol_pol),)
