@@ -100,10 +100,11 @@ No other exception is set.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the full-size design at
-commit 0620f7f. They include the setup clock uncertainty of 50 ps, which moves
-every capture edge 50 ps earlier. The run took 4 minutes 47 seconds on an
-8-core machine shared with a layout run.
+The figures below were measured by ``make synth`` (its ``make scan-synth``
+step) on the full-size design at commit 09a777c. They include the setup clock
+uncertainty of 50 ps, which moves every capture edge 50 ps earlier. The step
+took 14 minutes on an 8-core machine shared with layout and test runs, and
+Yosys peaked at 0.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -113,18 +114,18 @@ every capture edge 50 ps earlier. The run took 4 minutes 47 seconds on an
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 136,287
+     - 136,471
    * - macros
      - 105 (72 ``fakeram7_2048x39``, 32 ``fakeram7_256x256``, 1
        ``fakeregfile_128x64``)
    * - area
-     - 348,408.6 µm²
+     - 348,460.3 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +968.0 ps
+     - +960.2 ps
    * - worst slack between registers
-     - +1,289.7 ps
+     - +1,291.2 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -136,26 +137,26 @@ Worst paths
 
    * - Slack
      - Path
-   * - +968.0 ps
-     - ``i_time_ns[4]`` through the millisecond compare of ``shm_age`` into
+   * - +960.2 ps
+     - ``i_time_ns[1]`` through the millisecond compare of ``shm_age`` into
        ``u_age.u_time.ms_r[31]``
-   * - +1,289.7 ps
-     - the copy select register of a sketch macro bank
-       (``u_sketch.u_ram.g_banks.out_bank_r[0]``) through the read data
-       select and the forwarding match into the S8 match register
-       (``u_sketch.s8_match_r[3]``)
-   * - +1,312.1 ps
-     - the S8 loop, from a bit of way 1 in the S9 sketch write register
-       (``u_sketch.wr_r[374]``) through the last-hop freshness check, the
-       replacement rank and the way choice into a bitmap bit of way 0 of
-       the next write (``u_sketch.wr_r[111]``), with an arrival of 1,628.2 ps
+   * - +1,291.2 ps
+     - a bit of the S9 sketch write register (``u_sketch.wr_r[354]``) into
+       the blacklist salt register of ``shm_cfg``
+       (``u_cfg.bsalt_hi_r[11]``)
+   * - +1,325.1 ps
+     - the S8 loop, from a bit of the S9 sketch write register
+       (``u_sketch.wr_r[354]``) through the last hop, the replacement rank
+       and the way choice into the next write (``u_sketch.wr_r[10]``), with
+       an arrival of 1,616.2 ps
 
 The first row is the worst path of the run, and the second is the worst path
 between registers that the run reports. The third is the worst path from
-``u_sketch.wr_r`` back to ``u_sketch.wr_r``, queried with OpenSTA on the same
-netlist. The ten worst paths of the run all start at ``i_time_ns`` and end in
-the millisecond registers of ``shm_age`` and the counters of ``shm_cfg``, at
-+968.0 to +1,018.7 ps.
+``u_sketch.wr_r`` back to ``u_sketch.wr_r``, queried with OpenSTA on a
+netlist of the same RTL (commit f1fd48b). The ten worst paths of the run
+all start at ``i_time_ns`` and end in the millisecond registers of
+``shm_age`` and the bank and counter registers of ``shm_cfg``, at +960.2 to
++1,025.3 ps.
 
 The sketch read takes three cycles. The live bit is looked up at S4, the copy
 select is registered per macro bank and copy, and the macros are read at S6
@@ -179,8 +180,9 @@ Volumetric meter
 
 ``make vol-synth`` runs the same flow and constraints on ``shm_vol_top`` at
 full size from ``rtl/shm_vol.f``, with results in ``build/vol_synth``. The
-figures below were measured at commit 4285d9b, with the live tables of the
-sketch in register files and the cost unit reading its profile settings at
+figures below were measured at commit 4285d9b, and ``make synth`` gave the
+same cells, area and slacks at commit 09a777c. The live tables of the
+sketch are in register files, and the cost unit reads its profile settings at
 the stage of use. They include the 50 ps setup uncertainty of
 ``syn/shm.sdc``. Yosys took 5.4 minutes on a shared machine with a load
 average of about 12, most of it in ``abc``, and its peak memory was 0.6 GB.
@@ -1762,9 +1764,14 @@ Results
 The figures are read by ``syn/pnr_check.py`` from the final reports of
 ``make pnr UNIT=<unit>``, per corner, with the budgets of
 ``syn/pnr_budgets.tcl`` and the clock uncertainty of ``syn/pnr.sdc``, so every
-slack below has the uncertainty taken off. The layouts were made from commit
-4285d9b, whose RTL of these units is that of the present tree, except that of
-``shm_sketch``, which was made from commit 0620f7f in 67 minutes. Slack is
+slack below has the uncertainty taken off. The layouts of ``shm_age``,
+``shm_key`` and ``shm_hash`` were made from commit 4285d9b and that of
+``shm_evt`` from commit b9fe602, whose RTL of these units is that of the
+present tree. A run of ``make pnr`` at commit b9fe602 on an 8-core machine
+gave the same figures for ``shm_age``, ``shm_key`` and ``shm_hash``, and the
+``shm_evt`` row below, whose peak memory and clock latency that run did not
+keep. ``shm_cfg`` was laid out from commit 3eab00f and ``shm_bl`` from commit
+3eab00f, on their present RTL. SKETCHRESULTS Slack is
 worst / total in picoseconds. Peak memory is the largest figure that the
 flow logged for any of its steps. The last column is the clock latency of
 the reference pin less the median latency of the unit's flops at WC
@@ -1799,6 +1806,19 @@ the reference pin less the median latency of the unit's flops at WC
      - 0
      - 17.0
      - +4.7
+   * - ``shm_evt``
+     - first on its present RTL
+     - pass
+     - 36,702
+     - 5,796
+     - +62.8 / 0
+     - +82.3 / 0
+     - +266.0 / 0
+     - +17.1 / 0
+     - 0
+     - 0
+     - not kept
+     - not kept
    * - ``shm_age``
      - first
      - pass

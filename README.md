@@ -139,8 +139,8 @@ Features of the meter:
 | Line and branch coverage | 90% | 100% of 298 line points and 338 branch points, all 53 cover points hit | `make vol-coverage` |
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | missed: of 48 rows (24 control, 24 data), 45 killed, V11 and V17 waived as equivalent without an eqy proof, and V33 survives as a known issue, equivalent but beyond the two waivers (see Known issues) | `make vol-mutants` |
-| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +290.1 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), between registers +624.4 ps, 149,815 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,628.6 µm², at commit 4285d9b with the 50 ps setup uncertainty of `syn/shm.sdc` | `make vol-synth` |
-| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key`, `shm_vol_hash`, `shm_vol_age`, `shm_vol_cost` and `shm_vol_cfg` pass at both corners with no DRC violation and no unrouted net (worst setup at WC +42.1 ps in `shm_vol_age`, worst hold at BC +8.7 ps in `shm_vol_cost`). `shm_vol_cfg` passes in its second attempt, with a higher limit for hold buffers after clock tree synthesis. `shm_vol_cms` and `shm_vol_pol` have not been laid out (see Known issues) | `make vol-pnr UNIT=<unit>` |
+| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +290.1 ps (`i_time_ns` into the monotonic clock of `shm_vol_age`), between registers +624.4 ps, 149,815 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,628.6 µm², at commit 09a777c with the 50 ps setup uncertainty of `syn/shm.sdc` | `make synth` (`make vol-synth`) |
+| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_vol_key`, `shm_vol_hash`, `shm_vol_age`, `shm_vol_cost` and `shm_vol_cfg` pass at both corners with no DRC violation and no unrouted net, at commit 4285d9b, whose RTL of these units is the present one (worst setup at WC +42.1 ps in `shm_vol_age`, worst hold at BC +8.7 ps in `shm_vol_cost`). `shm_vol_pol` misses setup at WC by 450.9 ps after global route on `i_s4` to `o_s4_listed`, and `shm_vol_cms` reached detailed route at +21.0 ps after global route; neither has a finished layout, and the meter's `shm_evt` was not laid out again (see Known issues) | `make vol-pnr UNIT=<unit>` |
 
 
 ## SYN-cookie proxy
@@ -219,7 +219,7 @@ Features of the proxy:
 | Line and branch coverage | 90% (the proxy's stage checks 100%) | 100% of 351 line points and 380 branch points, 59 excluded with reasons, all 123 cover points hit | `make syn-coverage` |
 | Proofs | all properties | ten groups pass at the formal size. Verdict order, atomic commit, phase entry and the cookie decision are proved unbounded by k-induction from reset (`syn_order`, `syn_commit`, `syn_phase`, `syn_cookie`). From an arbitrary table state: forwarded rows (11 cycles), forwarded figures and no match after expiry (9), no flow stored twice (12), records paired per way (10), expired ways cleared by a scan op (12), scan visits and pipeline delay (24), so the release bound holds by composition | `make syn-formal` |
 | Timing at 333 MHz, slow corner, whole block before placement | no negative slack | +112.5 ps (between registers +595.0 ps), 354,091 cells with 101 macros, 231,286.8 µm², at commit 4285d9b with the 50 ps setup uncertainty of `syn/shm.sdc` | `make syn-synth` |
-| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no router DRC violation, no negative setup or hold slack | missed: `shm_syn_decide` and `shm_syn_age` pass (setup at WC +912.5 ps and +37.5 ps, hold at BC +66.0 ps and +12.6 ps), the other units are not laid out (see Known issues) | `make syn-pnr UNIT=<unit>`, `make syn-pnr-check` |
+| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no router DRC violation, no negative setup or hold slack | missed: `shm_syn_decide` and `shm_syn_age` pass (setup at WC +912.5 ps and +37.5 ps, hold at BC +66.0 ps and +12.6 ps, at commit 4285d9b, whose RTL of these units is the present one). None of the other 16 units has a finished layout on its present RTL: `shm_syn_flow_table` misses setup at WC by 12.9 ps after global route, and the rest that reached global route had +19.8 ps to +758.1 ps there (see Known issues) | `make syn-pnr UNIT=<unit>`, `make syn-pnr-check` |
 | Mutants | all killed, at most two waived | of 30 rows (15 control, 15 data), 30 killed and none waived. S14 left the table because it does not build, and S31 was drawn in its place | `make syn-coverage` | The proxy's line, branch and cover-point coverage over every proxy scenario and unit run, passing only at 100% with every cover point hit |
 | `make syn-formal` | The proxy's proofs at its formal size, every group |
 | `make syn-synth` | Yosys and OpenSTA on ASAP7 at the slow corner, the proxy at full size (not in CI) |
@@ -339,7 +339,7 @@ above.
 | Line and branch coverage | 90% | 99.4% of 316 line points and 332 branch points (the missed four are the elaboration-time check of the third of the threshold), all 51 cover points hit | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
-| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +810.3 ps (`i_time_ns[4]` to `u_age.u_time.epoch_r[15]`), between registers +1,159.8 ps (`u_bl.s9_row_r[291]` to `u_bl.rec_r[275]`), S8 loop +1,351.7 ps, 136,534 cells, 105 macros, 348,445.8 µm², with the 50 ps setup clock uncertainty included, at commit 663b27e | `make synth` |
+| Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +960.2 ps (`i_time_ns[1]` to `u_age.u_time.ms_r[31]`), between registers +1,291.2 ps (`u_sketch.wr_r[354]` to `u_cfg.bsalt_hi_r[11]`), S8 loop +1,325.1 ps, 136,471 cells, 105 macros, 348,460.3 µm², with the 50 ps setup clock uncertainty included, at commit 09a777c | `make synth` |
 | Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key`, `shm_hash`, `shm_age` and `shm_cfg` pass at both corners with no DRC violation and no unrouted net (worst setup at WC +7.1 ps and worst hold at BC +3.2 ps, both in `shm_age`). `shm_bl` missed setup by 42.1 ps after global route and was stopped in detailed route at 20 GB. `shm_sketch` is routed with no DRC violation but misses setup at WC by 201.1 ps on `i_s8_threshold[7]` to `o_s8_insert_req` (BC setup +110.6 ps, hold +70.6 ps at WC and +14.1 ps at BC), at commit f99f650. `shm_evt` has not been laid out on its current RTL (see Known issues) | `make pnr UNIT=<unit>` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (128,133 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X, at commit 8d0bdde | `make gls` |
 
@@ -544,16 +544,20 @@ every path between units and the figures per unit and corner are in
   bound is passed, and one in the last such cycles before a reset in
   mid-scenario is not reported. At the formal size every set is visited in
   every cycle and the report is on time.
-- The proxy's `shm_syn_flow` (97,318 cells at the layout size) is too
-  large for a detailed route within 10 GB and is not laid out, so `make
-  syn-pnr-check` fails on it. `shm_syn_cfg` is laid out as its six parts
-  (239 to 23,200 cells), whose layouts are listed in the synthesis
-  document.
-  `shm_evt` and `shm_syn_class` fit but have not been laid out for the
-  proxy, for lack of a free layout slot. The four runs of the SipHash engine
-  (14,786 to 27,867 cells) fit but have not been laid out yet.
-  `shm_syn_decide` is timed port to port against 1,800 ps with no budgets, so
-  its layout does not show that it fits its share of the commit stage.
+- The proxy's units have no finished layout on their present RTL, apart
+  from `shm_syn_decide` and `shm_syn_age`. The machine's 24 GB went to the
+  detailed routes of `shm_bl` and `shm_sketch`, and the detailed routes of
+  `shm_syn_class` and `shm_syn_sip_mac` were ended by the kernel's
+  out-of-memory killer while they shared the machine. `shm_syn_flow_table`
+  misses setup at WC by 12.9 ps after global route on `i_row`, the read data
+  of the RAM unit, whose budget leaves 200 ps before the register. The
+  AXI4-Lite slave laid out alone repairs hold on its pass-through outputs
+  only to about -70 ps after clock tree synthesis, because those outputs
+  drive nothing inside the unit, so it would fail hold; laying it out with
+  `shm_syn_cfg_regs` would avoid that. The synthesis document lists every
+  unit's state and its figure after global route. `shm_syn_decide` is timed
+  port to port against 1,800 ps with no budgets, so its layout does not show
+  that it fits its share of the commit stage.
 - The layout flow writes the constraints, budgets included, at its synthesis
   step, so a layout that reuses an earlier synthesis of a unit runs with the
   budgets of that synthesis. `make pnr-cells` and `make vol-pnr-cells` write
