@@ -142,12 +142,12 @@ export DIE_AREA = 0 0 $(SHM_DIE)
 export CORE_AREA = 2 2 $(foreach size,$(SHM_DIE),$(shell echo $$(( $(size) - 2 ))))
 export PLACE_DENSITY ?= 0.60
 
-# The bank outputs of the meter's configuration unit and the register outputs of the proxy's
-# configuration parts need more hold buffers than the default limit. The pass-throughs of the
-# proxy's slave need about four delay cells each, so it takes the highest limit that the flow
-# accepts, as many new buffers as it has cells.
+# The bank outputs of the meter's configuration unit, the register outputs of the proxy's
+# configuration parts and the row ports of a flow sub-table need more hold buffers than the
+# default limit. The pass-throughs of the proxy's slave need about four delay cells each, so it
+# takes the highest limit that the flow accepts, as many new buffers as it has cells.
 SHM_HOLD_HEAVY_UNITS = shm_vol_cfg shm_syn_cfg_regs shm_syn_cfg_ctrl shm_syn_cfg_count \
-  shm_syn_cfg_bank_low shm_syn_cfg_bank_high shm_axil_slave
+  shm_syn_cfg_bank_low shm_syn_cfg_bank_high shm_axil_slave shm_syn_flow_table
 ifneq ($(filter $(UNIT),$(SHM_HOLD_HEAVY_UNITS)),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SHM_ROOT)/syn/pnr_cts_repair.tcl
