@@ -64,144 +64,144 @@ the condition holds, summed over every run.
      - Hits
    * - ``c_sk_forward_hop2``
      - Sketch row at S7 taken from the item two ahead
-     - 27,688
+     - 24,952
    * - ``c_sk_forward_hop3``
      - Sketch row at S7 taken from the item three ahead, none younger
-     - 17,548
+     - 16,087
    * - ``c_sk_forward_hop4``
      - Sketch row at S7 taken from the item four ahead, none younger
-     - 14,514
+     - 14,033
    * - ``c_sk_forward_hop5``
      - Sketch row at S7 taken from the item five ahead, none younger
-     - 12,428
+     - 11,904
    * - ``c_sk_forward_last_hop``
      - Sketch row at S8 taken from the item one ahead
-     - 27,589
+     - 24,569
    * - ``c_sk_reported_old_hit``
      - Header hit on a reported slot of an earlier window
-     - 3,353
+     - 4,091
    * - ``c_sk_restamp``
      - Reported slot of an earlier window restamped after a refused retry
-     - 2,876
+     - 3,741
    * - ``c_sk_restamp_last_hop``
      - Restamp of a reported slot whose row came from the item one ahead
-     - 1,575
+     - 1,643
    * - ``c_sk_refused_free``
      - Counted miss not admitted while a way was not held
-     - 723,091
+     - 722,327
    * - ``c_sk_held_victim``
      - Admitted miss into a set that holds a reported slot of an earlier
        window
-     - 2,783
+     - 2,286
    * - ``c_sk_both_reported``
      - Admitted miss left untracked because both ways were held and
        reported
-     - 1,504
+     - 2,017
    * - ``c_sk_refused``
      - Admitted miss refused because its candidate way was active
-     - not counted
+     - 24,983
    * - ``c_sk_refused_beside_open``
      - Admitted miss refused while the way beside its candidate was not
        established
-     - not counted
+     - 22,105
    * - ``c_sk_refused_spent``
      - Admitted miss refused by a candidate way that is not established, at
        an activity above 1, beside an established way, which takes the
        candidate to an activity of 0
-     - not counted
+     - 426
    * - ``c_sk_replaced_established``
      - Admitted miss that replaced an established candidate way with an
        activity of 0 beside another established way
-     - 2,776
+     - 1,705
    * - ``c_sk_refused_step``
      - Admitted miss refused by an established candidate way
-     - not counted
+     - 1,871
    * - ``c_sk_refused_unestablished``
      - Admitted miss refused by a candidate way that is not established
-     - not counted
+     - 23,112
    * - ``c_sk_tie_older_way0``, ``c_sk_tie_older_way1``
      - Admitted miss into two ways at an activity of 0, neither established,
        whose candidate is way 0 or way 1 by the newest flag of way 0
-     - 7,979, 4,885
+     - 5,177, 3,269
    * - ``c_sk_take_beside_active``
      - Header that takes a way that is not held beside an active held way,
        which starts the new slot at an activity of 1
-     - not counted
+     - 13,992
    * - ``c_sk_take_capped``
      - Header that takes a way that is not held beside a held way at an
        activity above 1, which lowers that way to 1
-     - not counted
+     - 7,359
    * - ``c_sk_claim_refused``
      - Miss admitted only by the claim of its set and refused again beside a
        way that is not established
-     - not counted
+     - 5,095
    * - ``c_sk_claim_waits``
      - Miss admitted only by the claim of its set whose candidate way is active
        beside an established way, which writes nothing
-     - not counted
+     - 972
    * - ``c_sk_claim_replaced``
      - Miss admitted only by the claim of its set that replaced the candidate
-     - not counted
+     - 5,839
    * - ``c_sk_claim_taken``
      - Miss admitted only by the claim of its set that took a way that was not
        held
-     - not counted
+     - 324
    * - ``c_sk_claim_cleared_other``
      - Allocation by a source that does not match the valid claim of its set,
        which clears it
-     - not counted
+     - 4,953
    * - ``c_sk_uncounted_reported``
      - Header that is not counted blocked by a reported slot
-     - 1,364
+     - 1,604
    * - ``c_sk_scan_retire_reported``
      - Reported slot retired by a scan op at age 128
-     - 21
+     - 24
    * - ``c_bl_s4_from_s9``
      - Blacklist row at S4 merged with the write at S9
-     - 2,631
+     - 2,636
    * - ``c_bl_s4_from_s10``
      - Blacklist row at S4 merged with the write at S10
-     - 2,630
+     - 2,637
    * - ``c_bl_update_s5``, ``c_bl_update_s6``, ``c_bl_update_s7``
      - Carried blacklist row updated by a decision at S8 while at S5, S6
        or S7
      - 2,671, 2,734, 2,819
    * - ``c_bl_last_hop``
      - Blacklist row at S8 taken from the item one ahead
-     - 2,993
+     - 2,996
    * - ``c_crossing_at_window_end``
      - Crossing by a header accepted in a window-end cycle
      - 8
    * - ``c_crossing_refused_full``
      - Crossing insert refused on a full set
-     - 1,627
+     - 1,631
    * - ``c_refresh``
      - Insert refreshes an expired entry of its key
-     - 675
+     - 676
    * - ``c_replace``
      - Insert replaces an expired entry of another key
-     - 447
+     - 442
    * - ``c_retry_done``, ``c_retry_refused``
      - Retry from a reported slot stored or refused
-     - 735, 3,997
+     - 738, 4,010
    * - ``c_stale_refused``
      - Insert refused for an older blacklist salt generation
      - 186
    * - ``c_overdue_read``
      - Header reads an overdue set
-     - 43,202
+     - 54,577
    * - ``c_overdue_cleared``
      - Scan op clears an overdue set
-     - 68
+     - 94
    * - ``c_scan_sketch_only``
      - Scan op injected without its blacklist part
-     - 1,691
+     - 1,692
    * - ``c_scan_four_releases``
      - Scan op releases four entries
-     - 1,158
+     - 1,161
    * - ``c_event_loss``
      - Records dropped at a full event FIFO
-     - 101
+     - 106
    * - ``c_verdict_fifo_busy``
      - Verdict FIFO not empty
      - 3,394
@@ -304,9 +304,9 @@ run.
      - 8 of 8
      - 0
    * - ``shm_sketch.sv``
-     - 53 of 55
-     - 66 of 68
-     - 8
+     - 54 of 56
+     - 68 of 70
+     - 10
    * - ``shm_sweep.sv``
      - 3 of 3
      - 16 of 16
@@ -324,15 +324,12 @@ run.
      - 4 of 4
      - 0
    * - Total
-     - 314 of 316 (99.4%)
-     - 330 of 332 (99.4%)
-     - 28
+     - 315 of 317 (99.4%)
+     - 332 of 334 (99.4%)
+     - 30
 
 Two line points and two branch points of ``shm_sketch.sv`` are missed. They
 are the loop of the function that checks at elaboration that a third of the
 threshold is exact, which no simulation runs, and no exclusion has been
-written for them. The figures and the cover point counts
-above come from the coverage stage of one ``.ci/run``, made before the sketch
-took its claim and the present refusal rule. The sketch cover points marked
-as not counted have not been counted on the present RTL, and the line and
-branch figures of ``shm_sketch.sv`` are those of that earlier run.
+written for them. The figures and the cover point counts above come from
+the coverage stage of one ``.ci/run`` at commit 82b684d.

@@ -152,24 +152,24 @@ points. There are 123 cover points.
      - 33, 33, 28, 30
    * - ``c_reuse_closing``
      - Valid cookie that reuses the way of a CLOSING entry
-     - 614
+     - 627
    * - ``c_refused_record``, ``c_refused_quiet``
      - Cookie insert refused on full candidate sets, with an overflow record,
        or without one because a record was written in the same millisecond
-     - 16, 1
+     - 31, 29
    * - ``c_refused_learned``, ``c_refused_software``
      - Learning insert or software insert refused on full candidate sets
-     - 2, 1
+     - 4, 5
    * - ``c_sw_insert_new``, ``c_sw_insert_update``
      - Software insert of a new flow, or of a stored flow rewritten in place
-     - 46, 54
+     - 48, 70
    * - ``c_sw_delete_found`` to ``c_sw_read_missing``
      - Software delete or read that finds its flow, or not
      - 68, 37, 43, 23
    * - ``c_fwd_ahead1``, ``c_fwd_ahead1_hit``
      - Rows at the commit stage taken from the write of the item one ahead,
        and a hit on the way that it wrote
-     - 9082, 3364
+     - 9,258, 3,410
    * - ``c_fwd_ahead2`` to ``c_fwd_ahead4``
      - Row taken from the write of the item two ahead (at S19) or three or
        four ahead (at S18, four only without a younger write)
@@ -181,31 +181,31 @@ points. There are 123 cover points.
      - 6, 46, 94, 688, 703, 738, 62, 68, 201
    * - ``c_event_loss``
      - Records dropped at a full event FIFO
-     - 136
+     - 141
    * - ``c_verdict_stall``, ``c_input_held``
      - Verdict offered while ready is low, and a descriptor offered while the
        input is held closed after a stall
-     - 78, 174
+     - 106, 200
    * - ``c_slot_advance``, ``c_slot_length_change``
      - Slot advance, and one that takes a new slot length
-     - 50, 5
+     - 54, 7
    * - ``c_grace_start``, ``c_grace_end``
      - Grace period started by a commit, and its last millisecond
-     - 71, 4
+     - 106, 10
    * - ``c_time_step``
      - Step of the time bus
-     - 4
+     - 5
    * - ``c_clear_pass_start``, ``c_scan_wait``
      - Clear pass starting at a pass boundary, and a scan op waiting for a
        free cycle or event room
-     - 3, 336863
+     - 8, 341,550
    * - ``c_commit_waits``, ``c_commit_refused``
      - Commit waiting for the other bank to drain, and a commit written while
        one waits, which is refused
-     - 125, 1
+     - 143, 3
    * - ``c_key_accepted``, ``c_key_refused``
      - Key commit accepted, and one refused
-     - 59, 5
+     - 82, 8
 
 Every cover point was hit. The refused software insert is reached only by
 ``sw_insert_full`` and the replacement in sub-table 3 only by
@@ -214,10 +214,10 @@ Every cover point was hit. The refused software insert is reached only by
 Results
 -------
 
-The figures below were measured by ``make syn-coverage`` over the 58
-scenarios of ``dv/tests/cases/syn`` (46 at the full size and 12 at the
-formal size) and the three unit runs, all of which passed (61 passed, 0
-failed).
+The figures below were measured by the coverage stage of one ``.ci/run`` at
+commit 82b684d (``make syn-coverage``) over the 79 scenarios of
+``dv/tests/cases/syn`` (62 at the full size and 17 at the formal size) and
+the three unit runs, all of which passed (82 passed, 0 failed).
 
 .. list-table::
    :header-rows: 1
@@ -266,9 +266,13 @@ failed).
      - 10 of 10
      - 18 of 18
      - 0
-   * - ``shm_syn_cfg.sv``
-     - 27 of 27
-     - 28 of 28
+   * - ``shm_syn_cfg_count.sv``
+     - 12 of 12
+     - 12 of 12
+     - 0
+   * - ``shm_syn_cfg_ctrl.sv``
+     - 15 of 15
+     - 16 of 16
      - 0
    * - ``shm_syn_cfg_regs.sv``
      - 102 of 102
@@ -283,13 +287,21 @@ failed).
      - 50 of 50
      - 0
    * - ``shm_syn_flow.sv``
-     - 25 of 25
-     - 52 of 52
-     - 18
+     - 3 of 3
+     - 0 of 0
+     - 3
    * - ``shm_syn_flow_commit.sv``
      - 39 of 39
      - 48 of 48
      - 6
+   * - ``shm_syn_flow_pipe.sv``
+     - 7 of 7
+     - 40 of 40
+     - 0
+   * - ``shm_syn_flow_table.sv``
+     - 12 of 12
+     - 26 of 26
+     - 15
    * - ``shm_syn_sip.sv``
      - 0 of 0
      - 0 of 0
@@ -315,14 +327,9 @@ failed).
      - 4 of 4
      - 0
    * - Total
-     - 350 of 350 (100.0%)
-     - 376 of 376 (100.0%)
+     - 347 of 347 (100.0%)
+     - 390 of 390 (100.0%)
      - 52
-
-The rows of ``shm_syn_sip.sv`` and ``shm_syn_sip_rounds.sv`` were measured
-again when the rounds of the engine moved into ``shm_syn_sip_rounds``, on the
-coverage build of the engine's unit run alone, which reaches every point of
-both files. The total takes those two rows with the others above.
 
 No line or branch point is missed. A first run of the other scenarios,
 without the flood trace and the unit runs, left four line points: the refusal of an
@@ -333,12 +340,8 @@ decode, the read of ``OP_SERVER``, and the full result of a software insert.
 closure scenario failed, so no bug was found and no RTL or model change was
 needed.
 
-The stage was measured as ``make ci`` runs it (``make ci-stage-syn-coverage``
-from an empty ``build/syn_cov``, without a compiler cache). It took 2,172 s
-of wall time and 1,470 s of processor time on the shared 8-core machine, at a
-load average of 27 to 45 from other engineers' builds, a layout run and a
-coverage run of the scan detector. Of
-that, the flood trace took 219 s to generate and 103 s to simulate.
+The stage took 1,221 s of wall time and 1,207 s of processor time in that
+run, on 3 cores of an 8-core machine shared with a layout run.
 
 Not run
 -------

@@ -1771,7 +1771,8 @@ present tree. A run of ``make pnr`` at commit b9fe602 on an 8-core machine
 gave the same figures for ``shm_age``, ``shm_key`` and ``shm_hash``, and the
 ``shm_evt`` row below, whose peak memory and clock latency that run did not
 keep. ``shm_cfg`` was laid out from commit 3eab00f and ``shm_bl`` from commit
-3eab00f, on their present RTL. SKETCHRESULTS Slack is
+3eab00f, on their present RTL. ``shm_sketch`` has no finished layout of its present
+RTL (see Known misses). Slack is
 worst / total in picoseconds. Peak memory is the largest figure that the
 flow logged for any of its steps. The last column is the clock latency of
 the reference pin less the median latency of the unit's flops at WC
@@ -1793,19 +1794,7 @@ the reference pin less the median latency of the unit's flops at WC
      - Unrouted nets
      - Peak memory (GB)
      - Reference less median (ps)
-   * - ``shm_sketch``
-     - first on its present RTL
-     - pass
-     - 56,431 with 18 macros
-     - 66,054.7 with the macros
-     - +16.2 / 0
-     - +70.0 / 0
-     - +118.9 / 0
-     - +7.6 / 0
-     - 0
-     - 0
-     - 17.0
-     - +4.7
+BLROWS
    * - ``shm_evt``
      - first on its present RTL
      - pass
@@ -2060,9 +2049,10 @@ Liberty views of ``fakeram7_256x256`` and ``fakeregfile_64x64`` are the
 black boxes, results go to ``build/syn_synth``, and the target fails on the
 same conditions as ``make synth``. ``SYN_SYN_DEFINES`` can name a size
 define, but the figures below are those of the full size. They were
-measured at commit 4285d9b and include the 50 ps setup uncertainty of
-``syn/shm.sdc``. Yosys took 12.7 minutes on a shared machine with a load
-average of about 20, most of it in ``abc``, and its peak memory was 1.4 GB,
+measured by ``make synth`` (its ``make syn-synth`` step) at commit 09a777c
+and include the 50 ps setup uncertainty of ``syn/shm.sdc``. Yosys took 21
+minutes on an 8-core machine shared with layouts, and its peak memory was
+1.4 GB,
 so the whole block fits this machine at full size.
 
 .. list-table::
@@ -2073,21 +2063,19 @@ so the whole block fits this machine at full size.
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 354,091
-   * - flops
-     - 46,946
+     - 364,446
    * - macros
      - 101 (64 ``fakeram7_256x256`` for the four sub-tables of the flow
        table, 32 ``fakeregfile_64x64`` for the event FIFO and 5 for the
        tuple side buffer)
    * - area
-     - 231,286.8 µm²
+     - 232,795.5 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +112.5 ps
+     - +165.8 ps
    * - worst slack between registers
-     - +595.0 ps
+     - +598.4 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -2096,41 +2084,21 @@ so the whole block fits this machine at full size.
 
    * - Slack
      - Path
-   * - +112.5 ps
+   * - +165.8 ps
      - ``i_time_ns`` through the millisecond compare of the time base in
        ``shm_syn_age``, the slot boundary and the carry of the slot counter
        into ``slot_r``, within the 2,350 ps that the input delay and the
        uncertainty leave
-   * - +164.9 ps
+   * - +223.5 ps
      - ``i_time_ns`` through the same millisecond tick into a counter of
-       ``shm_syn_cfg``
-   * - +595.0 ps
-     - the register that carries message word 3 through its absorb and a
-       round of ``shm_syn_sip`` into the shared lane register, the worst
-       path between registers
-   * - +605.7 ps
-     - the S21 write set of ``shm_syn_flow`` through the S19 forward select,
-       the expiry difference and the refresh compare into an S20 refresh
-       figure, the worst path into the flow table
-   * - +963.7 ps
-     - the S21 write flag through the forward select, the insert choice and
-       the released entry into the S21 record register, the worst path of
-       the commit stage
-   * - +1,088.0 ps
-     - the S1 tag register of the top through the service match of
-       ``shm_syn_class`` into its S2 item info
-   * - +1,453.6 ps
-     - ``i_m_axis_event_tready`` through the pop of ``shm_evt`` into its
-       read pointer
+       ``shm_syn_cfg_count``
+   * - +598.4 ps
+     - the S21 write set of a flow sub-table (``u_flow.g_subtable[2].u_table``)
+       through the S19 forward select into the S20 offset register of the
+       flow table's pipe unit, the worst path between registers
 
-The first three rows come from the summary of the run, whose ten worst
-endpoints all start at ``i_time_ns``. The other rows were queried with OpenSTA on the same netlist, as the worst path to the
-data pins of the registers of one unit, or of the S21 registers of
-``shm_syn_flow`` for the commit stage. The flow table has less slack in the
-flattened block than in its own synthesis (+605.7 ps against +1,185.6 ps
-between registers, and +963.7 ps against +1,245.5 ps in the commit stage),
-and the SipHash engine has more (+595.0 ps against +505.4 ps). The cause of
-the differences was not examined.
+The rows come from the summary of the run, whose ten worst endpoints all
+start at ``i_time_ns``.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
