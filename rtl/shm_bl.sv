@@ -75,6 +75,21 @@ module shm_bl
     return hit;
   endfunction
 
+  // The flag is formed on each row that the forwarding can pick, so the set compares only select
+  // it and stay off the key and expiry compares of the s4 lookup.
+  function automatic logic forwarded_listed(bl_row_t rd_row, bl_set_t set, logic s10_wr,
+                                            bl_set_t s10_set, bl_row_t s10_row, logic s9_wr,
+                                            bl_set_t s9_set, bl_row_t s9_row,
+                                            logic [KEY_BITS-1:0] key, logic [MS_BITS-1:0] now);
+    if (s9_wr && (s9_set == set)) begin
+      return row_has_live_key(s9_row, key, now);
+    end
+    if (s10_wr && (s10_set == set)) begin
+      return row_has_live_key(s10_row, key, now);
+    end
+    return row_has_live_key(rd_row, key, now);
+  endfunction
+
   function automatic way_mask_t lowest_way(way_mask_t mask);
     return mask & (~mask + way_mask_t'(1));
   endfunction
@@ -212,8 +227,14 @@ module shm_bl
   );
 
   assign s4_hdr = i_s4.valid && (i_s4.ctx.kind == ITEM_HDR);
-  assign s4_key_listed = row_has_live_key(s4_row, i_s4.key, i_s4.ctx.ms);
-  assign s4_other_listed = row_has_live_key(s4_other_row, i_s4.other_key, i_s4.ctx.ms);
+  assign s4_key_listed = forwarded_listed(
+      ram_rd_data, i_s4.hash.bl_set, s10_wr_r, s10_set_r, s10_row_r, s9_wr_r, s9_set_r, s9_row_r,
+      i_s4.key, i_s4.ctx.ms
+  );
+  assign s4_other_listed = forwarded_listed(
+      other_rd_data, i_s4.hash.bl_other_set, s10_wr_r, s10_set_r, s10_row_r, s9_wr_r, s9_set_r,
+      s9_row_r, i_s4.other_key, i_s4.ctx.ms
+  );
   assign o_s4_listed = s4_hdr && (s4_key_listed || s4_other_listed);
 
   // carried rows

@@ -76,6 +76,21 @@ module shm_vol_pol
     return hit;
   endfunction
 
+  // The flag is formed on each row that the forwarding can pick, so the set compares only select
+  // it and stay off the key and expiry compares of the s4 lookup.
+  function automatic logic forwarded_listed(ways_t rd_ways, pol_set_t set, logic s10_wr,
+                                            pol_set_t s10_set, ways_t s10_ways, logic s9_wr,
+                                            pol_set_t s9_set, ways_t s9_ways,
+                                            logic [KEY_W-1:0] key, logic [MS_BITS-1:0] now);
+    if (s9_wr && (s9_set == set)) begin
+      return has_live_key(s9_ways, key, now);
+    end
+    if (s10_wr && (s10_set == set)) begin
+      return has_live_key(s10_ways, key, now);
+    end
+    return has_live_key(rd_ways, key, now);
+  endfunction
+
   pol_row_t ram_rd_data;
   logic ram_rd_en;
   logic ram_wr_en;
@@ -128,7 +143,10 @@ module shm_vol_pol
   );
 
   assign s4_hdr = i_s4.valid && (i_s4.ctx.kind == ITEM_HDR);
-  assign o_s4_listed = s4_hdr && has_live_key(s4_row.way, i_s4.key, i_s4.ctx.ms);
+  assign o_s4_listed = s4_hdr && forwarded_listed(
+      ram_rd_data.way, i_s4.hash.pol_set, s10_wr_r, s10_set_r, s10_row_r.way, s9_wr_r, s9_set_r,
+      s9_row_r.way, i_s4.key, i_s4.ctx.ms
+  );
 
   // carried rows
   logic s4_reads;
