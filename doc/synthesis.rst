@@ -1794,7 +1794,19 @@ the reference pin less the median latency of the unit's flops at WC
      - Unrouted nets
      - Peak memory (GB)
      - Reference less median (ps)
-BLROWS
+   * - ``shm_bl``
+     - second with the uncertainty, at 3eab00f
+     - miss
+     - 49,418 with 8 macros
+     - 28,156.5 with the macros
+     - −11.2 / −11.2
+     - +84.4 / 0
+     - +223.8 / 0
+     - +17.6 / 0
+     - 0
+     - 0
+     - 21.7
+     - +14.4
    * - ``shm_evt``
      - first on its present RTL
      - pass
@@ -1954,14 +1966,22 @@ repair described below.
      - 4.4
      - no clock
 
-The worst setup path of ``shm_sketch`` at WC runs from the S8 item
-(``i_s8[65]``) through the way choice to ``o_s8_insert_req``, and its worst
-hold path at BC from ``i_s8_listed`` to the same output. The established
-level, a third of the threshold, is registered from ``i_s7_threshold`` with
-the S8 row, so the threshold port reaches the insert request only through the
-crossing compare. ``i_s7_threshold`` has no budget and keeps the default
-input delay of 600 ps, more than the bank register and the select of the
-glue take before placement.
+The worst setup path of ``shm_bl`` at WC is the S4 lookup from ``i_s4`` to
+``o_s4_listed``, whose budgets leave it 1,496 ps (700 ps before it and 740 ps
+after it, each with the skew, and the uncertainty), and it took 1,507 ps: the
+set compares of the forwarding, the row select, then the key and expiry
+compares of the four ways. The feed-through from ``i_s8_insert_req`` to
+``o_s8_store`` that the unit's first layout missed is gone from this RTL.
+The RTL has since formed the listed flag on each row that the forwarding can
+pick, so the set compares only select it, and ``shm_bl`` has not been laid
+out on that RTL. Its detailed route took 4 hours 36 minutes at 21.7 GB, on a
+machine shared with other layouts and test runs.
+
+The sketch's established level, a third of the threshold, is registered from
+``i_s7_threshold`` with the S8 row, so the threshold port reaches the insert
+request only through the crossing compare. ``i_s7_threshold`` has no budget
+and keeps the default input delay of 600 ps, more than the bank register and
+the select of the glue take before placement.
 
 The worst setup path of ``shm_vol_cost`` at WC runs from ``i_s7_now`` into an
 S8 cost register, and its worst hold path at BC from an S8 cost register to
@@ -1979,23 +1999,11 @@ and runs the same repair from ``syn/pnr_cts_repair.tcl`` with a limit of 50%,
 followed by detailed placement. The second layout inserted 4,680 hold
 buffers there.
 
-Stopped layouts
-~~~~~~~~~~~~~~~
-
-``shm_bl`` was laid out with the uncertainty once. After global route it
-missed setup by 42.1 ps (total −80.6 ps) on the feed-through from
-``i_s8_insert_req`` to ``o_s8_store``, whose budgets leave it 190 ps (2,110
-ps before it and 650 ps after it, each with the skew, and the 50 ps of
-uncertainty). Its detailed route had 17,312 violations after the first
-iteration and had grown to 20 GB, so it was stopped to keep the machine's
-24 GB for the test runs. The feed-through has since been removed from the
-RTL, because ``shm_cfg`` now forms the store flag from the insert request
-itself, and ``shm_bl`` has not been laid out on that RTL.
-
 Known misses
 ~~~~~~~~~~~~
 
-The units below have not passed with the present constraint and budgets.
+The units below have no passing layout on their present RTL with the
+present constraint and budgets.
 
 .. list-table::
    :header-rows: 1
@@ -2003,13 +2011,37 @@ The units below have not passed with the present constraint and budgets.
    * - Unit
      - State
    * - ``shm_bl``
-     - missed setup by 42.1 ps after global route and was stopped in
-       detailed route at 20 GB (see above)
-   * - ``shm_evt``, ``shm_vol_cms``, ``shm_vol_pol``
-     - not laid out on their current RTL. Each needs the machine on its own
-       (12.7 GB in an earlier detailed route of ``shm_evt``)
+     - missed setup at WC by 11.2 ps on the S4 lookup (see above), on the
+       RTL before the listed flag was formed on each forwarded row, and not
+       laid out again since
+   * - ``shm_sketch``
+     - missed setup at WC by 66.9 ps after global route, from commit
+       f1fd48b, whose RTL of the unit is the present one, on the feed-through
+       from ``i_s8_listed`` to ``o_s8_insert_req``. Its budgets leave that
+       path 210 ps (1,800 ps before it and 940 ps after it, with the
+       uncertainty), and it took 277 ps, of which 131 ps in the port wires and
+       buffers and 56 ps in the last AO21, which drives the output
+       net. The path holds none of the logic of the replacement rule. Before
+       placement, the S8 loop of this RTL has +1,325.1 ps, against +1,312.1
+       ps before the mend (``make synth``). The detailed route, which needs
+       17 GB, was not run, because the machine's memory went to ``shm_bl``
+       first
+   * - ``shm_vol_pol``
+     - missed setup at WC by 450.9 ps after global route on the S4 lookup
+       from ``i_s4`` to ``o_s4_listed``, from commit 3eab00f. The path runs
+       from a stage register of the top through the set compares of the
+       forwarding, the row select, the key compare and the expiry compare of
+       the four ways to the read flag of the next stage in the top. Its
+       ports have no budget and keep the default delays, which leave it
+       1,650 ps, and it took 2,101 ps. The RTL has since formed the listed
+       flag on each row that the forwarding can pick, as ``shm_bl`` does,
+       and the unit has not been laid out on that RTL
+   * - ``shm_vol_cms``
+     - reached detailed route from commit 3eab00f with setup at WC +21.0 ps
+       after global route, and was stopped there for memory
    * - ``shm_evt`` of the meter
-     - shares the layout of ``shm_evt``
+     - the same module with the same parameters as the scan detector's, not
+       laid out for the meter
 
 Limits
 ~~~~~~

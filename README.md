@@ -340,7 +340,7 @@ above.
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +960.2 ps (`i_time_ns[1]` to `u_age.u_time.ms_r[31]`), between registers +1,291.2 ps (`u_sketch.wr_r[354]` to `u_cfg.bsalt_hi_r[11]`), S8 loop +1,325.1 ps, 136,471 cells, 105 macros, 348,460.3 µm², with the 50 ps setup clock uncertainty included, at commit 09a777c | `make synth` |
-| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key`, `shm_hash`, `shm_age` and `shm_cfg` pass at both corners with no DRC violation and no unrouted net (worst setup at WC +7.1 ps and worst hold at BC +3.2 ps, both in `shm_age`). `shm_bl` missed setup by 42.1 ps after global route and was stopped in detailed route at 20 GB. `shm_sketch` is routed with no DRC violation but misses setup at WC by 201.1 ps on `i_s8_threshold[7]` to `o_s8_insert_req` (BC setup +110.6 ps, hold +70.6 ps at WC and +14.1 ps at BC), at commit f99f650. `shm_evt` has not been laid out on its current RTL (see Known issues) | `make pnr UNIT=<unit>` |
+| Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key`, `shm_hash`, `shm_age`, `shm_cfg` and `shm_evt` pass at both corners with no DRC violation and no unrouted net, each on its present RTL (worst setup at WC +7.1 ps and worst hold at BC +3.2 ps, both in `shm_age`; `shm_cfg` at 3eab00f, `shm_evt` at b9fe602, the others at 4285d9b). `shm_bl` misses setup at WC by 11.2 ps at 3eab00f, on the RTL before its S4 lookup changed. `shm_sketch` misses setup at WC by 66.9 ps after global route at f1fd48b, whose RTL of the unit is the present one, and its detailed route was not run (see Known issues) | `make pnr` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (128,133 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X, at commit 8d0bdde | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
@@ -389,37 +389,44 @@ every path between units and the figures per unit and corner are in
 
 ## Known issues
 
-- Layout (`make pnr UNIT=<unit>`, `make vol-pnr UNIT=<unit>`, `make syn-pnr
-  UNIT=<unit>`), signed off with a clock uncertainty of 50 ps for setup and
-  20 ps for hold: `shm_key`, `shm_hash`, `shm_age`, `shm_cfg`, `shm_sketch`, `shm_vol_key`,
+- Layout (`make pnr`), signed off with a clock uncertainty of 50 ps for
+  setup and 20 ps for hold, misses, so `make pnr` fails. `shm_key`,
+  `shm_hash`, `shm_age`, `shm_cfg`, `shm_evt`, `shm_vol_key`,
   `shm_vol_hash`, `shm_vol_age`, `shm_vol_cost`, `shm_vol_cfg`,
   `shm_syn_decide` and `shm_syn_age` pass at both corners with no router DRC
-  violation and no unrouted net. The least margin is in `shm_age`, setup
-  +7.1 ps at WC and hold +3.2 ps at BC, both on the feed-through from
-  `i_hdr_accept` to `o_scan_wait`. `shm_vol_cfg` stopped in clock tree
-  synthesis in its first attempt, because hold repair of its bank outputs
-  reached the default limit of 20% new buffers, and passes in its second,
-  which repairs with a limit of 50% (`syn/pnr_cts_repair.tcl`). `shm_bl` has
-  one attempt with the uncertainty. It missed setup by 42.1 ps after global
-  route on the feed-through from `i_s8_insert_req` to `o_s8_store`, which
-  its budgets leave 190 ps, and its detailed route was stopped after the
-  first iteration at 20 GB with 17,312 violations to keep the machine for
-  the test runs. That feed-through has since been removed from the RTL, as
-  `shm_cfg` now takes the insert request itself, and `shm_bl` has not been
-  laid out on that RTL. `shm_sketch` passes on its present RTL with setup
-  +16.2 ps at WC, on the S8 item through the way choice to
-  `o_s8_insert_req`, and its port
-  `i_s7_threshold` has no budget of its own and keeps the default input delay.
-  No ECO or metal-change script exists in the tree for any unit, so none is
-  kept for the earlier sketch layout. `shm_evt`, `shm_vol_cms` and `shm_vol_pol`
-  have not been laid out on their current RTL, because each detailed route
-  needs the machine on its own. The meter's event FIFO is `shm_evt` with the same
-  netlist, so one layout stands for both blocks. The armed flag still
-  passes `i_bank_inflight` through one AND of each configuration unit. The
-  meter's budgets were derived on its present RTL. The scan detector's were
-  not: a `make pnr-paths` run on the present RTL moves most of its budgets
-  (common margin 0.37) and would leave that path 190 ps, so its budgets stay
-  those that the passing layouts were measured with.
+  violation and no unrouted net, each on its present RTL. The least margin
+  is in `shm_age`, setup +7.1 ps at WC and hold +3.2 ps at BC, both on the
+  feed-through from `i_hdr_accept` to `o_scan_wait`. `shm_bl` misses setup
+  at WC by 11.2 ps, with no DRC violation and hold +17.6 ps at BC, on the S4
+  lookup from `i_s4` to `o_s4_listed`, which its budgets leave 1,496 ps. The
+  path ran through the set compares of the forwarding, the row select and
+  then the key and expiry compares of the four ways. The RTL now forms the
+  listed flag on each row that the forwarding can pick, so the set compares
+  only select it, but that RTL has not been laid out. The store-flag
+  feed-through that its earlier layout missed is gone. `shm_sketch`, on the
+  RTL of the present replacement rule, misses setup at WC by 66.9 ps after
+  global route on the feed-through from `i_s8_listed` to `o_s8_insert_req`,
+  which its budgets leave 210 ps. That path holds none of the logic of the
+  rule, and its detailed route, which needs 17 GB, was not run. Before
+  placement its S8 loop has +1,325.1 ps, against +1,312.1 ps before the
+  mend, but the figures of the sketch layout before the mend (setup +16.2 ps
+  at WC, hold +7.6 ps at BC) are not shown to be kept. `shm_vol_pol`
+  missed setup at WC by 450.9 ps after global route on the same S4 lookup,
+  whose ports keep the default delays, and has not been laid out since that
+  lookup changed. `shm_vol_cms` reached detailed route with setup +21.0 ps
+  at WC after global route, and its detailed route, which needs most of the
+  machine, was not run to its end. The meter's event FIFO is `shm_evt` with
+  the same parameters and was not laid out for the meter. The proxy's units
+  are listed below. Not laid out again after their last change of RTL or
+  config: `shm_bl` and `shm_vol_pol`, whose S4 lookup changed after their
+  layouts, and `shm_sketch`, `shm_vol_cms`, the meter's `shm_evt` and 16
+  units of the proxy, which have no finished layout of their present RTL.
+  None of the passing units above changed since its layout. The scan
+  detector's budgets were not derived again on the present RTL: a `make
+  pnr-paths` run moves most of them (common margin 0.37), so they stay those
+  that its passing layouts were measured with. The armed flag still passes
+  `i_bank_inflight` through one AND of each configuration unit. No ECO or
+  metal-change script exists in the tree for any unit.
 - The top-level glue of each block has no layout of its own. Its paths
   between units are timed only before placement, against the budgets
   (worst crossing +1,021.6 ps in `make pnr-paths` and +881.4 ps in `make
