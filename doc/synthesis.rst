@@ -100,11 +100,11 @@ No other exception is set.
 Results
 -------
 
-The figures below were measured by ``make synth`` (its ``make scan-synth``
-step) on the full-size design at commit 09a777c. They include the setup clock
-uncertainty of 50 ps, which moves every capture edge 50 ps earlier. The step
-took 14 minutes on an 8-core machine shared with layout and test runs, and
-Yosys peaked at 0.5 GB.
+The figures below were measured by ``make scan-synth``, the scan detector's
+step of ``make synth``, on the full-size design at commit f91e557. They
+include the setup clock uncertainty of 50 ps, which moves every capture edge
+50 ps earlier. The step took 17 minutes on an 8-core machine shared with a
+CI run, and Yosys peaked at 0.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -114,18 +114,18 @@ Yosys peaked at 0.5 GB.
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 136,471
+     - 139,618
    * - macros
      - 105 (72 ``fakeram7_2048x39``, 32 ``fakeram7_256x256``, 1
        ``fakeregfile_128x64``)
    * - area
-     - 348,460.3 µm²
+     - 348,773.3 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +960.2 ps
+     - +965.9 ps
    * - worst slack between registers
-     - +1,291.2 ps
+     - +1,192.4 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -137,13 +137,12 @@ Worst paths
 
    * - Slack
      - Path
-   * - +960.2 ps
+   * - +965.9 ps
      - ``i_time_ns[1]`` through the millisecond compare of ``shm_age`` into
-       ``u_age.u_time.ms_r[31]``
-   * - +1,291.2 ps
-     - a bit of the S9 sketch write register (``u_sketch.wr_r[354]``) into
-       the blacklist salt register of ``shm_cfg``
-       (``u_cfg.bsalt_hi_r[11]``)
+       the epoch register ``u_age.u_time.epoch_r[15]``
+   * - +1,192.4 ps
+     - a bit of the S9 blacklist row register (``u_bl.s9_row_r[102]``) into
+       the record register of ``shm_bl`` (``u_bl.rec_r[464]``)
    * - +1,325.1 ps
      - the S8 loop, from a bit of the S9 sketch write register
        (``u_sketch.wr_r[354]``) through the last hop, the replacement rank
@@ -153,10 +152,9 @@ Worst paths
 The first row is the worst path of the run, and the second is the worst path
 between registers that the run reports. The third is the worst path from
 ``u_sketch.wr_r`` back to ``u_sketch.wr_r``, queried with OpenSTA on a
-netlist of the same RTL (commit f1fd48b). The ten worst paths of the run
-all start at ``i_time_ns`` and end in the millisecond registers of
-``shm_age`` and the bank and counter registers of ``shm_cfg``, at +960.2 to
-+1,025.3 ps.
+netlist of commit f1fd48b, whose sketch RTL is that of the present tree.
+The ten worst paths of the run all start at ``i_time_ns`` and end in the
+epoch and millisecond registers of ``shm_age``, at +965.9 to +1,060.1 ps.
 
 The sketch read takes three cycles. The live bit is looked up at S4, the copy
 select is registered per macro bank and copy, and the macros are read at S6
@@ -180,12 +178,12 @@ Volumetric meter
 
 ``make vol-synth`` runs the same flow and constraints on ``shm_vol_top`` at
 full size from ``rtl/shm_vol.f``, with results in ``build/vol_synth``. The
-figures below were measured at commit 4285d9b, and ``make synth`` gave the
-same cells, area and slacks at commit 09a777c. The live tables of the
+figures below were measured by ``make vol-synth``, the meter's step of
+``make synth``, at commit f91e557. The live tables of the
 sketch are in register files, and the cost unit reads its profile settings at
 the stage of use. They include the 50 ps setup uncertainty of
-``syn/shm.sdc``. Yosys took 5.4 minutes on a shared machine with a load
-average of about 12, most of it in ``abc``, and its peak memory was 0.6 GB.
+``syn/shm.sdc``. Yosys took 18 minutes on an 8-core machine shared with a
+CI run, most of it in ``abc``, and its peak memory was 0.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +193,7 @@ average of about 12, most of it in ``abc``, and its peak memory was 0.6 GB.
    * - clock
      - 3,000 ps
    * - cells (including macros)
-     - 149,815
+     - 152,908
    * - flops
      - 22,629
    * - macros
@@ -203,13 +201,13 @@ average of about 12, most of it in ``abc``, and its peak memory was 0.6 GB.
        ``fakeregfile_64x64`` for their live tables, 6 ``fakeram7_256x256``
        for the policer)
    * - area
-     - 91,628.6 µm²
+     - 91,930.8 µm²
    * - worst negative slack (setup)
      - 0.0 ps (no failing endpoint)
    * - worst slack
-     - +290.1 ps
+     - +19.4 ps
    * - worst slack between registers
-     - +624.4 ps
+     - +409.5 ps
    * - total negative slack (setup)
      - 0.0 ps
 
@@ -218,26 +216,23 @@ average of about 12, most of it in ``abc``, and its peak memory was 0.6 GB.
 
    * - Slack
      - Path
-   * - +290.1 ps
-     - ``i_time_ns`` through the step check and the add of the monotonic
-       nanosecond clock into ``now_offset_r`` of ``shm_vol_age``, within the
-       2,350 ps that the input delay and the uncertainty leave
-   * - +624.4 ps
-     - ``now_r`` of ``shm_vol_age`` through the same add into
-       ``now_offset_r``, the worst path between registers
-   * - +675.2 ps
-     - the millisecond time of the S8 item through the expiry compares of
-       the policer ways into an expiry field of the S9 row register of
-       ``shm_vol_pol``, the worst path into the policer
-   * - +694.8 ps
-     - the policer loop at S8, from an expiry field of the S9 row register
-       through the last-hop select and the expiry compares back into the
-       S9 row register (arrival at 2,236.7 ps)
+   * - +19.4 ps
+     - ``i_time_ns[4]`` through the millisecond tick into a counter of
+       ``shm_vol_cfg`` (``u_cfg.counter_r[287]``), within the 2,350 ps that
+       the input delay and the uncertainty leave
+   * - +29.6 ps
+     - ``i_time_ns[2]`` through the step check and the add of the monotonic
+       nanosecond clock into ``now_r`` of ``shm_vol_age``
+   * - +409.5 ps
+     - an S7 cost register of ``shm_vol_cost`` into an S8 cost register, the
+       worst path between registers
 
-The first two rows come from the summary of the run. The other two were
-queried with OpenSTA on the same netlist, as the worst path from any
-register into the policer's registers and the worst path from the S9 row
-register to itself. Before the live tables moved into register files the meter came to
+The rows come from the summary of the run. At commit 4285d9b the same step
+gave +290.1 ps worst slack and +624.4 ps between registers, on the same
+``i_time_ns`` and ``shm_vol_age`` paths. The change since then that touches
+the meter is the S4 lookup of ``shm_vol_pol``, which is on none of these
+paths, so the loss comes from ``abc`` mapping the flattened block
+differently. This was not examined further. Before the live tables moved into register files the meter came to
 277,627 cells, most of them the 16,384 flops of the live tables and their
 enables, and the cost unit carried the settings of all eight profiles from
 S3 to S6.
@@ -2081,8 +2076,8 @@ Liberty views of ``fakeram7_256x256`` and ``fakeregfile_64x64`` are the
 black boxes, results go to ``build/syn_synth``, and the target fails on the
 same conditions as ``make synth``. ``SYN_SYN_DEFINES`` can name a size
 define, but the figures below are those of the full size. They were
-measured by ``make synth`` (its ``make syn-synth`` step) at commit 09a777c
-and include the 50 ps setup uncertainty of ``syn/shm.sdc``. Yosys took 21
+measured by ``make synth`` (its ``make syn-synth`` step) at commit 09a777c,
+whose proxy RTL is that of the present tree, and include the 50 ps setup uncertainty of ``syn/shm.sdc``. Yosys took 21
 minutes on an 8-core machine shared with layouts, and its peak memory was
 1.4 GB,
 so the whole block fits this machine at full size.
