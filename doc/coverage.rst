@@ -165,7 +165,7 @@ the condition holds, summed over every run.
    * - ``c_bl_update_s5``, ``c_bl_update_s6``, ``c_bl_update_s7``
      - Carried blacklist row updated by a decision at S8 while at S5, S6
        or S7
-     - 2,671, 2,734, 2,819
+     - 2,676, 2,737, 2,825
    * - ``c_bl_last_hop``
      - Blacklist row at S8 taken from the item one ahead
      - 2,996
@@ -222,7 +222,7 @@ the condition holds, summed over every run.
      - 4,777, 21, 23
    * - ``c_op_sk_insert``, ``c_op_sk_delete``, ``c_op_sk_read``
      - Sketch software op at S8
-     - 44, 13, 554
+     - 44, 13, 578
    * - ``c_time_step``
      - Time bus step detected
      - 14
@@ -256,8 +256,8 @@ run.
      - 6 of 6
      - 0
    * - ``shm_bl.sv``
-     - 54 of 54
-     - 54 of 54
+     - 55 of 55
+     - 56 of 58
      - 8
    * - ``shm_cfg.sv``
      - 25 of 25
@@ -324,12 +324,17 @@ run.
      - 4 of 4
      - 0
    * - Total
-     - 315 of 317 (99.4%)
-     - 332 of 334 (99.4%)
+     - 316 of 318 (99.4%)
+     - 334 of 338 (98.8%)
      - 30
 
 Two line points and two branch points of ``shm_sketch.sv`` are missed. They
 are the loop of the function that checks at elaboration that a third of the
 threshold is exact, which no simulation runs, and no exclusion has been
-written for them. The figures and the cover point counts above come from
-the coverage stage of one ``.ci/run`` at commit 82b684d.
+written for them. Two branch points of ``shm_bl.sv`` read as missed as well:
+the two arms of ``forwarded_listed`` that take the listed flag from the S9
+and S10 write registers. The S4 lookup does take those rows, as
+``c_bl_s4_from_s9`` and ``c_bl_s4_from_s10`` show, and the scenarios and the
+``forward`` and ``blkey`` proofs check the flag, so the count of these two
+points was not explained. The figures and the cover point counts above come
+from the coverage stage of one ``.ci/run`` at commit f91e557.

@@ -215,7 +215,7 @@ Results
 -------
 
 The figures below were measured by the coverage stage of one ``.ci/run`` at
-commit 82b684d (``make syn-coverage``) over the 79 scenarios of
+commit f91e557 (``make syn-coverage``) over the 79 scenarios of
 ``dv/tests/cases/syn`` (62 at the full size and 17 at the formal size) and
 the three unit runs, all of which passed (82 passed, 0 failed).
 
@@ -340,8 +340,8 @@ decode, the read of ``OP_SERVER``, and the full result of a software insert.
 closure scenario failed, so no bug was found and no RTL or model change was
 needed.
 
-The stage took 1,221 s of wall time and 1,207 s of processor time in that
-run, on 3 cores of an 8-core machine shared with a layout run.
+The stage took 1,098 s of wall time and 1,311 s of processor time in that
+run, on an 8-core machine shared with the synthesis runs.
 
 Not run
 -------

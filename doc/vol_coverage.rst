@@ -273,8 +273,8 @@ size) and the four unit runs, all of which passed.
      - 8 of 8
      - 0
    * - ``shm_vol_pol.sv``
-     - 15 of 15
-     - 24 of 24
+     - 16 of 16
+     - 26 of 28
      - 14
    * - ``shm_vol_pol_decide.sv``
      - 49 of 49
@@ -283,19 +283,19 @@ size) and the four unit runs, all of which passed.
    * - ``shm_vol_top.sv``
      - 35 of 35
      - 24 of 24
-     - 9
+     - 0
    * - Total
-     - 298 of 298 (100.0%)
-     - 338 of 338 (100.0%)
+     - 299 of 299 (100.0%)
+     - 340 of 342 (99.4%)
      - 53
 
-No line or branch point is missed. After the bank commit and the window-salt
-stage moved into ``shm_bank_commit``, the steps of ``make vol-coverage`` were
-run again one by one with two jobs. The rows of ``shm_bank_commit.sv`` and
-``shm_vol_cfg.sv`` and the totals come from that run, and every other file
-row came out unchanged. The cover points of the commit and the salt stage
-(``c_commit_mode_flip``, ``c_wsalt_staged`` and ``c_wsalt_applied``) had the
-counts above.
+Two branch points of ``shm_vol_pol.sv`` read as missed: the two arms of
+``forwarded_listed`` that take the listed flag from the S9 and S10 write
+registers. The S4 lookup does take those rows, as the cover points of the
+S4 forwarding show, and the scenarios and the ``vol_pol`` proof check the
+flag, so the count of these two points was not explained. The file rows, the
+totals and the cover point counts come from the coverage stage of one
+``.ci/run`` at commit f91e557.
 
 Not run
 -------

@@ -136,7 +136,7 @@ Features of the meter:
 | Policing bound at 2 and 10 times the rate | at most rate x t plus the tolerance over every interval | met, worst excess 0 bytes | `make vol-accuracy` |
 | Policing share over 100 ms | at least 99% of rate x 100 ms | 100.01% at both rates, RTL bit-exact to the model | `make vol-accuracy`, `policing_accuracy_2x` and `_10x` |
 | Low power | listed prefixes make no sketch access, exceeding headers write no bucket, only scan ops touch the RAMs when idle | held in every scenario, and no sketch or policer memory is enabled without an item that needs it, nor written by a scan op that leaves its row unchanged | assertions of `shm_vol_top`, `shm_vol_cms`, `shm_vol_pol` and `tb_vol_power` in `make vol-coverage`, `quiet_scan` |
-| Line and branch coverage | 90% | 100% of 298 line points and 338 branch points, all 53 cover points hit | `make vol-coverage` |
+| Line and branch coverage | 90% | 100% of 299 line points and 99.4% of 342 branch points (the two missed arms of the S4 lookup's forwarding are counted as missed although its cover points are hit, see the meter's coverage document), all 53 cover points hit, at commit f91e557 | `make vol-coverage` |
 | Proofs | all properties | eleven groups pass: sketch and policer state at S8 equal sequential state (17 and 24 cycles, two policer sets), sketch rules (12), skipped reads listed (15, one policer set), expiry (20), release bound (21), verdicts in order (28), policer decision equal to its reference (12), insert and release records paired (16), from an arbitrary table state; no duplicate policer key (k-induction) and atomic commit (abc pdr) unbounded | `make vol-formal` |
 | Mutants | all killed, at most two waived | missed: of 48 rows (24 control, 24 data), 45 killed, V11 and V17 waived as equivalent without an eqy proof, and V33 survives as a known issue, equivalent but beyond the two waivers (see Known issues) | `make vol-mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +19.4 ps (`i_time_ns` into a counter of `shm_vol_cfg`), between registers +409.5 ps, 152,908 cells, 26 macros (16 `fakeram7_2048x39`, 6 `fakeram7_256x256`, 4 `fakeregfile_64x64`), 91,930.8 µm², at commit f91e557 with the 50 ps setup uncertainty of `syn/shm.sdc` | `make synth` (`make vol-synth`) |
@@ -216,7 +216,7 @@ Features of the proxy:
 | Capacity trace, seeds 1 to 3 | at most 0.1% of valid handshakes refused at 70% occupancy | 0.0060%, 0.0030% and 0% (2, 1 and 0 of 33,119) | `make syn-targets` |
 | Low power | unprotected headers make no hash and no table access, a SYN and a failing ACK write nothing, a tracked flow writes only on a change or a refresh, only scan and init ops touch the RAMs when idle | held in every scenario (assertions of `shm_syn_flow` and `tb_syn_power`) | `make syn-test`, `make syn-coverage` |
 | Timing at 333 MHz, slow corner, units alone before placement | no negative slack | `shm_syn_sip` +141.1 ps with the round stage at +505.4 ps (69,559 cells, 10,004.3 µm²), `shm_syn_class` +1,250.6 ps (22,580 cells, 2,756.3 µm²), `shm_syn_flow` +816.7 ps with the commit stage at +1,245.5 ps (132,639 cells with 64 macros, 191,997.7 µm²) and `shm_syn_age` +807.7 ps (3,226 cells, 417.4 µm²), at commit 1d15ff6 with the 50 ps setup uncertainty of `syn/shm.sdc` | `make syn-unit-synth UNIT=<unit>` |
-| Line and branch coverage | 90% (the proxy's stage checks 100%) | 100% of 347 line points and 390 branch points, 52 excluded with reasons, all 123 cover points hit, at commit 82b684d | `make syn-coverage` |
+| Line and branch coverage | 90% (the proxy's stage checks 100%) | 100% of 347 line points and 390 branch points, 52 excluded with reasons, all 123 cover points hit, at commit f91e557 | `make syn-coverage` |
 | Proofs | all properties | ten groups pass at the formal size. Verdict order, atomic commit, phase entry and the cookie decision are proved unbounded by k-induction from reset (`syn_order`, `syn_commit`, `syn_phase`, `syn_cookie`). From an arbitrary table state: forwarded rows (11 cycles), forwarded figures and no match after expiry (9), no flow stored twice (12), records paired per way (10), expired ways cleared by a scan op (12), scan visits and pipeline delay (24), so the release bound holds by composition | `make syn-formal` |
 | Timing at 333 MHz, slow corner, whole block before placement | no negative slack | +165.8 ps (between registers +598.4 ps), 364,446 cells with 101 macros, 232,795.5 µm², at commit 09a777c, whose proxy RTL is the present one, with the 50 ps setup uncertainty of `syn/shm.sdc` | `make synth` (`make syn-synth`) |
 | Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no router DRC violation, no negative setup or hold slack | missed: `shm_syn_decide` and `shm_syn_age` pass (setup at WC +912.5 ps and +37.5 ps, hold at BC +66.0 ps and +12.6 ps, at commit 4285d9b, whose RTL of these units is the present one). None of the other 16 units has a finished layout on its present RTL: `shm_syn_flow_table` misses setup at WC by 12.9 ps after global route, and the rest that reached global route had +19.8 ps to +758.1 ps there (see Known issues) | `make syn-pnr UNIT=<unit>`, `make syn-pnr-check` |
@@ -336,7 +336,7 @@ above.
 | Benign sources blocked | at most 0.1% | 0% on every seed of every variant, model at commit 88099c8 | `make accuracy` |
 | Sketch writes per benign header | at most 0.15 | 0.1122 to 0.1166 (late variant 0.1121 to 0.1172, stress variant 0.1248 to 0.1308, late stress variant 0.1230 to 0.1338), model at commit 88099c8 | `make accuracy` |
 | Sketch occupancy at the end of the trace | about 85% | 27.0% to 27.8%, the same with the late variant (stress variant 85.1% to 86.1%, late stress variant 85.0% to 86.0%), model at commit 88099c8 | `make accuracy` |
-| Line and branch coverage | 90% | 99.4% of 317 line points and 334 branch points (the missed four are the elaboration-time check of the third of the threshold), all 58 cover points hit, at commit 82b684d | `make coverage` |
+| Line and branch coverage | 90% | 99.4% of 318 line points and 98.8% of 338 branch points (missed: the elaboration-time check of the third of the threshold, and two arms of the S4 lookup's forwarding in `shm_bl` that its cover points show taken, see the coverage document), all 58 cover points hit, at commit f91e557 | `make coverage` |
 | Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +965.9 ps (`i_time_ns[1]` to `u_age.u_time.epoch_r[15]`), between registers +1,192.4 ps (`u_bl.s9_row_r[102]` to `u_bl.rec_r[464]`), 139,618 cells, 105 macros, 348,773.3 µm², with the 50 ps setup clock uncertainty included, at commit f91e557; S8 loop +1,325.1 ps at commit f1fd48b, whose sketch RTL is the present one | `make synth` |
