@@ -128,8 +128,8 @@ Features of the meter:
 
 | Target | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
-| Verdict latency | fixed, at most 14 cycles | 11 cycles for every header | `make vol-coverage` (scenario checks and the `fixed_latency` assertion) |
-| Upstream stall | none over 200,000 headers with verdict ready high | none | `make vol-coverage` (`latency_200k`) |
+| Verdict latency | fixed, at most 14 cycles | 11 cycles for every header, at commit f91e557 | `make vol-coverage` (scenario checks and the `fixed_latency` assertion) |
+| Upstream stall | none over 200,000 headers with verdict ready high | none, at commit f91e557 | `make vol-coverage` (`latency_200k`) |
 | Detection | every prefix whose true count reaches the threshold listed in that window, by the header that reaches it | 0 misses of 110 crossings on each of seeds 1 to 5, fresh detections in all 10 windows (60 per seed, 40 of them again after a scanner release) | `make vol-accuracy` |
 | Light prefixes listed | at most 0.1% | 0 of 22,383 to 22,484 on every seed, highest light estimate 34 against a threshold of 50 | `make vol-accuracy` |
 | Nonzero counters per window | at least half | 62% to 77% in every row and window | `make vol-accuracy` |
@@ -269,28 +269,28 @@ CI on a 2-core machine has 2 hours for a run, so `make ci` of all three
 blocks must stay within 10,000 s of processor time and finish within 100
 minutes on 2 cores.
 
-`.ci/run` was run in a fresh clone of this tree (commit ca7e57f) with an
-empty HOME and `CI=true` on the 8-core machine, with no other heavy run on it.
-`make ci` passed with 365 checks passed and 0 failed, in 732 s of wall time
-and 5,651 s of processor time, within the budget of 10,000 s. The whole
-`.ci/run` took 12 minutes 17 seconds.
+`.ci/run` was run in a fresh clone of this tree (commit f91e557) with an
+empty HOME and `CI=true` on the 8-core machine, beside a synthesis and a
+gate-level run. `make ci` passed with 367 checks passed and 0 failed, in
+1,726 s of wall time and 8,823 s of processor time, within the budget of
+10,000 s. The whole `.ci/run` took 28 minutes 49 seconds.
 
 | Stage | Wall time | Processor time | Checks |
 | --- | --- | --- | --- |
-| `lint`, `vol-lint`, `syn-lint` | 3 s, 3 s, 3 s | 3 s, 3 s, 3 s | 1, 1, 1 |
-| `elab`, `vol-elab`, `syn-elab` | 2 s, 2 s, 5 s | 1 s, 1 s, 5 s | 1, 1, 1 |
-| `coverage` | 459 s | 825 s | 75 passed |
-| `vol-coverage` | 438 s | 611 s | 51 passed |
-| `syn-coverage` | 449 s | 778 s | 82 passed |
-| `formal` | 325 s | 452 s | 6 passed |
-| `vol-formal` | 450 s | 654 s | 11 passed |
-| `syn-formal` | 307 s | 346 s | 10 passed |
-| `mutants` | 273 s | 683 s | 49 passed |
-| `vol-mutants` | 268 s | 847 s | 45 passed |
-| `syn-mutants` | 213 s | 439 s | 30 passed |
+| `lint`, `vol-lint`, `syn-lint` | 7 s, 7 s, 8 s | 6 s, 5 s, 6 s | 1, 1, 1 |
+| `elab`, `vol-elab`, `syn-elab` | 4 s, 3 s, 14 s | 3 s, 2 s, 11 s | 1, 1, 1 |
+| `coverage` | 860 s | 1,406 s | 77 passed |
+| `vol-coverage` | 891 s | 1,017 s | 51 passed |
+| `syn-coverage` | 1,098 s | 1,311 s | 82 passed |
+| `formal` | 612 s | 788 s | 6 passed |
+| `vol-formal` | 692 s | 1,068 s | 11 passed |
+| `syn-formal` | 528 s | 596 s | 10 passed |
+| `mutants` | 377 s | 899 s | 49 passed |
+| `vol-mutants` | 386 s | 1,124 s | 45 passed |
+| `syn-mutants` | 299 s | 581 s | 30 passed |
 
 `make ci` has not been run on 2 cores on this tree, so the 100-minute limit
-on 2 cores is not shown to be met. Its processor time gives at least 47
+on 2 cores is not shown to be met. Its processor time gives at least 74
 minutes on 2 cores, and the stages do not keep 2 cores busy throughout.
 
 | Target | What it runs |
@@ -337,8 +337,8 @@ above.
 | Sketch writes per benign header | at most 0.15 | 0.1122 to 0.1166 (late variant 0.1121 to 0.1172, stress variant 0.1248 to 0.1308, late stress variant 0.1230 to 0.1338), model at commit 88099c8 | `make accuracy` |
 | Sketch occupancy at the end of the trace | about 85% | 27.0% to 27.8%, the same with the late variant (stress variant 85.1% to 86.1%, late stress variant 85.0% to 86.0%), model at commit 88099c8 | `make accuracy` |
 | Line and branch coverage | 90% | 99.4% of 318 line points and 98.8% of 338 branch points (missed: the elaboration-time check of the third of the threshold, and two arms of the S4 lookup's forwarding in `shm_bl` that its cover points show taken, see the coverage document), all 58 cover points hit, at commit f91e557 | `make coverage` |
-| Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset | `make formal` |
-| Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules | `make mutants` |
+| Proofs | all properties | six groups pass: commit proved unbounded, forward (16 cycles), verdict (28), blkey (19) and expiry (20) from an arbitrary table state, release (42) from reset, at commit f91e557 | `make formal` |
+| Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules, at commit f91e557 | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +965.9 ps (`i_time_ns[1]` to `u_age.u_time.epoch_r[15]`), between registers +1,192.4 ps (`u_bl.s9_row_r[102]` to `u_bl.rec_r[464]`), 139,618 cells, 105 macros, 348,773.3 µm², with the 50 ps setup clock uncertainty included, at commit f91e557; S8 loop +1,325.1 ps at commit f1fd48b, whose sketch RTL is the present one | `make synth` |
 | Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key`, `shm_hash`, `shm_age`, `shm_cfg` and `shm_evt` pass at both corners with no DRC violation and no unrouted net, each on its present RTL (worst setup at WC +7.1 ps and worst hold at BC +3.2 ps, both in `shm_age`; `shm_cfg` at 3eab00f, `shm_evt` at b9fe602, the others at 4285d9b). `shm_bl` misses setup at WC by 11.2 ps at 3eab00f, on the RTL before its S4 lookup changed. `shm_sketch` misses setup at WC by 66.9 ps after global route at f1fd48b, whose RTL of the unit is the present one, and its detailed route was not run (see Known issues) | `make pnr` |
 | Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (128,133 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X, at commit 8d0bdde | `make gls` |
@@ -493,7 +493,7 @@ every path between units and the figures per unit and corner are in
   (design review RR-04). This is not tested.
 - The gate-level runs are zero-delay and check no timing.
 - `make ci` is not shown to meet its 2-core limit. The last `.ci/run` on 8
-  cores took 5,651 s of processor time, within the 10,000 s budget, but no
+  cores took 8,823 s of processor time, within the 10,000 s budget, but no
   2-core run of the present tree was made, and a 2-core run of an earlier,
   smaller tree was stopped after 103 minutes against 100. Most of the
   coverage and mutant time is C++ compilation: each unit testbench's initial
