@@ -444,16 +444,16 @@ every 100 cycles and the window and scan logic run during the check. The
    * - Check
      - Result
    * - netlist at layout size
-     - 128,288 cells including 26 macros (18 ``fakeram7_2048x39``, 8
+     - 132,837 cells including 26 macros (18 ``fakeram7_2048x39``, 8
        ``fakeram7_256x256``)
    * - ``sw_interleave_layout`` on the netlist (Verilator)
      - pass
    * - control outputs after reset from X (Icarus)
      - pass, known in all 2,600 cycles
 
-These results were measured by ``make gls`` at commit a62b993, whose RTL is
-that of 0620f7f. A run from a clean build folder took 11 minutes on an 8-core
-machine shared with test runs, 27 seconds of it for the scenario.
+These results were measured by ``make gls`` at commit f91e557. A run from a
+clean build folder took 17 minutes on an 8-core machine shared with a CI
+run, 29 seconds of it for the scenario.
 
 Note that Icarus compiles the macro models with the ``SYNTHESIS`` define,
 which drops their assertions, because it cannot parse concurrent

@@ -341,7 +341,7 @@ above.
 | Mutants | all killed, at most two waived | of 50 rows (25 control, 25 data), 49 killed and M04 waived as equivalent; M10 and M14 left the table when their lines moved into the shared modules, at commit f91e557 | `make mutants` |
 | Timing at 333 MHz, slow corner, before placement | no negative slack | worst slack +965.9 ps (`i_time_ns[1]` to `u_age.u_time.epoch_r[15]`), between registers +1,192.4 ps (`u_bl.s9_row_r[102]` to `u_bl.rec_r[464]`), 139,618 cells, 105 macros, 348,773.3 µm², with the 50 ps setup clock uncertainty included, at commit f91e557; S8 loop +1,325.1 ps at commit f1fd48b, whose sketch RTL is the present one | `make synth` |
 | Layout at 333 MHz, WC and BC, with 50 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack | missed: `shm_key`, `shm_hash`, `shm_age`, `shm_cfg` and `shm_evt` pass at both corners with no DRC violation and no unrouted net, each on its present RTL (worst setup at WC +7.1 ps and worst hold at BC +3.2 ps, both in `shm_age`; `shm_cfg` at 3eab00f, `shm_evt` at b9fe602, the others at 4285d9b). `shm_bl` misses setup at WC by 11.2 ps at 3eab00f, on the RTL before its S4 lookup changed. `shm_sketch` misses setup at WC by 66.9 ps after global route at f1fd48b, whose RTL of the unit is the present one, and its detailed route was not run (see Known issues) | `make pnr` |
-| Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (128,133 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X, at commit 8d0bdde | `make gls` |
+| Gate-level netlist | one top-level test passes, control outputs known after reset from X | `sw_interleave_layout` passes on the netlist (132,837 cells at the layout size), and every control output is known in each of the 2,600 cycles after reset from X, at commit f91e557 | `make gls` |
 
 The stress variant adds 55,000 benign sources that send to each destination
 once, to bring the sketch to about 85% occupancy. Its figures are scored on
